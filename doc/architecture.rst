@@ -1,0 +1,259 @@
+Heinola-SCPCC architecture
+==========================
+
+Heinola-SCPCC encodes and decodes spatially coupled parallel-concatenated codes built
+from two convolutional self-orthogonal component codes. Eight decoder cores each hold
+two job slots and one threshold engine. Shared units load profiles, fetch jobs, move
+data and encode. Everything runs on one clock (``i_clk``, 425 MHz at the ASAP7 slow
+corner) with one synchronous reset.
+
+The construction and the decoding rules follow the reference document "SC-PCC Decoder:
+Efficient Iterative Threshold Decoding" (sections 1 to 3). This page describes how the
+block implements them. The exact arithmetic is in :doc:`fixed_point` and the port-level
+behaviour in :doc:`interface`.
+
+Block diagram
+-------------
+
+::
+
+        AXI4-Lite                                           o_irq[3:0]
+           |                                                    ^
+     +-----v------+    +-------------------+    +---------------+------+
+     |  hnl_regs  |--->| hnl_profile_store |    |     hnl_job_mgr      |
+     +------------+    +---------+---------+    +--+--------+------+---+
+                                 | copies          | jobs   | records
+          +----------------------+------+----------+        |
+          |                             |                   |
+   +------v------+   +----------------+ |  +----------------v-------+
+   | hnl_encoder |   | hnl_front_end  | |  |        hnl_dma         |<==> AXI4
+   +------+------+   +-------+--------+ |  +----------^-------------+
+          |                  | loads    |             | block output
+          |          +-------v----------v-------------+--+
+          |          |  hnl_core x 8  (2 slots, engine)  |
+          |          +-----------------------------------+
+          +---------- hnl_power_ctrl gates idle cores
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Unit
+     - Count
+     - Role
+   * - ``hnl_regs``
+     - 1
+     - AXI4-Lite slave, global registers, internal register bus
+   * - ``hnl_profile_store``
+     - 1
+     - Shadow profile, commit with validation, eight committed profiles, one arbiter per
+       profile slot for copies and commits
+   * - ``hnl_job_mgr``
+     - 1
+     - Four descriptor rings, priority dispatch, completion buffer and rings,
+       interrupts, abort
+   * - ``hnl_dma``
+     - 1
+     - 256-bit AXI4 master for every client, bursts, realignment, bounds checks
+   * - ``hnl_encoder``
+     - 1
+     - CRC insertion, coupling, permutation, two component encoders, puncturing,
+       packing, 16 information bits a cycle
+   * - ``hnl_front_end``
+     - 1
+     - LLR unpacking and saturation, depuncturing, HARQ combining, loads into the
+       stores of a slot
+   * - ``hnl_core``
+     - 8
+     - Two job slots with their window schedulers, the permutation unit, the threshold
+       engine, the stores, CRC and output
+   * - ``hnl_power_ctrl``
+     - 1
+     - Core sleep and wake, clock-gate and memory enables
+
+Code construction
+-----------------
+
+An information block u_t holds T bits. When the CRC length C is not 0, the last C
+positions carry the CRC of the first T−C. Each block is split into m_sc+1 sub-blocks
+on 16-bit group boundaries: with G = T/16, sub-block j starts at 16·floor(j·G/(m_sc+1)).
+Upper column t holds sub-block j of block t−j, and lower column t holds sub-block j of
+the permuted block t−j, whose position p is u_(t−j)[Π(p)]. Blocks outside 0..L−1 are
+zero, and a chain has L+m_sc columns. The permutation is applied to each block before
+coupling. Permuting the coupled column instead would leave every column a terminated
+PCC codeword of its own, and nothing would couple.
+
+Column position p feeds component stream p mod k at time step p div k. Each column has
+ceil(T/k) information steps and m tail steps of zeros, so each component produces
+N = ceil(T/k)+m parity bits per column (213 for the default profile).
+
+Decoding
+--------
+
+Each job slot decodes one chain with a window of w columns. For target block t the
+window covers columns t to min(t+w−1, L+m_sc−1). A horizontal iteration (sweep) visits
+every column of the window, forward in odd sweeps and in reverse in even ones. At each
+column the slot runs I_V exchanges, each an upper call and then a lower call. A full
+window costs 2·w·I_V·I_H calls, which is 24 for the default profile.
+
+An upper call reads the channel LLRs and E2 as the a-priori and writes E1. A lower call
+reads E1 and writes E2 and the decisions x̂. Only the lower call writes decisions,
+because a bit whose two component votes disagree would otherwise flip twice in every
+exchange.
+
+With early termination enabled, the slot checks at the end of each sweep from the
+profile's minimum sweep count onward. It stops when the target block's decisions pass
+the CRC, or when no lower call of the sweep changed a decision of the target block.
+With C = 0 only the second rule applies. The next sweep starts only after the verdict,
+so the model and the hardware count calls identically. After the window ends, the
+target's payload and status word are written and the window shifts by one block.
+
+Core datapath
+-------------
+
+The threshold engine takes eight time steps a cycle, which is 16 information bits for
+k = 2. The stores deliver 16 positions a cycle, so for k = 3 and 4 a gearbox feeds the
+engine and the rate falls to 16/k steps a cycle. An upper call reads positions in
+natural order. A lower call reads group g through the permutation: position p lives in
+bank Π(p) mod 16, row Π(p) div 16 of its block buffer, and a crossbar returns each
+bank's entry to lane p mod 16. Write-back uses the same addresses, carried in an
+ordered queue beside the engine rather than read from the permutation memory twice.
+
+The engine's code memory (the member history and the per-tap message delay lines) is a
+circular buffer of registers that advances one row a cycle. Each tap's row offset and
+lane rotation are loaded at call start, so the wide select is off the timing path.
+Steps before a call's first step read as known zeros, because the buffers still hold
+the other call's rows.
+
+A call streams ceil(N/8) cycles, 27 for the default profile, and its last write lands a
+fixed pipeline depth after its last read. A slot's next call waits for that write, so
+the scheduler alternates the two slots: while one slot's call drains, the other's
+streams. The two slots may hold different profiles.
+
+Memories
+--------
+
+A 1R1W macro does not guarantee a read of a word that is written in the same cycle.
+The stores are arranged so that this never happens, and the RAM model returns X if it
+does. Upper calls read E2 and write E1, lower calls read E1 and write E2, and a slot
+never has calls of both kinds in flight, so E1 and E2 are separate memories. Block
+buffers start on a word boundary, so loads and clears of the prefetch buffer never
+share a word with a live buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 40 12 26
+
+   * - Memory
+     - Per
+     - Organisation
+     - Ports
+     - Users
+   * - E1
+     - core
+     - 16 banks × 896 entries (two slots) × 7 bits, eight entries a word
+     - 1R1W, bit mask
+     - lower calls read, upper calls write, clears
+   * - E2
+     - core
+     - as E1
+     - 1R1W, bit mask
+     - upper calls read, lower calls write, clears
+   * - SYS
+     - core
+     - 16 banks × 896 entries × 6 bits, eight entries a word
+     - 1R1W, bit mask
+     - front end writes, engine reads
+   * - PAR
+     - core
+     - 680 words of 32 parity steps (192 bits)
+     - 1RW
+     - engine reads a word every fourth cycle, front end writes in the others
+   * - PERM
+     - slot
+     - 64 rows × 16 entries × 10 bits
+     - 1RW
+     - profile copy writes while the slot is idle, lower calls read
+   * - Decisions
+     - slot
+     - 16 banks × 320 rows × 1 bit, registers
+     - registers
+     - front end initialises, lower calls read and write, output drains
+   * - Code memory
+     - core
+     - member history and message delay lines for m ≤ 63, registers
+     - registers
+     - engine
+
+A slot's store holds w+m_sc+1 block buffers (the window's blocks and one prefetch
+buffer) of 8·ceil(T/128) rows per bank, at most 448 rows for every legal profile.
+Buffers rotate by a base pointer that steps by the buffer size and wraps, with no
+modulo. The front end fills the prefetch buffer while the window runs, and the
+scheduler clears its E1 and E2 entries in idle write cycles. No call touches a buffer
+before its load and clear complete.
+
+The decision store keeps x̂ for blocks t−1 to t+w−1 in a ring of w+1 buffers of T/16
+rows. The front end writes the channel hard decision when it loads a block. Lower
+calls read the old decision for the no-change rule and write the new one. The output
+unit drains block t−1 while window t runs.
+
+Each SYS, E1 and E2 bank is one 128 × 64 register-file macro, PAR takes three
+256 × 256 one-port macros and each PERM copy one 64 × 256, so a core has 53 macros.
+
+Jobs and memory traffic
+-----------------------
+
+Descriptor rings, completion rings and their registers are described in
+:doc:`interface`. The job manager fetches a descriptor only when the completion buffer
+has an entry for it within the queue's share, and when the queue's completion ring has
+room for every record in flight. Decode jobs go to free slots of awake cores first.
+A job copies its profile, permutation included, into its slot or the encoder when it
+starts, and checks its buffer lengths before any transfer.
+
+The DMA serves four read clients (descriptor fetch, front-end input, front-end HARQ,
+encoder input) and four write clients (completions, front-end HARQ, encoder output,
+block output from the eight cores). It splits transfers into bursts of up to 16 beats
+that never cross a 4 KB boundary, realigns unaligned buffers, keeps at most 16 reads
+and 8 writes outstanding, and issues a read only when its client has room for the
+whole burst.
+
+Power
+-----
+
+The power controller keeps each core asleep, waking or awake. An asleep core has its
+clock-gate enable and every memory enable low. A core wakes on a dispatch and sleeps
+once both slots, its loads and its output are idle. Reset forces the gates on so that
+the synchronous reset reaches every flop.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Figure
+   * - Clock period
+     - 2.353 ns at 425 MHz
+   * - Default call
+     - 213 steps, 27 cycles
+   * - Default target block
+     - 24 calls, 648 engine cycles; each slot finishes one every 1,296 cycles
+   * - Nominal aggregate
+     - 8 × 400 bits / 648 cycles × 425 MHz = 2.10 Gb/s
+   * - Target
+     - 2.0 Gb/s of decoded information, counted as T bits per target block, so at most
+       31 lost engine cycles per target block per core; payload alone (T−C = 384) is
+       2.015 Gb/s nominal
+   * - Input bandwidth at 2.1 Gb/s
+     - 826 LLR bytes per target block, 10.2 bytes a cycle
+   * - Bytes in flight at 200-cycle latency
+     - about 2 KB, within 16 bursts of up to 16 beats
+   * - Macros per core
+     - 53
+   * - Code memory tap selects
+     - about 1,100 two-input multiplexers per tap, up to 48 taps

@@ -1,0 +1,135 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through the plan and reported faults they could show. A
+second reading of the plan against the requirements added cases R11 to R16. Each row
+gives the failing case, its severity, the fix now in the design, and the test or run
+that covers it. A test that is not written yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 28 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A default upper call needs eight member windows and eight message windows a
+       cycle from the code memory. One RAM port per core would stretch a 27-cycle call
+       to about 350 cycles.
+     - Throughput, infeasible
+     - Code memory in register circular buffers that advance one row a cycle, with
+       per-tap offsets loaded at call start, steps before the call masked as known
+       zeros, and depth for two calls in the pipeline.
+     - ``make test-engine`` (back-to-back calls of two slots, default against k = 4,
+       J = 6, m = 63); ``make synth`` engine timing (not run yet)
+   * - R2
+     - With both calls writing ê, a bit whose two component votes disagree flips twice
+       per exchange, and the no-change stop almost never fires.
+     - Early termination target
+     - Only the lower call writes the decision and raises the change flag.
+     - Model test ``test_disagreeing_votes_stop_no_change`` (``make test-model``);
+       top-level case not written yet
+   * - R3
+     - Counting payload bits only, 8 × 384 bits × 425 MHz / 656 cycles gives
+       1.990 Gb/s, and the window shift cost a store read.
+     - Throughput
+     - The target counts T bits per block, as the requirements' arithmetic does. The
+       shift reads no store, because decisions are kept in the decision store.
+       The throughput test reports both rates.
+     - ``make test-throughput`` (not run yet)
+   * - R4
+     - A queue whose completion ring software does not drain keeps fetching until its
+       records fill the shared completion buffer, and no other queue can fetch.
+     - Hang
+     - A queue fetches only while its ring has room for every record in flight. A
+       halted queue drops and counts its records. Abort done follows the last record.
+     - ``make test-ctrl`` (full ring on one queue while another completes)
+   * - R5
+     - A commit that starts while no copy runs can meet a copy that starts twenty rows
+       later, which then takes a mixture of two permutations.
+     - Data corruption
+     - One arbiter per profile slot orders copies and commits.
+     - ``make test-ctrl`` (commit racing copies); top-level case not written yet
+   * - R6
+     - With CRC length 0 every block "passes" after one sweep. Commit also accepted
+       T = 16 with a 32-bit CRC.
+     - Data corruption
+     - With C = 0 only the no-change rule applies and the status says "no CRC".
+       Commit rejects C ≥ T and T < 16·(m_sc+1).
+     - Model test with C = 0 (``make test-model``), core test with C = 0
+       (``make test-core``), commit codes 8 and 13 (``make test-ctrl``)
+   * - R7
+     - A descriptor read that returned SLVERR only marked the job, so undefined fields
+       could start a job that writes anywhere.
+     - Writes outside a job's buffers
+     - A descriptor that cannot be read is never dispatched. Its entry completes with
+       ``DESC_ERROR`` after the jobs fetched before it, and the queue halts.
+     - ``make test-ctrl`` (descriptor error with jobs in flight); top-level case not
+       written yet
+   * - R8
+     - A window-wide no-change rule never fires, because sweep 1 always corrects bits
+       of the newest column. Early stops in earlier windows also starve later blocks.
+     - Early termination target
+     - The no-change rule covers the target block's bits only. A profile field sets
+       the minimum sweep count.
+     - ``make study-et`` (model); per-block call counts in ``make test-core``
+   * - R9
+     - The only 1R1W macros are 128 rows deep, so the planned EXT and SYS arrays took
+       268 macros per core.
+     - Area
+     - Several entries per 64-bit word with the bit write mask, PAR as a wide one-port
+       memory. 53 macros per core.
+     - ``make synth`` macro count (not run yet)
+   * - R10
+     - HARQ write-back needs about 9.5 outstanding writes at 2.0 Gb/s, against 8.
+     - Throughput with HARQ
+     - HARQ streams in full 16-beat bursts. The throughput target is measured without
+       HARQ, as the requirements state it.
+     - HARQ throughput run (not written yet)
+   * - R11
+     - With four rows of a bank in one word, a lower call reads one row of a word while
+       its write-back writes another row of the same word. A 1R1W macro does not
+       guarantee that read. SYS buffers shared a word at buffer ends in the same way.
+     - Data corruption in silicon only
+     - The RAM model returns X for any read of a word written in the same cycle, and
+       an assertion flags it. E1 and E2 sit in separate memories (upper calls read E2
+       and write E1, lower calls the reverse), buffers start on word boundaries, and
+       the decisions moved to a register decision store.
+     - ``make test-ram`` (X on a same-word read); assertions in every core test
+   * - R12
+     - A descriptor read error halted the queue and dropped the records of healthy jobs
+       fetched before it, or freed an entry while its job ran.
+     - Lost completions
+     - Jobs fetched before the error complete in ring order, then the error record is
+       written, then the queue halts. Records are dropped only after a failed
+       completion write.
+     - ``make test-ctrl`` (descriptor error with jobs in flight)
+   * - R13
+     - A low-priority queue with one long job and many short ones held every
+       completion-buffer entry, so a high-priority queue could not fetch.
+     - Priority inversion
+     - Each queue may hold at most 20 of the 32 entries, so the others can always fetch.
+     - ``make test-ctrl`` (not written yet)
+   * - R14
+     - After an abort, descriptors posted but not fetched had no defined fate.
+     - Writes into freed memory
+     - Abort discards them. The head moves to the tail, and the first discarded index
+       and the count are reported.
+     - ``make test-ctrl`` (abort with posted descriptors)
+   * - R15
+     - Software could rewrite the shadow profile while a commit validated or copied it,
+       so a slot received an unvalidated mixture.
+     - Data corruption
+     - The shadow is locked from the commit write until its result is posted. Writes
+       in that time get SLVERR. ``COMMIT_STATUS.BUSY`` shows the lock.
+     - ``make test-ctrl`` (shadow write during commit)
+   * - R16
+     - A HARQ job that stops early has combined part of its buffer in place, so a retry
+       counts LLRs twice.
+     - Wrong decisions under a good status
+     - Separate HARQ input and output addresses. The input is never written.
+     - ``make test-fe`` (separate addresses); top-level retry case not written yet

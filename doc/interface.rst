@@ -1,0 +1,669 @@
+Heinola-SCPCC interface specification
+======================================
+
+Heinola-SCPCC is seen from outside through one clock, one reset, an AXI4-Lite
+register port, a 256-bit AXI4 memory master and four interrupt lines. You load code
+profiles through the registers, place descriptors in rings in memory, ring a doorbell,
+and collect completion records and output buffers from memory. This page gives every
+behaviour that is visible at those ports. The decoder's arithmetic is specified in
+:doc:`fixed_point`, and the units behind the ports in :doc:`architecture`.
+
+Names of constants (``K_MAX``, ``REG_SH_CODE`` and so on) are those of the package
+``hnl_pkg`` in ``rtl/hnl_pkg.sv`` and of the C header ``sw/hnl_scpcc_regs.h``.
+
+Ports
+-----
+
+Every port is synchronous to ``i_clk``. There is one clock domain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock, 425 MHz nominal
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low, for the whole block and both AXI interfaces
+   * - ``i_s_axil_aw*``, ``w*``, ``b*``, ``ar*``, ``r*``
+     - 
+     - 
+     - AXI4-Lite slave: 16-bit address, 32-bit data, ``awprot``/``arprot`` ignored
+   * - ``o_m_axi_aw*``, ``w*``, ``b*``, ``ar*``, ``r*``
+     - 
+     - 
+     - AXI4 master: 4-bit ID, 40-bit address, 256-bit data, INCR bursts, size 32 bytes
+   * - ``o_irq[3:0]``
+     - out
+     - 4
+     - Interrupt per queue, level, active high
+
+The AXI4 master drives ``awsize``/``arsize`` = 5 (32 bytes) and ``awburst``/``arburst``
+= INCR on every request. It has no lock, cache, protection, QoS or user signals; tie
+them at the interconnect as the system requires.
+
+Reset
+-----
+
+``i_rst_n`` resets every register, ring, profile slot, job and interrupt. While it is
+low, every ready and valid output of both AXI interfaces is low and ``o_irq`` is 0.
+Transfers in flight on the memory bus when reset is asserted are abandoned: the
+interconnect must be reset with the block. After the first rising edge with
+``i_rst_n`` high, the register port accepts an access in that same cycle, every
+profile slot is empty, every queue is disabled with all indices 0, every core is asleep
+and no job exists.
+
+Registers
+---------
+
+All registers are 32 bits at 4-byte aligned offsets. A write with partial ``wstrb``
+updates only the enabled bytes. An access to an address that holds no register is
+answered with SLVERR and has no effect (reads return 0). Reserved bits read 0 and
+ignore writes. Access types: RW read-write, RO read-only (writes are SLVERR), WO
+write-only (reads return 0), W1 write one to act.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 10 58
+
+   * - Offset
+     - Register
+     - Access
+     - Fields (reset value)
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x484E4C01
+   * - 0x0004
+     - ``CONFIG``
+     - RO
+     - [7:0] cores (8), [15:8] queues (4), [23:16] profile slots (8)
+   * - 0x0008
+     - ``CTRL``
+     - RW
+     - [0] ENABLE (0): dispatch runs only while set. Clearing it stops new dispatch;
+       running jobs finish.
+   * - 0x000C
+     - ``STATUS``
+     - RO
+     - [0] BUSY: a job exists anywhere; [1] ENCODER_BUSY
+   * - 0x0010
+     - ``CORE_AWAKE``
+     - RO
+     - [7:0] one bit per core, set while the core is awake or waking (0)
+   * - 0x0014
+     - ``IRQ_STATUS``
+     - RO
+     - [3:0] the levels of ``o_irq`` (0)
+   * - 0x0018
+     - ``SLOT_BUSY``
+     - RO
+     - [15:0] one bit per job slot, slot 2c+s for core c (0)
+
+Shadow profile and commit
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+You write a profile into the shadow registers and then commit it to one of the eight
+profile slots. Commit validates the shadow, computes the values derived from it, and
+copies it with its permutation into the slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 10 58
+
+   * - Offset
+     - Register
+     - Access
+     - Fields (all reset to 0)
+   * - 0x0100
+     - ``SH_CODE``
+     - RW
+     - [2:0] k, [13:8] m, [18:16] J, [21:20] m_sc, [26:24] w
+   * - 0x0104
+     - ``SH_BLOCK``
+     - RW
+     - [10:0] T, [17:16] CRC select (0 none, 1 CRC-16, 2 CRC-24, 3 CRC-32)
+   * - 0x0108
+     - ``SH_SCHED``
+     - RW
+     - [2:0] I_V, [7:4] I_H, [11:8] minimum sweeps for early termination, [19:16]
+       min-sum offset, [28:24] extrinsic scale (value/16)
+   * - 0x010C
+     - ``SH_PUNCT``
+     - RW
+     - [5:0] puncture period P
+   * - 0x0110
+     - ``SH_PUNCT_MASK0``
+     - RW
+     - Keep mask of the upper component, bit n mod P for parity step n
+   * - 0x0114
+     - ``SH_PUNCT_MASK1``
+     - RW
+     - Keep mask of the lower component
+   * - 0x0118
+     - ``SH_CRC_POLY``
+     - RW
+     - CRC polynomial in the low C bits, x^C implicit
+   * - 0x011C
+     - ``SH_CRC_INIT``
+     - RW
+     - CRC initial value in the low C bits
+   * - 0x0120 + 8i
+     - ``SH_TAPS_G<i>_LO``
+     - RW
+     - Taps 0 to 3 of generator i (i = 0..3), tap j in bits [8j+5:8j]
+   * - 0x0124 + 8i
+     - ``SH_TAPS_G<i>_HI``
+     - RW
+     - Taps 4 and 5 of generator i in bits [5:0] and [13:8]
+   * - 0x0140
+     - ``SH_PERM_INDEX``
+     - RW
+     - [9:0] permutation index
+   * - 0x0144
+     - ``SH_PERM_DATA``
+     - RW
+     - [9:0] entry Π(index). A write stores the entry and increments the index;
+       a read returns the entry at the index and leaves it unchanged.
+   * - 0x0150
+     - ``COMMIT``
+     - WO
+     - [2:0] target profile slot. The write starts a commit.
+   * - 0x0154
+     - ``COMMIT_STATUS``
+     - RO
+     - [0] BUSY, [1] DONE (set when a commit ends, cleared by the next COMMIT write),
+       [15:8] error code, [18:16] slot of the last commit, [31:20] error detail
+   * - 0x0158
+     - ``PROFILE_VALID``
+     - RO
+     - [7:0] one bit per profile slot holding a committed profile (0)
+
+Only the first J taps of the first k generators and the first T permutation entries
+are used. Taps within a generator may be written in any order.
+
+From a ``COMMIT`` write until its result is posted, ``COMMIT_STATUS.BUSY`` is 1 and the
+shadow is locked: writes to any shadow register, to ``SH_PERM_INDEX`` and
+``SH_PERM_DATA``, and to ``COMMIT`` are answered SLVERR and have no effect. Reads are
+allowed. A commit waits for profile copies of its slot that are in progress, blocks new
+copies of that slot until it ends, and goes ahead of copies that arrive while it waits.
+A job therefore copies either the old or the new profile, never a mixture, and a
+committed profile never changes under a running job.
+
+Commit checks the shadow in the order of the codes below and reports the lowest
+failing code. A rejected commit leaves the slot unchanged. The permutation checks take
+about T/16 cycles, so a commit ends within T/16 + 64 cycles after any copies of its
+slot have ended.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Code
+     - Name
+     - Rejected when (detail)
+   * - 0
+     - ``OK``
+     - Committed
+   * - 1
+     - ``ERR_K``
+     - k is 0 or above 4
+   * - 2
+     - ``ERR_M``
+     - m is 0 (above 63 cannot be written)
+   * - 3
+     - ``ERR_J``
+     - J is neither 4 nor 6
+   * - 4
+     - ``ERR_MSC``
+     - m_sc is neither 1 nor 2
+   * - 5
+     - ``ERR_W``
+     - w is below m_sc+1 or above 6
+   * - 6
+     - ``ERR_T``
+     - T is 0, not a multiple of 16, or above 1,024
+   * - 7
+     - ``ERR_WT``
+     - w·T is above 4,096
+   * - 8
+     - ``ERR_T_SUBBLOCK``
+     - T is below 16·(m_sc+1)
+   * - 9
+     - ``ERR_IV``
+     - I_V is 0 or above 4
+   * - 10
+     - ``ERR_IH``
+     - I_H is 0 or above 8
+   * - 11
+     - ``ERR_MIN_SWEEPS``
+     - The minimum sweep count is 0 or above I_H
+   * - 12
+     - ``ERR_PUNCT_PERIOD``
+     - P is 0 or above 32
+   * - 13
+     - ``ERR_CRC_LEN``
+     - The CRC length C is T or more
+   * - 14
+     - ``ERR_TAP_RANGE``
+     - A used tap is above m (generator index)
+   * - 15
+     - ``ERR_TAP_REPEAT``
+     - Two used taps of one generator are equal (generator index)
+   * - 16
+     - ``ERR_PERM_RANGE``
+     - An entry Π(p), p < T, is T or more (first such p)
+   * - 17
+     - ``ERR_PERM_BANK``
+     - An aligned group of 16 positions has two entries in one bank, bank = Π(p) mod 16
+       (first position p of the failing group)
+   * - 18
+     - ``ERR_PERM_BIJECTION``
+     - An entry repeats an earlier one (first p whose entry was seen before)
+
+Queue registers
+~~~~~~~~~~~~~~~
+
+Each queue q = 0..3 has the block of registers below at 0x1000 + 0x100·q.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 10 62
+
+   * - Offset
+     - Register
+     - Access
+     - Fields (all reset to 0)
+   * - 0x00
+     - ``Q_CTRL``
+     - RW
+     - [0] ENABLE, [1] HIGH_PRIORITY, [2] ABORT (W1, reads 1 while the abort runs),
+       [3] IRQ_ENABLE
+   * - 0x04
+     - ``Q_STATUS``
+     - RO
+     - [0] ENABLED, [1] HALTED, [2] ABORTING, [3] ABORT_DONE, [4] IRQ (the line's
+       level), [11:8] halt cause (0 none, 1 descriptor read error, 2 completion write
+       error)
+   * - 0x08
+     - ``Q_DESC_BASE_LO``
+     - RW
+     - Descriptor ring base [31:0], 64-byte aligned (bits [5:0] read 0)
+   * - 0x0C
+     - ``Q_DESC_BASE_HI``
+     - RW
+     - Descriptor ring base [39:32] in [7:0]
+   * - 0x10
+     - ``Q_DESC_SIZE``
+     - RW
+     - [3:0] log2 of the ring's entries, 0 to 15
+   * - 0x14
+     - ``Q_DESC_TAIL``
+     - RW
+     - [15:0] producer index, the doorbell
+   * - 0x18
+     - ``Q_DESC_HEAD``
+     - RO
+     - [15:0] consumer index: descriptors fetched (or discarded by an abort)
+   * - 0x20
+     - ``Q_CPL_BASE_LO``
+     - RW
+     - Completion ring base [31:0], 32-byte aligned (bits [4:0] read 0)
+   * - 0x24
+     - ``Q_CPL_BASE_HI``
+     - RW
+     - Completion ring base [39:32] in [7:0]
+   * - 0x28
+     - ``Q_CPL_SIZE``
+     - RW
+     - [3:0] log2 of the ring's entries, 0 to 15
+   * - 0x2C
+     - ``Q_CPL_HEAD``
+     - RO
+     - [15:0] producer index: records written
+   * - 0x30
+     - ``Q_CPL_TAIL``
+     - RW
+     - [15:0] consumer index: records acknowledged by software
+   * - 0x34
+     - ``Q_IRQ_COUNT``
+     - RW
+     - [15:0] pending-record threshold (0 disables the count rule)
+   * - 0x38
+     - ``Q_IRQ_TIMEOUT``
+     - RW
+     - Timeout in cycles (0 disables the timeout rule)
+   * - 0x3C
+     - ``Q_DROPPED``
+     - RO
+     - Records dropped after a halt, cleared when the queue is enabled
+   * - 0x40
+     - ``Q_ABORT_FIRST``
+     - RO
+     - [15:0] ring index of the first descriptor discarded by the last abort
+   * - 0x44
+     - ``Q_ABORT_COUNT``
+     - RO
+     - [16:0] number of descriptors discarded by the last abort
+
+Ring indices are free-running 16-bit counters. Entry ``i`` of a ring of 2^S entries
+sits at base + (i mod 2^S) times the entry size. A descriptor ring holds work while
+``Q_DESC_HEAD`` differs from ``Q_DESC_TAIL``. The completion ring has room while
+``Q_CPL_HEAD`` − ``Q_CPL_TAIL`` is below 2^S. A doorbell that would make more than 2^S
+descriptors pending, or a ``Q_CPL_TAIL`` write that would acknowledge records not yet
+written, is answered SLVERR and has no effect. Base and size registers can be written
+only while the queue is disabled and has no job in flight, otherwise SLVERR.
+
+Setting ENABLE starts fetching from ``Q_DESC_HEAD``. It also clears HALTED, the halt
+cause, ABORT_DONE and ``Q_DROPPED``. Clearing ENABLE stops fetching. Jobs already
+fetched run on and complete normally.
+
+Normal operation
+----------------
+
+For each queue, you set the ring bases and sizes, the priority and the interrupt
+rules, and enable the queue. To post jobs, you write descriptors into ring entries
+``Q_DESC_TAIL`` onwards and then write the new tail to ``Q_DESC_TAIL``.
+
+The block fetches a descriptor only while the queue's completion ring has room for the
+record of that job on top of every record of the queue still in flight, and while the
+queue holds fewer than 20 records in the completion buffer (32 entries shared by the
+four queues, so that each other queue can always fetch). Dispatch serves the high
+priority class first and goes round robin among the queues inside a class. A queue
+dispatches its own jobs in ring order. A queue whose next job waits for the busy
+encoder does not block the other queues. Decode jobs go to a free job slot of an awake
+core first. A sleeping core is woken only when no awake core has a free slot.
+
+Every job produces exactly one completion record, written in ring order of its queue
+after every write of the job has its response. ``Q_CPL_HEAD`` advances once the record's
+write response has arrived. You acknowledge records by advancing ``Q_CPL_TAIL``.
+
+Interrupts
+~~~~~~~~~~
+
+``o_irq[q]`` is high while ``IRQ_ENABLE`` is set and any of these holds:
+
+- pending records (``Q_CPL_HEAD`` − ``Q_CPL_TAIL``) are at least ``Q_IRQ_COUNT``, which
+  is not 0;
+- a timer has reached ``Q_IRQ_TIMEOUT``, which is not 0. The timer counts cycles while
+  pending records exist, and restarts at 0 when the pending count becomes 0 and on
+  every write to ``Q_CPL_TAIL``;
+- the queue is HALTED or ABORT_DONE is set.
+
+Acknowledging records clears the first two conditions. Enabling the queue again clears
+the third.
+
+Descriptor
+----------
+
+A descriptor is 64 bytes, little-endian.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Offset
+     - Field
+     - Meaning
+   * - 0x00
+     - ``CONTROL``
+     - [1:0] operation (1 encode, 2 decode), [6:4] profile slot, [8] early
+       termination, [9] HARQ combine, [10] HARQ store, [31:16] chain length L (1 to
+       65,535)
+   * - 0x04
+     - ``TAG``
+     - Copied into the completion record
+   * - 0x08
+     - ``IN_ADDR``
+     - Input buffer, 64 bits (payload bits to encode, or LLR bytes to decode)
+   * - 0x10
+     - ``OUT_ADDR``
+     - Output buffer, 64 bits (transmission stream, or decoded payloads)
+   * - 0x18
+     - ``STATUS_ADDR``
+     - Block status words (decode)
+   * - 0x20
+     - ``HARQ_IN_ADDR``
+     - Stored LLRs read for combining (decode with combine)
+   * - 0x28
+     - ``HARQ_OUT_ADDR``
+     - Combined LLRs written back (decode with store)
+   * - 0x30
+     - ``IN_LEN``
+     - Input length in bytes
+   * - 0x34
+     - ``OUT_LEN``
+     - Output length in bytes
+   * - 0x38
+     - ``STATUS_LEN``
+     - Status buffer length in bytes
+   * - 0x3C
+     - ``HARQ_LEN``
+     - Length of each HARQ buffer in bytes
+
+Buffers may start at any byte address. Address bits above bit 39 must be 0.
+Let K_0 and K_1 be the kept parity bits of a column for the two components, N the
+parity steps of a column, and C the CRC length. A job needs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Buffer
+     - Bytes needed
+   * - Encode input
+     - L·(T−C)/8
+   * - Encode output
+     - ceil((L·T + (L+m_sc)·(K_0+K_1)) / 8)
+   * - Decode input
+     - L·T + (L+m_sc)·(K_0+K_1)
+   * - Decode output
+     - L·(T−C)/8
+   * - Decode status
+     - 4·L
+   * - HARQ input and output (if used)
+     - L·T + (L+m_sc)·2N
+
+A job whose buffers are shorter completes with ``LENGTH_ERROR`` and no block before
+any transfer. Unused buffers are not checked. Every write is checked against the bounds
+of its buffer, registered when the job starts, and a write outside them is never issued.
+
+Completion record
+-----------------
+
+A completion record is 32 bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Offset
+     - Field
+     - Meaning
+   * - 0x00
+     - ``TAG``
+     - The descriptor's tag (0 for a descriptor that could not be read)
+   * - 0x04
+     - ``STATUS``
+     - [7:0] status code, [9:8] operation, [31:16] ring index of the descriptor
+   * - 0x08
+     - ``BLOCKS``
+     - Target blocks completed and written (encode: blocks read and encoded)
+   * - 0x0C
+     - ``CRC_PASSES``
+     - Blocks whose CRC passed
+   * - 0x10
+     - ``CALLS``
+     - Component decoder calls of the job
+   * - 0x14
+     - ``MEM_ACCESSES``
+     - Store accesses of the job's calls, 2·T/16 + ceil(N/32) per call
+   * - 0x18
+     - reserved
+     - 0
+   * - 0x1C
+     - reserved
+     - 0
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``OK``
+     - Every block done
+   * - 1
+     - ``PROFILE_EMPTY``
+     - The profile slot held no committed profile; nothing was transferred
+   * - 2
+     - ``LENGTH_ERROR``
+     - A buffer is too short; nothing was transferred
+   * - 3
+     - ``BUS_ERROR``
+     - A transfer of the job got SLVERR or DECERR; blocks written before it are counted
+   * - 4
+     - ``ABORTED``
+     - The queue was aborted; blocks written before it are counted
+   * - 5
+     - ``DESC_ERROR``
+     - The descriptor could not be read; the queue halts after this record
+   * - 6
+     - ``BAD_DESCRIPTOR``
+     - The operation field is neither 1 nor 2, or L is 0; nothing was transferred
+
+Block status word
+-----------------
+
+A decode job writes one 32-bit word per target block t at ``STATUS_ADDR`` + 4t, after
+the block's payload.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Bits
+     - Meaning
+   * - [1:0]
+     - CRC result: 0 no CRC (C = 0), 1 pass, 2 fail
+   * - [3:2]
+     - Stop reason: 0 all I_H sweeps, 1 CRC pass, 2 no change over a sweep
+   * - [11:8]
+     - Sweeps run
+   * - [24:16]
+     - Component calls used for this target block
+   * - others
+     - 0
+
+Data formats
+------------
+
+Payload
+  Block t's T−C payload bits, bit i at byte i/8, bit i mod 8 (first bit in the least
+  significant bit). Encode input and decode output hold block t at offset t·(T−C)/8.
+
+Transmission stream
+  Transmissions t = 0 .. L+m_sc−1 in order. Transmission t holds the T systematic bits
+  of block t (only for t < L, payload then CRC), then the kept parity bits of upper
+  column t in step order, then those of lower column t. The encoder writes the whole
+  chain as one bit stream, bit i at byte i/8, bit i mod 8, with the last byte padded
+  with zeros.
+
+LLR bytes
+  The decoder reads one signed byte per bit of the transmission stream, in the same
+  order, with no padding. A positive value means 0. Each byte is saturated to −31..+31
+  on entry.
+
+HARQ buffer
+  One signed byte per bit of every transmission with punctured parity restored as 0:
+  transmission t starts at byte min(t, L)·T + t·2N and holds T systematic bytes (t < L),
+  then N upper and N lower parity bytes. With combine set, each received byte is added
+  to the HARQ input byte with saturation to −128..+127, and the sum is what is decoded
+  (then saturated to −31..+31). With store set, the sums are written to the HARQ output
+  buffer; without combine, the received bytes themselves (erasures as 0). The HARQ
+  input is never written, so a job that fails can be retried from the same values.
+  The two addresses may be equal, in which case a failed job leaves the buffer partly
+  combined.
+
+The code construction and the CRC are specified in :doc:`fixed_point`.
+
+Errors, aborts and halts
+------------------------
+
+Bus error
+  A SLVERR or DECERR response on any transfer of a job marks the job. It stops at its
+  next call boundary (encode: block boundary), drains every outstanding transfer,
+  drops its unfinished blocks and completes with ``BUS_ERROR``.
+
+Abort
+  Writing 1 to ``Q_CTRL.ABORT`` stops fetching from the queue and clears ENABLE. Every
+  fetched job of the queue stops at its next call boundary, including one whose window
+  holds unfinished target blocks, keeps the blocks already written, drains its
+  transfers and completes in ring order with ``ABORTED``. Fetched jobs not yet started
+  complete as ``ABORTED`` with no blocks. Descriptors posted but not fetched are
+  discarded: ``Q_ABORT_FIRST`` receives ``Q_DESC_HEAD`` and ``Q_ABORT_COUNT`` the number
+  of discarded descriptors, and ``Q_DESC_HEAD`` moves to ``Q_DESC_TAIL``. ABORT_DONE is
+  set once every record of the queue is written, and the queue stays disabled until you
+  enable it again.
+
+Descriptor read error
+  The queue stops fetching. Every job fetched before the failed descriptor completes
+  normally in ring order, then the failed entry's record is written with
+  ``DESC_ERROR``, then the queue halts with cause 1. ``Q_DESC_HEAD`` points past the
+  failed entry.
+
+Completion write error
+  The queue halts with cause 2. The record is not counted in ``Q_CPL_HEAD``. Pending
+  and later records of the queue are dropped and counted in ``Q_DROPPED``. Jobs still
+  running stop at their next call boundary.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - Doorbell while a fetch of the same queue is in progress
+     - Both take effect. The fetch in progress completes, and the new tail is seen by
+       the next fetch decision.
+   * - Commit while a job copies the same profile slot
+     - The commit waits for the copy to end. The job runs with the old profile.
+   * - Job starting while a commit to its profile slot waits or runs
+     - The copy waits for the commit to end and takes the new profile.
+   * - Shadow write while a commit is busy
+     - SLVERR, no effect.
+   * - Abort while a completion record of the queue is being written
+     - The write completes and counts. Records after it are ``ABORTED`` records.
+   * - Abort while a descriptor fetch of the queue is in flight
+     - The fetched descriptor becomes a job that completes as ``ABORTED`` with no
+       blocks. The descriptors after it are discarded.
+   * - Two writes to one register
+     - AXI4-Lite writes are taken one at a time in arrival order, and the later
+       value stands.
+   * - Read and write on the register port in one cycle
+     - Order free. Each sees the register either before or after the write.
+   * - ``Q_CPL_TAIL`` write in the cycle a record is counted
+     - Both take effect, and the interrupt conditions use the new values in the next
+       cycle.
+   * - Reset during traffic
+     - Everything returns to the reset state at the next clock edge. Memory contents
+       written so far stay. The interconnect must be reset too.
+   * - Two queues ready in one class
+     - Round robin, starting after the queue served last.
+   * - Encode and decode jobs at once
+     - Independent. Encode jobs use the encoder, decode jobs the cores.
