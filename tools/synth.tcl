@@ -1,0 +1,69 @@
+# Full-size synthesis of one build
+
+# Take the top, file list, output folder, SDC and thread count, then the
+# Liberty files with the standard cells first, because the first sets the units
+lassign $argv top file_list output_dir sdc_file threads
+set libraries [lrange $argv 5 end]
+
+# Expand a file list and the lists it names
+set include_dirs {}
+
+proc list_sources {path} {
+  global include_dirs
+  set channel [open $path]
+  set text [regsub -all -line {(//|#).*$} [read $channel] ""]
+  close $channel
+  set words [regexp -all -inline {\S+} $text]
+  set sources {}
+  for {set index 0} {$index < [llength $words]} {incr index} {
+    set word [lindex $words $index]
+    if {$word eq "-f"} {
+      incr index
+      lappend sources {*}[list_sources [lindex $words $index]]
+    } elseif {$word eq "-F"} {
+      incr index
+      set nested [file join [file dirname $path] [lindex $words $index]]
+      lappend sources {*}[list_sources $nested]
+    } elseif {[string match "+incdir+*" $word]} {
+      lappend include_dirs {*}[lrange [split $word +] 2 end]
+    } elseif {[string index $word 0] in {- +}} {
+      error "$path: option $word is not handled here"
+    } else {
+      lappend sources $word
+    }
+  }
+  return $sources
+}
+
+# Keep register polarity so that the equivalence check can pair registers
+set_design_rules -same_polarity
+
+# Read cells, design and constraints
+set_thread_count $threads
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*} $libraries
+set sources [list_sources $file_list]
+set include_options {}
+foreach dir $include_dirs {
+  if {$dir ne ""} {
+    lappend include_options -include $dir
+  }
+}
+read_rtl -top $top -define HNL_ASIC_MACROS {*}$include_options {*}$sources
+link_design $top
+read_sdc $sdc_file
+
+synthesize
+
+# Write the netlist and reports
+write_netlist $output_dir/$top.v
+report_design_area > $output_dir/area.rpt
+report_cell_usage > $output_dir/cells.rpt
+report_memories > $output_dir/memories.rpt
+report_checks -path_count 20 > $output_dir/timing.rpt
+report_worst_slack -max > $output_dir/worst_slack.rpt
+report_wns > $output_dir/wns.rpt
+report_tns > $output_dir/tns.rpt
+report_worst_slack -max
+report_wns
+report_tns
+report_design_area
