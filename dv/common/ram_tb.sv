@@ -1,0 +1,129 @@
+// RAM wrappers testbench
+
+module ram_tb;
+
+  localparam int NUM_CHECKERS = 5;
+  localparam int TIMEOUT_CYCLES = 200000;
+
+  logic clk;
+  logic four_state;
+  logic probe;
+  logic [NUM_CHECKERS-1:0] done;
+  int checks[NUM_CHECKERS];
+  int errors[NUM_CHECKERS];
+
+  initial clk = 1'b0;
+
+  always #5 clk = !clk;
+
+  // Registers in every view
+  ram_1r1w_check #(
+      .NAME ("ram_1r1w 32x16"),
+      .DEPTH(32),
+      .WIDTH(16)
+  ) u_small_1r1w (
+      .i_clk       (clk),
+      .i_four_state(four_state),
+      .o_done      (done[0]),
+      .o_checks    (checks[0]),
+      .o_errors    (errors[0])
+  );
+
+  // Four rows of 128x64 macros in the macro view
+  ram_1r1w_check #(
+      .NAME          ("ram_1r1w 448x56"),
+      .DEPTH         (448),
+      .WIDTH         (56),
+      .EXPECT_MACROS (1'b1),
+      .EXPECT_ROWS   (4),
+      .EXPECT_COLUMNS(1)
+  ) u_deep_1r1w (
+      .i_clk       (clk),
+      .i_four_state(four_state),
+      .o_done      (done[1]),
+      .o_checks    (checks[1]),
+      .o_errors    (errors[1])
+  );
+
+  // Two columns of 64x64 macros in the macro view
+  ram_1r1w_check #(
+      .NAME          ("ram_1r1w 64x100"),
+      .DEPTH         (64),
+      .WIDTH         (100),
+      .EXPECT_MACROS (1'b1),
+      .EXPECT_ROWS   (1),
+      .EXPECT_COLUMNS(2)
+  ) u_wide_1r1w (
+      .i_clk       (clk),
+      .i_four_state(four_state),
+      .o_done      (done[2]),
+      .o_checks    (checks[2]),
+      .o_errors    (errors[2])
+  );
+
+  ram_1rw_check #(
+      .NAME ("ram_1rw 16x8"),
+      .DEPTH(16),
+      .WIDTH(8)
+  ) u_small_1rw (
+      .i_clk   (clk),
+      .o_done  (done[3]),
+      .o_checks(checks[3]),
+      .o_errors(errors[3])
+  );
+
+  // Five rows and two columns of 64x21 macros in the macro view
+  ram_1rw_check #(
+      .NAME          ("ram_1rw 300x40"),
+      .DEPTH         (300),
+      .WIDTH         (40),
+      .EXPECT_MACROS (1'b1),
+      .EXPECT_ROWS   (5),
+      .EXPECT_COLUMNS(2)
+  ) u_large_1rw (
+      .i_clk   (clk),
+      .o_done  (done[4]),
+      .o_checks(checks[4]),
+      .o_errors(errors[4])
+  );
+
+  initial begin
+    int total_checks;
+    int total_errors;
+
+    // Find out whether X can be seen at all
+    probe = 1'bx;
+    four_state = $isunknown(probe);
+`ifdef HNL_ASIC_MACROS
+    $display("ram_tb: macro view, %0s simulator", four_state ? "four-state" : "two-state");
+`else
+    $display("ram_tb: register view, %0s simulator", four_state ? "four-state" : "two-state");
+`endif
+    if ($test$plusargs("four_state") && !four_state) begin
+      $fatal(1, "ram_tb: FAIL, +four_state given but X is not visible");
+    end
+
+    // Wait for every checker or the time limit
+    fork
+      wait (&done);
+      begin
+        repeat (TIMEOUT_CYCLES) @(posedge clk);
+        $fatal(1, "ram_tb: FAIL, timed out with checkers done %b", done);
+      end
+    join_any
+    disable fork;
+
+    total_checks = 0;
+    total_errors = 0;
+    for (int index = 0; index < NUM_CHECKERS; index++) begin
+      total_checks += checks[index];
+      total_errors += errors[index];
+    end
+    if (total_errors != 0 || total_checks == 0) begin
+      $fatal(1, "ram_tb: FAIL, %0d errors in %0d checks", total_errors, total_checks);
+    end
+    $display("ram_tb: PASS, %0d checks", total_checks);
+    $finish;
+  end
+
+endmodule

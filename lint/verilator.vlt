@@ -1,0 +1,8 @@
+`verilator_config
+
+// The package serves every unit, so each build uses only part of it.
+lint_off -rule UNUSEDPARAM -file "*rtl/hnl_pkg.sv"
+
+// Field names such as queue match C++ words, which only matters to the
+// generated model, and Verilator renames them there.
+lint_off -rule SYMRSVDWORD -file "*rtl/hnl_pkg.sv"
