@@ -303,10 +303,12 @@ package hnl_pkg;
   localparam int DESC_OP_LSB = 0;
   localparam int DESC_OP_W = 2;
   localparam int DESC_PROFILE_LSB = 4;
+  localparam int DESC_PROFILE_W = PROFILE_IDX_W;
   localparam int DESC_FLAG_ET_BIT = 8;
   localparam int DESC_FLAG_HARQ_COMBINE_BIT = 9;
   localparam int DESC_FLAG_HARQ_STORE_BIT = 10;
   localparam int DESC_CHAIN_LSB = 16;
+  localparam int DESC_CHAIN_W = CHAIN_W;
 
   // ---------------------------------------------------------------------------
   // Completion record (32 bytes)
@@ -324,8 +326,11 @@ package hnl_pkg;
 
   // STATUS word fields
   localparam int CPL_STATUS_CODE_LSB = 0;
+  localparam int CPL_STATUS_CODE_W = 8;
   localparam int CPL_STATUS_OP_LSB = 8;
+  localparam int CPL_STATUS_OP_W = 2;
   localparam int CPL_STATUS_RING_IDX_LSB = 16;
+  localparam int CPL_STATUS_RING_IDX_W = RING_IDX_W;
 
   // ---------------------------------------------------------------------------
   // Register map (AXI4-Lite, 32-bit registers, byte offsets)
@@ -344,8 +349,11 @@ package hnl_pkg;
 
   // CONFIG fields (read only)
   localparam int CONFIG_CORES_LSB = 0;
+  localparam int CONFIG_CORES_W = 8;
   localparam int CONFIG_QUEUES_LSB = 8;
+  localparam int CONFIG_QUEUES_W = 8;
   localparam int CONFIG_PROFILES_LSB = 16;
+  localparam int CONFIG_PROFILES_W = 8;
 
   // CTRL fields
   localparam int CTRL_ENABLE_BIT = 0;
@@ -374,36 +382,52 @@ package hnl_pkg;
 
   // SH_CODE fields
   localparam int SH_CODE_K_LSB = 0;
+  localparam int SH_CODE_K_W = K_W;
   localparam int SH_CODE_M_LSB = 8;
+  localparam int SH_CODE_M_W = M_W;
   localparam int SH_CODE_J_LSB = 16;
+  localparam int SH_CODE_J_W = J_W;
   localparam int SH_CODE_MSC_LSB = 20;
+  localparam int SH_CODE_MSC_W = MSC_W;
   localparam int SH_CODE_W_LSB = 24;
+  localparam int SH_CODE_W_W = WIN_W;
 
   // SH_BLOCK fields
   localparam int SH_BLOCK_T_LSB = 0;
+  localparam int SH_BLOCK_T_W = T_W;
   localparam int SH_BLOCK_CRC_SEL_LSB = 16;
+  localparam int SH_BLOCK_CRC_SEL_W = CRC_SEL_W;
 
   // SH_SCHED fields
   localparam int SH_SCHED_IV_LSB = 0;
+  localparam int SH_SCHED_IV_W = IV_W;
   localparam int SH_SCHED_IH_LSB = 4;
+  localparam int SH_SCHED_IH_W = IH_W;
   localparam int SH_SCHED_MIN_SWEEPS_LSB = 8;
+  localparam int SH_SCHED_MIN_SWEEPS_W = IH_W;
   localparam int SH_SCHED_OFFSET_LSB = 16;
+  localparam int SH_SCHED_OFFSET_W = OFFSET_W;
   localparam int SH_SCHED_SCALE_LSB = 24;
+  localparam int SH_SCHED_SCALE_W = SCALE_W;
 
   // SH_PUNCT fields
   localparam int SH_PUNCT_PERIOD_LSB = 0;
+  localparam int SH_PUNCT_PERIOD_W = PUNCT_PERIOD_W;
 
   // SH_TAPS_G<i>_LO holds taps 0..3 and SH_TAPS_G<i>_HI taps 4..5, one per byte
   localparam int SH_TAP_STRIDE_BITS = 8;
 
   // COMMIT fields (write)
   localparam int COMMIT_SLOT_LSB = 0;
+  localparam int COMMIT_SLOT_W = PROFILE_IDX_W;
 
   // COMMIT_STATUS fields (read only)
   localparam int COMMIT_BUSY_BIT = 0;
   localparam int COMMIT_DONE_BIT = 1;
   localparam int COMMIT_ERROR_LSB = 8;
+  localparam int COMMIT_ERROR_W = 8;
   localparam int COMMIT_SLOT_STATUS_LSB = 16;
+  localparam int COMMIT_SLOT_STATUS_W = PROFILE_IDX_W;
   localparam int COMMIT_DETAIL_LSB = 20;
   localparam int COMMIT_DETAIL_W = 12;
 
@@ -463,6 +487,7 @@ package hnl_pkg;
   localparam int Q_STATUS_ABORT_DONE_BIT = 3;
   localparam int Q_STATUS_IRQ_BIT = 4;
   localparam int Q_STATUS_CAUSE_LSB = 8;
+  localparam int Q_STATUS_CAUSE_W = 4;
 
   typedef enum logic [3:0] {
     Q_CAUSE_NONE = 4'd0,
