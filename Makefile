@@ -10,6 +10,7 @@ JOBS ?= $(shell nproc)
 
 # Shipped builds as top:filelist
 BUILDS := hnl_common_lint_top:lint/hnl_common_lint.f
+BUILDS += hnl_engine:rtl/engine/hnl_engine.f
 
 # Builds for make synth, full size and outside CI
 SYNTH_BUILDS ?= $(BUILDS)

@@ -1,0 +1,97 @@
+// Threshold engine check minima
+
+module hnl_engine_check
+  import hnl_pkg::*;
+  import hnl_engine_pkg::*;
+(
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  hnl_eng_row_t                                        i_row,
+    input  hnl_eng_ctx_t                                        i_ctx,
+    input  hnl_eng_min_t        [ROW_STEPS-1:0][NUM_GROUPS-1:0] i_groups,
+    input  logic                [ROW_STEPS-1:0]                 i_parity,
+    input  hnl_eng_member_row_t                                 i_vote_members,
+    output hnl_eng_row_t                                        o_row,
+    output hnl_eng_ctx_t                                        o_ctx,
+    output hnl_eng_check_row_t                                  o_checks,
+    output hnl_eng_member_row_t                                 o_vote_members,
+    output hnl_eng_window_sel_t [ NUM_TAPS-1:0]                 o_check_sels
+);
+
+  hnl_eng_row_t row_r;
+  hnl_eng_ctx_t ctx_r;
+  hnl_eng_check_row_t checks_r;
+  hnl_eng_member_row_t vote_members_r;
+  hnl_eng_check_row_t checks;
+  hnl_eng_window_sel_t [NUM_TAPS-1:0] check_sels_r;
+
+  // Merge the seven groups in three levels
+  always_comb begin
+    hnl_eng_min_t low;
+    hnl_eng_min_t high;
+    for (int check = 0; check < ROW_STEPS; check++) begin
+      low = min_merge(
+        min_merge(
+          i_groups[check][0], i_groups[check][1]
+        ),
+        min_merge(
+          i_groups[check][2], i_groups[check][3])
+      );
+      high = min_merge(min_merge(i_groups[check][4], i_groups[check][5]),
+                       i_groups[check][NUM_TAP_GROUPS]);
+      checks[check].minima = min_merge(low, high);
+      checks[check].parity = i_parity[check];
+    end
+  end
+
+  // Register the row
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_r <= '0;
+    end else begin
+      row_r <= i_row;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_row.valid) begin
+      checks_r <= checks;
+    end
+    if (i_row.valid && i_row.vote) begin
+      vote_members_r <= i_vote_members;
+    end
+    if (i_row.valid && i_row.first) begin
+      ctx_r <= i_ctx;
+      for (int tap = 0; tap < NUM_TAPS; tap++) begin
+        check_sels_r[tap] <= window_select(i_ctx.check_delay[tap]);
+      end
+    end
+  end
+
+  assign o_row = row_r;
+  assign o_ctx = ctx_r;
+  assign o_checks = checks_r;
+  assign o_vote_members = vote_members_r;
+  assign o_check_sels = check_sels_r;
+
+  // Assertions
+  a_minima_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row.valid |-> checks_ordered(o_checks))
+  else $error("%m: min2 below min1");
+
+  a_row_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row.valid |-> !$isunknown(o_checks))
+  else $error("%m: check summary is X");
+
+  function automatic logic checks_ordered(hnl_eng_check_row_t row);
+    logic ordered;
+    ordered = 1'b1;
+    for (int check = 0; check < ROW_STEPS; check++) begin
+      if (row[check].minima.min2 < row[check].minima.min1) begin
+        ordered = 1'b0;
+      end
+    end
+    return ordered;
+  endfunction
+
+endmodule

@@ -1,0 +1,204 @@
+// Threshold engine definitions
+
+package hnl_engine_pkg;
+
+  import hnl_pkg::*;
+
+  // Members of one check
+  localparam int NUM_TAPS = K_MAX * J_MAX;
+  localparam int MEMBER_W = 5;
+  localparam int PARITY_MEMBER = NUM_TAPS;
+  localparam int GROUP_TAPS = 4;
+  localparam int NUM_TAP_GROUPS = NUM_TAPS / GROUP_TAPS;
+  localparam int NUM_GROUPS = NUM_TAP_GROUPS + 1;
+
+  // Rows of eight time steps
+  localparam int ROW_STEPS = STEPS_PER_ROW;
+  localparam int ROT_W = 3;
+  localparam int ROW_LANES = ROW_STEPS * K_MAX;
+  localparam int ROW_W = 8;
+
+  // A delay of up to 8*ceil(M_MAX/8) = 64 steps reaches eight rows back
+  localparam int HIST_ROWS = (M_MAX + ROW_STEPS) / ROW_STEPS;
+  localparam int HIST_SEL_W = 4;
+  localparam int DELAY_W = 7;
+
+  // Gearbox units of eight positions
+  localparam int UNIT_LANES = 8;
+  localparam int UNIT_W = 4;
+  localparam int IN_UNITS = 6;
+  localparam int BEAT_UNITS = LANES / UNIT_LANES;
+  localparam int OUT_UNITS = 8;
+  localparam int PAR_FIFO_DEPTH = 2;
+  localparam int CREDIT_W = 3;
+  localparam int CREDIT_MAX = BEAT_UNITS;
+
+  // Call counters
+  localparam int BEAT_W = GROUP_W + 1;
+  localparam int PAR_COUNT_W = 6;
+  localparam int CALL_UNITS_W = T_W - 2;
+
+  // One input position
+  typedef struct packed {
+    logic known_zero;
+    logic signed [LLR_W-1:0] llr;
+    logic signed [EXT_W-1:0] apriori;
+  } hnl_eng_lane_t;
+
+  // One check member in the error domain
+  typedef struct packed {
+    logic known_zero;
+    logic hard;
+    logic sign;
+    logic [MAG_W-1:0] mag;
+  } hnl_eng_member_t;
+
+  localparam int MEMBER_BITS = $bits(hnl_eng_member_t);
+
+  typedef hnl_eng_member_t [ROW_STEPS-1:0][K_MAX-1:0] hnl_eng_member_row_t;
+  typedef hnl_eng_member_t [ROW_STEPS-1:0] hnl_eng_parity_row_t;
+
+  // Two smallest magnitudes and the holder of the smallest
+  typedef struct packed {
+    logic [MAG_W-1:0] min1;
+    logic [MAG_W-1:0] min2;
+    logic [MEMBER_W-1:0] index;
+  } hnl_eng_min_t;
+
+  // Check summary: minima and the sign product including the syndrome
+  typedef struct packed {
+    hnl_eng_min_t minima;
+    logic parity;
+  } hnl_eng_check_t;
+
+  localparam int CHECK_BITS = $bits(hnl_eng_check_t);
+
+  typedef hnl_eng_check_t [ROW_STEPS-1:0] hnl_eng_check_row_t;
+
+  // Row position in its call
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic vote;
+    logic vote_first;
+    logic [ROW_W-1:0] index;
+  } hnl_eng_row_t;
+
+  // One-hot window select of one tap: the newer of its two rows and the rotation
+  typedef struct packed {
+    logic [HIST_ROWS:0]   row;
+    logic [ROW_STEPS-1:0] rotate;
+  } hnl_eng_window_sel_t;
+
+  // Call context, loaded at call start and carried with the first row
+  typedef struct packed {
+    logic slot;
+    hnl_comp_e comp;
+    logic [K_W-1:0] k;
+    logic [OFFSET_W-1:0] offset;
+    logic [SCALE_W-1:0] scale;
+    logic [T_W-1:0] t_len;
+    logic [STEP_W-1:0] n_par;
+    logic [CALL_UNITS_W-1:0] unit_count;
+    logic [BEAT_W-1:0] beats;
+    logic [PAR_COUNT_W-1:0] par_words;
+    logic [ROW_W-1:0] rows;
+    logic [ROW_W-1:0] info_rows;
+    logic [ROW_W-1:0] par_rows;
+    logic [HIST_SEL_W-1:0] vote_delay;
+    logic [NUM_TAPS-1:0] tap_valid;
+    logic [NUM_TAPS-1:0][TAP_W-1:0] tap_delay;
+    logic [NUM_TAPS-1:0][DELAY_W-1:0] check_delay;
+  } hnl_eng_ctx_t;
+
+  // Vote result of one position
+  typedef struct packed {
+    logic written;
+    logic xhat;
+    logic signed [EXT_W-1:0] ext;
+  } hnl_eng_result_t;
+
+  typedef hnl_eng_result_t [ROW_STEPS-1:0][K_MAX-1:0] hnl_eng_result_row_t;
+
+  // Output unit tag
+  typedef struct packed {
+    logic slot;
+    hnl_comp_e comp;
+    logic last;
+  } hnl_eng_unit_tag_t;
+
+  localparam hnl_eng_member_t KNOWN_ZERO_MEMBER = '{
+      known_zero: 1'b1,
+      hard: 1'b0,
+      sign: 1'b0,
+      mag: MAG_W'(MAG_INF)
+  };
+
+  // Decode a delay in steps into a window select
+  function automatic hnl_eng_window_sel_t window_select(logic [DELAY_W-1:0] delay);
+    hnl_eng_window_sel_t select;
+    for (int row = 0; row <= HIST_ROWS; row++) begin
+      select.row[row] = (delay[DELAY_W-1:ROT_W] == (DELAY_W - ROT_W)'(row));
+    end
+    for (int rotate = 0; rotate < ROW_STEPS; rotate++) begin
+      select.rotate[rotate] = (delay[ROT_W-1:0] == ROT_W'(rotate));
+    end
+    return select;
+  endfunction
+
+  // Member from a channel LLR and a bit-domain a-priori
+  function automatic hnl_eng_member_t info_member(logic signed [LLR_W-1:0] llr,
+                                                  logic signed [EXT_W-1:0] apriori);
+    hnl_eng_member_t member;
+    logic hard;
+    logic [LLR_W-1:0] llr_mag;
+    logic signed [REL_W-1:0] apriori_err;
+    logic signed [REL_W-1:0] rel;
+    hard = llr[LLR_W-1];
+    llr_mag = hard ? LLR_W'(-llr) : LLR_W'(llr);
+    apriori_err = hard ? -REL_W'(apriori) : REL_W'(apriori);
+    rel = REL_W'(llr_mag) + apriori_err;
+    member.known_zero = 1'b0;
+    member.hard = hard;
+    member.sign = rel[REL_W-1];
+    member.mag = rel[REL_W-1] ? MAG_W'(-rel) : MAG_W'(rel);
+    return member;
+  endfunction
+
+  // Member from a parity LLR, whose reliability is never negative
+  function automatic hnl_eng_member_t parity_member(logic signed [LLR_W-1:0] llr);
+    hnl_eng_member_t member;
+    member.known_zero = 1'b0;
+    member.hard = llr[LLR_W-1];
+    member.sign = 1'b0;
+    member.mag = llr[LLR_W-1] ? MAG_W'(-llr) : MAG_W'(llr);
+    return member;
+  endfunction
+
+  // Leaf of a min tree
+  function automatic hnl_eng_min_t min_leaf(logic [MAG_W-1:0] mag, logic excluded,
+                                            logic [MEMBER_W-1:0] index);
+    hnl_eng_min_t leaf;
+    leaf.min1  = excluded ? MAG_W'(MAG_INF) : mag;
+    leaf.min2  = MAG_W'(MAG_INF);
+    leaf.index = index;
+    return leaf;
+  endfunction
+
+  // Merge two min pairs
+  function automatic hnl_eng_min_t min_merge(hnl_eng_min_t a, hnl_eng_min_t b);
+    hnl_eng_min_t merged;
+    logic a_first;
+    a_first = (a.min1 <= b.min1);
+    merged.min1 = a_first ? a.min1 : b.min1;
+    merged.index = a_first ? a.index : b.index;
+    if (a_first) begin
+      merged.min2 = (a.min2 <= b.min1) ? a.min2 : b.min1;
+    end else begin
+      merged.min2 = (b.min2 <= a.min1) ? b.min2 : a.min1;
+    end
+    return merged;
+  endfunction
+
+endpackage
