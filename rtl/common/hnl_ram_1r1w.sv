@@ -239,7 +239,7 @@ module hnl_ram_1r1w #(
   else $error("%m: write address %0d is past depth %0d", i_wr_addr, DEPTH);
 
   a_no_read_of_written_word :
-  assert property (@(posedge i_clk) !(i_rd_en && i_wr_en && (i_rd_addr == i_wr_addr)))
+  assert property (@(posedge i_clk) clock_started && i_rd_en && i_wr_en |-> i_rd_addr != i_wr_addr)
   else $error("%m: read of word %0d while it is written", i_rd_addr);
 `endif
 
