@@ -1,0 +1,3 @@
+-f rtl/dma/hnl_dma.f
+dv/dma/hnl_axi_mem.sv
+dv/dma/tb_dma.sv

@@ -1,0 +1,890 @@
+// DMA unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_dma;
+
+  import hnl_pkg::*;
+  import hnl_dma_pkg::*;
+
+  localparam int CORES = NUM_CORES;
+  localparam int WR_PORTS = NUM_WR_DIRECT + CORES;
+  localparam int BUFFERS = 2;
+  localparam longint READ_BASE = 64'h01_0000_0000;
+  localparam longint READ_SPAN = 64'h0100_0000;
+  localparam longint WRITE_BASE = 64'h02_0000_0000;
+  localparam longint WINDOW_SPAN = 64'h0010_0000;
+  localparam int BOUNDS_BYTES = 96 * 1024;
+  localparam int UNBOUND_JOB = 31;
+  localparam int TIMEOUT_CYCLES = 400000;
+
+  typedef struct {
+    longint addr;
+    int bytes;
+  } rd_req_t;
+
+  typedef struct {
+    longint addr;
+    int bytes;
+    int job;
+    int buffer;
+    int seed;
+    bit oob;
+    bit error;
+  } wr_req_t;
+
+  typedef struct {
+    longint start;
+    longint stop;
+  } range_t;
+
+  logic clk;
+  logic rst_n;
+
+  // Read clients
+  logic rd_req_valid[NUM_RD_CLIENTS];
+  logic rd_req_ready[NUM_RD_CLIENTS];
+  hnl_dma_req_t rd_req[NUM_RD_CLIENTS];
+  logic rd_data_valid[NUM_RD_CLIENTS];
+  logic rd_data_ready[NUM_RD_CLIENTS];
+  hnl_dma_rdata_t rd_data[NUM_RD_CLIENTS];
+
+  // Write ports as the testbench sees them: three direct clients, then the cores
+  logic wr_req_valid[WR_PORTS];
+  logic wr_req_ready[WR_PORTS];
+  hnl_dma_wreq_t wr_req[WR_PORTS];
+  logic wr_data_valid[WR_PORTS];
+  logic wr_data_ready[WR_PORTS];
+  hnl_dma_wdata_t wr_data[WR_PORTS];
+  logic wr_resp_valid[WR_PORTS];
+  hnl_dma_wresp_t wr_resp[WR_PORTS];
+
+  // DUT side of the write ports
+  logic direct_req_valid[NUM_WR_DIRECT];
+  logic direct_req_ready[NUM_WR_DIRECT];
+  hnl_dma_wreq_t direct_req[NUM_WR_DIRECT];
+  logic direct_data_valid[NUM_WR_DIRECT];
+  logic direct_data_ready[NUM_WR_DIRECT];
+  hnl_dma_wdata_t direct_data[NUM_WR_DIRECT];
+  logic direct_resp_valid[NUM_WR_DIRECT];
+  hnl_dma_wresp_t direct_resp[NUM_WR_DIRECT];
+  logic blk_req_valid[CORES];
+  logic blk_req_ready[CORES];
+  hnl_dma_wreq_t blk_req[CORES];
+  logic blk_data_valid[CORES];
+  logic blk_data_ready[CORES];
+  hnl_dma_wdata_t blk_data[CORES];
+  logic blk_resp_valid[CORES];
+  hnl_dma_wresp_t blk_resp[CORES];
+
+  // Bounds table writes
+  logic bounds_wr_valid;
+  logic [JOB_ID_W-1:0] bounds_wr_job;
+  hnl_wbuf_e bounds_wr_buf;
+  hnl_bounds_t bounds_wr;
+
+  // AXI4
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [AXI_LEN_W-1:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awvalid;
+  logic awready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [AXI_ID_W-1:0] arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [AXI_LEN_W-1:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arvalid;
+  logic arready;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+  logic dma_idle;
+
+  // Testbench state
+  rd_req_t rd_todo[NUM_RD_CLIENTS][$];
+  rd_req_t rd_sent[NUM_RD_CLIENTS][$];
+  int rd_beat[NUM_RD_CLIENTS];
+  wr_req_t wr_todo[WR_PORTS][$];
+  wr_req_t wr_data_todo[WR_PORTS][$];
+  wr_req_t wr_wait[WR_PORTS][$];
+  int wr_beat[WR_PORTS];
+  longint cursor[WR_PORTS][BUFFERS];
+  longint bound_base[WR_PORTS][BUFFERS];
+  range_t checked[$];
+  byte unsigned expect_mem[longint];
+  int ready_percent;
+  int valid_percent;
+  int failures;
+  int phase_failures;
+  int phases_passed;
+  int phases_failed;
+  int reads_checked;
+  int writes_checked;
+  int seed_counter;
+
+  always #5 clk = ~clk;
+
+  // Map the testbench write ports onto the DUT
+  for (genvar port = 0; port < NUM_WR_DIRECT; port++) begin : g_direct
+    assign direct_req_valid[port] = wr_req_valid[port];
+    assign wr_req_ready[port] = direct_req_ready[port];
+    assign direct_req[port] = wr_req[port];
+    assign direct_data_valid[port] = wr_data_valid[port];
+    assign wr_data_ready[port] = direct_data_ready[port];
+    assign direct_data[port] = wr_data[port];
+    assign wr_resp_valid[port] = direct_resp_valid[port];
+    assign wr_resp[port] = direct_resp[port];
+  end
+
+  for (genvar core = 0; core < CORES; core++) begin : g_core
+    assign blk_req_valid[core] = wr_req_valid[NUM_WR_DIRECT+core];
+    assign wr_req_ready[NUM_WR_DIRECT+core] = blk_req_ready[core];
+    assign blk_req[core] = wr_req[NUM_WR_DIRECT+core];
+    assign blk_data_valid[core] = wr_data_valid[NUM_WR_DIRECT+core];
+    assign wr_data_ready[NUM_WR_DIRECT+core] = blk_data_ready[core];
+    assign blk_data[core] = wr_data[NUM_WR_DIRECT+core];
+    assign wr_resp_valid[NUM_WR_DIRECT+core] = blk_resp_valid[core];
+    assign wr_resp[NUM_WR_DIRECT+core] = blk_resp[core];
+  end
+
+  hnl_dma #(
+      .NUM_CORES_P(CORES)
+  ) u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_rd_req_valid(rd_req_valid),
+      .o_rd_req_ready(rd_req_ready),
+      .i_rd_req(rd_req),
+      .o_rd_data_valid(rd_data_valid),
+      .i_rd_data_ready(rd_data_ready),
+      .o_rd_data(rd_data),
+      .i_wr_req_valid(direct_req_valid),
+      .o_wr_req_ready(direct_req_ready),
+      .i_wr_req(direct_req),
+      .i_wr_data_valid(direct_data_valid),
+      .o_wr_data_ready(direct_data_ready),
+      .i_wr_data(direct_data),
+      .o_wr_resp_valid(direct_resp_valid),
+      .o_wr_resp(direct_resp),
+      .i_blk_req_valid(blk_req_valid),
+      .o_blk_req_ready(blk_req_ready),
+      .i_blk_req(blk_req),
+      .i_blk_data_valid(blk_data_valid),
+      .o_blk_data_ready(blk_data_ready),
+      .i_blk_data(blk_data),
+      .o_blk_resp_valid(blk_resp_valid),
+      .o_blk_resp(blk_resp),
+      .i_bounds_wr_valid(bounds_wr_valid),
+      .i_bounds_wr_job(bounds_wr_job),
+      .i_bounds_wr_buf(bounds_wr_buf),
+      .i_bounds_wr(bounds_wr),
+      .o_m_axi_awid(awid),
+      .o_m_axi_awaddr(awaddr),
+      .o_m_axi_awlen(awlen),
+      .o_m_axi_awsize(awsize),
+      .o_m_axi_awburst(awburst),
+      .o_m_axi_awvalid(awvalid),
+      .i_m_axi_awready(awready),
+      .o_m_axi_wdata(wdata),
+      .o_m_axi_wstrb(wstrb),
+      .o_m_axi_wlast(wlast),
+      .o_m_axi_wvalid(wvalid),
+      .i_m_axi_wready(wready),
+      .i_m_axi_bid(bid),
+      .i_m_axi_bresp(bresp),
+      .i_m_axi_bvalid(bvalid),
+      .o_m_axi_bready(bready),
+      .o_m_axi_arid(arid),
+      .o_m_axi_araddr(araddr),
+      .o_m_axi_arlen(arlen),
+      .o_m_axi_arsize(arsize),
+      .o_m_axi_arburst(arburst),
+      .o_m_axi_arvalid(arvalid),
+      .i_m_axi_arready(arready),
+      .i_m_axi_rid(rid),
+      .i_m_axi_rdata(rdata),
+      .i_m_axi_rresp(rresp),
+      .i_m_axi_rlast(rlast),
+      .i_m_axi_rvalid(rvalid),
+      .o_m_axi_rready(rready),
+      .o_idle(dma_idle)
+  );
+
+  hnl_axi_mem #(
+      .ID_W(AXI_ID_W),
+      .ADDR_W(AXI_ADDR_W),
+      .DATA_W(AXI_DATA_W),
+      .MAX_READS(AXI_MAX_READS),
+      .MAX_WRITES(AXI_MAX_WRITES)
+  ) u_mem (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_awid(awid),
+      .i_awaddr(awaddr),
+      .i_awlen(awlen),
+      .i_awsize(awsize),
+      .i_awburst(awburst),
+      .i_awvalid(awvalid),
+      .o_awready(awready),
+      .i_wdata(wdata),
+      .i_wstrb(wstrb),
+      .i_wlast(wlast),
+      .i_wvalid(wvalid),
+      .o_wready(wready),
+      .o_bid(bid),
+      .o_bresp(bresp),
+      .o_bvalid(bvalid),
+      .i_bready(bready),
+      .i_arid(arid),
+      .i_araddr(araddr),
+      .i_arlen(arlen),
+      .i_arsize(arsize),
+      .i_arburst(arburst),
+      .i_arvalid(arvalid),
+      .o_arready(arready),
+      .o_rid(rid),
+      .o_rdata(rdata),
+      .o_rresp(rresp),
+      .o_rlast(rlast),
+      .o_rvalid(rvalid),
+      .i_rready(rready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic void fail(string message);
+    failures++;
+    phase_failures++;
+    $display("ERROR %0t: %s", $time, message);
+  endfunction
+
+  function automatic byte unsigned data_byte(int seed, int index);
+    int mixed;
+    mixed = seed * 37 + index * 11 + (index >> 5) * 3;
+    return byte'(mixed ^ (seed >> 3));
+  endfunction
+
+  function automatic int buffer_job(int port);
+    return port;
+  endfunction
+
+  function automatic hnl_wbuf_e buffer_kind(int port, int buffer);
+    if (buffer == 1) return WBUF_STATUS;
+    if (port == 0) return WBUF_CPL_RING;
+    if (port == 1) return WBUF_HARQ;
+    return WBUF_OUTPUT;
+  endfunction
+
+  function automatic longint window(int port, int buffer);
+    return WRITE_BASE + longint'(port * BUFFERS + buffer) * WINDOW_SPAN;
+  endfunction
+
+  function automatic bit in_error_block(longint addr);
+    return u_mem.block_resp(addr) != 2'b00;
+  endfunction
+
+  function automatic bit range_has_error(longint addr, int bytes);
+    for (longint block = addr >> 9; block <= (addr + bytes - 1) >> 9; block++) begin
+      if (u_mem.block_resp(block << 9) != 2'b00) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic byte unsigned expected_byte(longint addr);
+    if (expect_mem.exists(addr)) return expect_mem[addr];
+    return u_mem.pattern(addr);
+  endfunction
+
+  // Queue a read of one client
+  function automatic void add_read(int client, longint addr, int bytes);
+    rd_req_t req;
+    req.addr = addr;
+    req.bytes = bytes;
+    rd_todo[client].push_back(req);
+  endfunction
+
+  // Queue a write and record what memory must hold afterwards
+  function automatic void add_write(int port, int buffer, longint addr, int bytes, int job, bit oob);
+    wr_req_t req;
+    seed_counter++;
+    req.addr = addr;
+    req.bytes = bytes;
+    req.job = job;
+    req.buffer = buffer;
+    req.seed = seed_counter;
+    req.oob = oob;
+    req.error = oob || range_has_error(addr, bytes);
+    if (!oob) begin
+      for (int index = 0; index < bytes; index++) begin
+        if (!in_error_block(addr + index)) begin
+          expect_mem[addr+index] = data_byte(req.seed, index);
+        end
+      end
+    end
+    wr_todo[port].push_back(req);
+    wr_data_todo[port].push_back(req);
+  endfunction
+
+  // Write the next in-bounds request of a buffer
+  function automatic void add_bounded_write(int port, int buffer, int bytes, int gap);
+    longint addr;
+    addr = cursor[port][buffer] + gap;
+    if (addr + bytes > bound_base[port][buffer] + BOUNDS_BYTES - 256) begin
+      fail($sformatf("port %0d buffer %0d ran out of room", port, buffer));
+      return;
+    end
+    cursor[port][buffer] = addr + bytes;
+    add_write(port, buffer, addr, bytes, buffer_job(port), 1'b0);
+  endfunction
+
+  // Mark the span written since the buffer's last check as checked
+  function automatic void close_ranges(longint from[WR_PORTS][BUFFERS]);
+    range_t span;
+    for (int port = 0; port < WR_PORTS; port++) begin
+      for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+        if (cursor[port][buffer] > from[port][buffer]) begin
+          span.start = from[port][buffer] - 64;
+          span.stop = cursor[port][buffer] + 64;
+          checked.push_back(span);
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Client processes
+  // ---------------------------------------------------------------------------
+
+  task automatic read_client(int client);
+    rd_req_t current;
+    bit taken;
+    taken = 1'b0;
+    forever begin
+      if (taken) begin
+        rd_req_valid[client] = 1'b0;
+        taken = 1'b0;
+      end
+      if (!rd_req_valid[client] && (rd_todo[client].size() > 0)) begin
+        current = rd_todo[client].pop_front();
+        rd_req_valid[client] = 1'b1;
+        rd_req[client].addr = AXI_ADDR_W'(current.addr);
+        rd_req[client].bytes = XFER_LEN_W'(current.bytes);
+        rd_req[client].job_id = JOB_ID_W'(client);
+      end
+      rd_data_ready[client] = (int'($urandom_range(99)) < ready_percent);
+      #4;
+      if (rd_req_valid[client] && rd_req_ready[client]) begin
+        rd_sent[client].push_back(current);
+        taken = 1'b1;
+      end
+      if (rd_data_valid[client] && rd_data_ready[client]) begin
+        check_read_beat(client, rd_data[client]);
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  function automatic void check_read_beat(int client, hnl_dma_rdata_t beat);
+    rd_req_t req;
+    int beats;
+    int count;
+    bit error;
+    longint first;
+    if (rd_sent[client].size() == 0) begin
+      fail($sformatf("read client %0d: beat with no request", client));
+      return;
+    end
+    req = rd_sent[client][0];
+    beats = (req.bytes + 31) / 32;
+    first = req.addr + rd_beat[client] * 32;
+    count = (rd_beat[client] == beats - 1) ? req.bytes - rd_beat[client] * 32 : 32;
+    error = 1'b0;
+    for (int lane = 0; lane < count; lane++) begin
+      if (in_error_block(first + lane)) error = 1'b1;
+    end
+    if (int'(beat.bytes) != count) begin
+      fail($sformatf("read client %0d at 0x%0h: %0d bytes, expected %0d", client, first, beat.bytes, count));
+    end
+    if (beat.last != (rd_beat[client] == beats - 1)) begin
+      fail($sformatf("read client %0d at 0x%0h: last %0b", client, first, beat.last));
+    end
+    if (beat.error != error) begin
+      fail($sformatf("read client %0d at 0x%0h: error %0b, expected %0b", client, first, beat.error, error));
+    end
+    for (int lane = 0; lane < count; lane++) begin
+      if (beat.data[lane*8+:8] != u_mem.read_byte(first + lane)) begin
+        fail($sformatf("read client %0d byte 0x%0h: 0x%02h, expected 0x%02h", client, first + lane,
+                       beat.data[lane*8+:8], u_mem.read_byte(first + lane)));
+        break;
+      end
+    end
+    rd_beat[client]++;
+    if (rd_beat[client] == beats) begin
+      void'(rd_sent[client].pop_front());
+      rd_beat[client] = 0;
+      reads_checked++;
+    end
+  endfunction
+
+  task automatic write_requests(int port);
+    wr_req_t current;
+    bit taken;
+    taken = 1'b0;
+    forever begin
+      if (taken) begin
+        wr_req_valid[port] = 1'b0;
+        taken = 1'b0;
+      end
+      if (!wr_req_valid[port] && (wr_todo[port].size() > 0)
+          && (int'($urandom_range(99)) < valid_percent)) begin
+        current = wr_todo[port].pop_front();
+        wr_req_valid[port] = 1'b1;
+        wr_req[port].addr = AXI_ADDR_W'(current.addr);
+        wr_req[port].bytes = XFER_LEN_W'(current.bytes);
+        wr_req[port].job_id = JOB_ID_W'(current.job);
+        wr_req[port].buffer = buffer_kind(port, current.buffer);
+      end
+      #4;
+      if (wr_req_valid[port] && wr_req_ready[port]) begin
+        wr_wait[port].push_back(current);
+        taken = 1'b1;
+      end
+      if (wr_resp_valid[port]) begin
+        check_write_response(port, wr_resp[port]);
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic write_data(int port);
+    wr_req_t current;
+    int beats;
+    bit active;
+    bit taken;
+    active = 1'b0;
+    taken = 1'b0;
+    forever begin
+      if (taken) begin
+        wr_data_valid[port] = 1'b0;
+        taken = 1'b0;
+      end
+      if (!active && (wr_data_todo[port].size() > 0)) begin
+        current = wr_data_todo[port].pop_front();
+        beats = (current.bytes + 31) / 32;
+        wr_beat[port] = 0;
+        active = 1'b1;
+      end
+      if (active && !wr_data_valid[port] && (int'($urandom_range(99)) < valid_percent)) begin
+        wr_data_valid[port] = 1'b1;
+        for (int lane = 0; lane < 32; lane++) begin
+          wr_data[port].data[lane*8+:8] = (wr_beat[port] * 32 + lane < current.bytes)
+              ? data_byte(current.seed, wr_beat[port] * 32 + lane) : 8'hEE;
+        end
+        wr_data[port].last = (wr_beat[port] == beats - 1);
+      end
+      #4;
+      if (wr_data_valid[port] && wr_data_ready[port]) begin
+        wr_beat[port]++;
+        if (wr_beat[port] == beats) active = 1'b0;
+        taken = 1'b1;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  function automatic void check_write_response(int port, hnl_dma_wresp_t resp);
+    wr_req_t req;
+    if (wr_wait[port].size() == 0) begin
+      fail($sformatf("write port %0d: response with no request", port));
+      return;
+    end
+    req = wr_wait[port].pop_front();
+    if (resp.out_of_bounds != req.oob || resp.error != req.error) begin
+      fail($sformatf("write port %0d at 0x%0h, %0d bytes: response error %0b oob %0b, expected %0b %0b",
+                     port, req.addr, req.bytes, resp.error, resp.out_of_bounds, req.error, req.oob));
+    end
+    writes_checked++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+
+  task automatic clear_ports();
+    for (int client = 0; client < NUM_RD_CLIENTS; client++) begin
+      rd_req_valid[client] = 1'b0;
+      rd_req[client] = '0;
+      rd_data_ready[client] = 1'b0;
+      rd_todo[client].delete();
+      rd_sent[client].delete();
+      rd_beat[client] = 0;
+    end
+    for (int port = 0; port < WR_PORTS; port++) begin
+      wr_req_valid[port] = 1'b0;
+      wr_req[port] = '0;
+      wr_data_valid[port] = 1'b0;
+      wr_data[port] = '0;
+      wr_todo[port].delete();
+      wr_data_todo[port].delete();
+      wr_wait[port].delete();
+      wr_beat[port] = 0;
+    end
+    bounds_wr_valid = 1'b0;
+    bounds_wr_job = '0;
+    bounds_wr_buf = WBUF_OUTPUT;
+    bounds_wr = '0;
+  endtask
+
+  task automatic apply_reset(int cycles);
+    rst_n = 1'b0;
+    @(negedge clk);
+    repeat (cycles) begin
+      @(negedge clk);
+      check_quiet();
+    end
+    rst_n = 1'b1;
+  endtask
+
+  // Nothing is accepted or offered while the DMA is in reset
+  function automatic void check_quiet();
+    bit busy;
+    busy = arvalid || awvalid || wvalid;
+    for (int client = 0; client < NUM_RD_CLIENTS; client++) begin
+      busy |= rd_req_ready[client] || rd_data_valid[client];
+    end
+    for (int port = 0; port < WR_PORTS; port++) begin
+      busy |= wr_req_ready[port] || wr_data_ready[port] || wr_resp_valid[port];
+    end
+    if (busy) fail("a port is active during reset");
+  endfunction
+
+  task automatic write_bounds();
+    for (int port = 0; port < WR_PORTS; port++) begin
+      for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+        bounds_wr_valid = 1'b1;
+        bounds_wr_job = JOB_ID_W'(buffer_job(port));
+        bounds_wr_buf = buffer_kind(port, buffer);
+        bounds_wr.base = AXI_ADDR_W'(bound_base[port][buffer]);
+        bounds_wr.bytes = 32'(BOUNDS_BYTES);
+        @(negedge clk);
+      end
+    end
+    bounds_wr_valid = 1'b0;
+  endtask
+
+  function automatic bit traffic_done();
+    for (int client = 0; client < NUM_RD_CLIENTS; client++) begin
+      if (rd_todo[client].size() != 0 || rd_sent[client].size() != 0 || rd_req_valid[client]) return 1'b0;
+    end
+    for (int port = 0; port < WR_PORTS; port++) begin
+      if (wr_todo[port].size() != 0 || wr_data_todo[port].size() != 0 || wr_wait[port].size() != 0
+          || wr_req_valid[port] || wr_data_valid[port]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_done(string name);
+    int cycles;
+    cycles = 0;
+    while (!(traffic_done() && dma_idle) && cycles < TIMEOUT_CYCLES) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (cycles >= TIMEOUT_CYCLES) begin
+      fail($sformatf("%s: traffic did not finish in %0d cycles", name, TIMEOUT_CYCLES));
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic check_memory(string name);
+    int mismatches;
+    mismatches = 0;
+    foreach (checked[index]) begin
+      for (longint addr = checked[index].start; addr < checked[index].stop; addr++) begin
+        if (u_mem.read_byte(addr) != expected_byte(addr)) begin
+          mismatches++;
+          if (mismatches <= 8) begin
+            fail($sformatf("%s: memory 0x%0h holds 0x%02h, expected 0x%02h", name, addr,
+                           u_mem.read_byte(addr), expected_byte(addr)));
+          end
+        end
+      end
+    end
+    checked.delete();
+    if (mismatches > 8) fail($sformatf("%s: %0d memory bytes differ", name, mismatches));
+  endtask
+
+  task automatic finish_phase(string name);
+    if (u_mem.errors != 0) begin
+      fail($sformatf("%s: %0d protocol faults seen by the memory", name, u_mem.errors));
+      u_mem.errors = 0;
+    end
+    if (phase_failures == 0) begin
+      phases_passed++;
+      $display("PASS %s (reads %0d, writes %0d, max outstanding %0d reads %0d writes)", name,
+               reads_checked, writes_checked, u_mem.max_reads_seen, u_mem.max_writes_seen);
+    end else begin
+      phases_failed++;
+      $display("FAIL %s (%0d errors)", name, phase_failures);
+    end
+    phase_failures = 0;
+    reads_checked = 0;
+    writes_checked = 0;
+    u_mem.max_reads_seen = 0;
+    u_mem.max_writes_seen = 0;
+  endtask
+
+  task automatic configure(int latency_min, int latency_max, int stall, int ready, int valid);
+    u_mem.latency_min = latency_min;
+    u_mem.latency_max = latency_max;
+    u_mem.stall_percent = stall;
+    ready_percent = ready;
+    valid_percent = valid;
+  endtask
+
+  // Reads of edge-case sizes and alignments on every client
+  task automatic queue_directed_reads();
+    int sizes[] = '{1, 2, 31, 32, 33, 63, 64, 65, 511, 512, 513, 1000, 4096, 4100};
+    int offsets[] = '{0, 1, 17, 31};
+    for (int client = 0; client < NUM_RD_CLIENTS; client++) begin
+      longint base;
+      base = READ_BASE + client * READ_SPAN;
+      foreach (sizes[size_index]) begin
+        add_read(client, base + offsets[size_index % 4] + size_index * 8192, sizes[size_index]);
+      end
+      add_read(client, base + 4096 * 40 - 5, 10);
+      add_read(client, base + 4096 * 41 - 33, 66);
+      add_read(client, base + 4096 * 42 - 1, 3000);
+    end
+  endtask
+
+  // Writes of edge-case sizes on every port, plus refused requests
+  task automatic queue_directed_writes();
+    int sizes[] = '{1, 2, 31, 32, 33, 64, 65, 500, 512, 1025};
+    for (int port = 0; port < WR_PORTS; port++) begin
+      foreach (sizes[size_index]) begin
+        add_bounded_write(port, size_index % 2, sizes[size_index], size_index * 7 % 32);
+      end
+      add_bounded_write(port, 0, 100, int'(4096 - (cursor[port][0] % 4096)) - 50);
+    end
+    add_write(2, 0, bound_base[2][0] - 4, 40, buffer_job(2), 1'b1);
+    add_write(3, 0, bound_base[3][0] + BOUNDS_BYTES - 10, 20, buffer_job(3), 1'b1);
+    add_write(4, 0, cursor[4][0] + 40, 64, UNBOUND_JOB, 1'b1);
+    add_write(5, 0, bound_base[5][0] + BOUNDS_BYTES - 33, 33, buffer_job(5), 1'b0);
+    add_write(6, 1, bound_base[6][1] + BOUNDS_BYTES - 32, 33, buffer_job(6), 1'b1);
+    checked.push_back('{bound_base[5][0] + BOUNDS_BYTES - 64, bound_base[5][0] + BOUNDS_BYTES + 64});
+    checked.push_back('{bound_base[6][1] + BOUNDS_BYTES - 64, bound_base[6][1] + BOUNDS_BYTES + 64});
+    add_bounded_write(4, 0, 70, 200);
+  endtask
+
+  // Random traffic on every client at once
+  task automatic queue_random(int reads_per_client, int writes_per_port, int max_bytes, bit refused);
+    for (int client = 0; client < NUM_RD_CLIENTS; client++) begin
+      for (int index = 0; index < reads_per_client; index++) begin
+        longint addr;
+        addr = READ_BASE + client * READ_SPAN + longint'($urandom_range(READ_SPAN - 8192));
+        add_read(client, addr, 1 + int'($urandom_range(max_bytes - 1)));
+      end
+    end
+    for (int port = 0; port < WR_PORTS; port++) begin
+      for (int index = 0; index < writes_per_port; index++) begin
+        int buffer;
+        buffer = int'($urandom_range(BUFFERS - 1));
+        if (refused && ($urandom_range(9) == 0)) begin
+          if ($urandom_range(1) == 0) begin
+            add_write(port, buffer, bound_base[port][buffer] - 1 - $urandom_range(40), 10 + $urandom_range(80),
+                      buffer_job(port), 1'b1);
+          end else begin
+            add_write(port, buffer, cursor[port][buffer] + 8, 1 + $urandom_range(100), UNBOUND_JOB, 1'b1);
+          end
+        end else begin
+          add_bounded_write(port, buffer, 1 + int'($urandom_range(max_bytes / 2 - 1)), int'($urandom_range(64)));
+        end
+      end
+    end
+  endtask
+
+  // Error blocks, 512 bytes each, in the read area and in every write buffer
+  task automatic set_errors();
+    u_mem.clear_errors();
+    for (int client = 0; client < NUM_RD_CLIENTS; client++) begin
+      for (int block = 0; block < 200; block++) begin
+        u_mem.set_block_error(READ_BASE + client * READ_SPAN + longint'($urandom_range(READ_SPAN - 1)),
+                              ($urandom_range(1) == 0) ? 2'b10 : 2'b11);
+      end
+    end
+    for (int port = 0; port < WR_PORTS; port++) begin
+      for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+        u_mem.set_block_error(cursor[port][buffer] + 600 + longint'($urandom_range(2000)), 2'b10);
+        u_mem.set_block_error(cursor[port][buffer] + 3000 + longint'($urandom_range(2000)), 2'b11);
+      end
+    end
+  endtask
+
+  task automatic start_clients();
+    for (int client = 0; client < NUM_RD_CLIENTS; client++) begin
+      automatic int index = client;
+      fork
+        read_client(index);
+      join_none
+    end
+    for (int port = 0; port < WR_PORTS; port++) begin
+      automatic int index = port;
+      fork
+        write_requests(index);
+        write_data(index);
+      join_none
+    end
+  endtask
+
+  task automatic snapshot(output longint from[WR_PORTS][BUFFERS]);
+    for (int port = 0; port < WR_PORTS; port++) begin
+      for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+        from[port][buffer] = cursor[port][buffer];
+      end
+    end
+  endtask
+
+  task automatic skip_ahead(int bytes);
+    for (int port = 0; port < WR_PORTS; port++) begin
+      for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+        cursor[port][buffer] += bytes;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    longint from[WR_PORTS][BUFFERS];
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_dma: seed %0d", seed);
+    clk = 1'b0;
+    failures = 0;
+    phase_failures = 0;
+    seed_counter = seed * 1000;
+    for (int port = 0; port < WR_PORTS; port++) begin
+      for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+        bound_base[port][buffer] = window(port, buffer) + 256 + 3 + port;
+        cursor[port][buffer] = bound_base[port][buffer];
+      end
+    end
+    clear_ports();
+    configure(1, 1, 0, 100, 100);
+    apply_reset(5);
+    write_bounds();
+    start_clients();
+
+    // Directed sizes with a quiet bus
+    $display("phase directed");
+    snapshot(from);
+    queue_directed_reads();
+    queue_directed_writes();
+    wait_done("directed");
+    close_ranges(from);
+    check_memory("directed");
+    finish_phase("directed");
+
+    // Random traffic, long latency, stalls and error responses
+    $display("phase random");
+    configure(1, 200, 30, 70, 70);
+    set_errors();
+    snapshot(from);
+    queue_random(40, 14, 2000, 1'b1);
+    wait_done("random");
+    close_ranges(from);
+    check_memory("random");
+    u_mem.clear_errors();
+    finish_phase("random");
+
+    // Enough traffic to reach both outstanding limits
+    $display("phase outstanding");
+    configure(200, 200, 0, 100, 100);
+    snapshot(from);
+    for (int client = 0; client < NUM_RD_CLIENTS; client++) begin
+      for (int index = 0; index < 6; index++) begin
+        add_read(client, READ_BASE + client * READ_SPAN + index * 8192 + 7, 4096);
+      end
+    end
+    for (int port = 0; port < WR_PORTS; port++) begin
+      for (int index = 0; index < 3; index++) begin
+        add_bounded_write(port, 0, 1024, 0);
+      end
+    end
+    wait_done("outstanding");
+    close_ranges(from);
+    check_memory("outstanding");
+    if (u_mem.max_reads_seen != AXI_MAX_READS) begin
+      fail($sformatf("outstanding: at most %0d reads seen, expected %0d", u_mem.max_reads_seen, AXI_MAX_READS));
+    end
+    if (u_mem.max_writes_seen != AXI_MAX_WRITES) begin
+      fail($sformatf("outstanding: at most %0d writes seen, expected %0d", u_mem.max_writes_seen,
+                     AXI_MAX_WRITES));
+    end
+    finish_phase("outstanding");
+
+    // Reset in the middle of traffic, then traffic from the first cycle after it
+    $display("phase reset");
+    configure(1, 120, 30, 70, 70);
+    queue_random(30, 10, 2000, 1'b0);
+    repeat (300 + $urandom_range(1500)) @(posedge clk);
+    disable fork;
+    @(negedge clk);
+    clear_ports();
+    expect_mem.delete();
+    apply_reset(3 + $urandom_range(5));
+
+    // Requests from the first cycle after reset; the bounds table is empty again
+    skip_ahead(8192);
+    snapshot(from);
+    for (int client = 0; client < NUM_RD_CLIENTS; client++) begin
+      add_read(client, READ_BASE + client * READ_SPAN + 100, 40);
+    end
+    for (int port = 0; port < WR_PORTS; port++) begin
+      add_write(port, 0, cursor[port][0] + 16, 40, buffer_job(port), 1'b1);
+    end
+    configure(1, 120, 30, 100, 100);
+    start_clients();
+    wait_done("reset refused");
+    write_bounds();
+    configure(1, 120, 30, 70, 70);
+    for (int port = 0; port < WR_PORTS; port++) begin
+      add_bounded_write(port, 0, 40, 80);
+    end
+    queue_random(20, 8, 1500, 1'b1);
+    wait_done("reset");
+    close_ranges(from);
+    check_memory("reset");
+    finish_phase("reset");
+
+    $display("tb_dma: %0d passed, %0d failed", phases_passed, phases_failed);
+    if (failures != 0) begin
+      $error("tb_dma: %0d errors", failures);
+    end
+    $finish;
+  end
+
+endmodule
