@@ -590,7 +590,7 @@ HARQ buffer
   One signed byte per bit of every transmission with punctured parity restored as 0:
   transmission t starts at byte min(t, L)·T + t·2N and holds T systematic bytes (t < L),
   then N upper and N lower parity bytes. With combine set, each received byte is added
-  to the HARQ input byte with saturation to −128..+127, and the sum is what is decoded
+  to the HARQ input byte with saturation to −127..+127, and the sum is what is decoded
   (then saturated to −31..+31). With store set, the sums are written to the HARQ output
   buffer; without combine, the received bytes themselves (erasures as 0). The HARQ
   input is never written, so a job that fails can be retried from the same values.

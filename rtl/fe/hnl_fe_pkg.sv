@@ -1,0 +1,85 @@
+// Front-end definitions
+
+package hnl_fe_pkg;
+
+  import hnl_pkg::*;
+
+  // Stored HARQ bytes saturate symmetrically, as the channel quantizer does
+  localparam int HARQ_MAX = 127;
+  localparam int PHASE_W = 5;
+  localparam int KEEP_EXT_W = 48;
+  localparam int LANE_COUNT_W = 5;
+  localparam int FE_LOAD_DEPTH = 8;
+  localparam int FE_DONE_DEPTH = 4;
+  localparam int FE_ERROR_DEPTH = 16;
+
+  // What the front end keeps of a slot's job and profile
+  typedef struct packed {
+    logic [JOB_ID_W-1:0] job_id;
+    logic [AXI_ADDR_W-1:0] in_addr;
+    logic [AXI_ADDR_W-1:0] harq_in_addr;
+    logic [AXI_ADDR_W-1:0] harq_out_addr;
+    logic [CHAIN_W-1:0] chain_len;
+    logic harq_combine;
+    logic harq_store;
+    logic [T_W-1:0] t_len;
+    logic [STEP_W-1:0] n_par;
+    logic [1:0][STEP_W-1:0] kept;
+    logic [PUNCT_PERIOD_W-1:0] period;
+    logic [PHASE_W-1:0] phase_step;
+    logic [1:0][KEEP_EXT_W-1:0] keep;
+  } hnl_fe_slot_t;
+
+  // One load, from address setup to the datapath
+  typedef struct packed {
+    logic [SLOT_ID_W-1:0] slot_id;
+    logic has_systematic;
+    logic has_input;
+    logic harq_combine;
+    logic harq_store;
+    logic [STORE_ROW_W-1:0] sys_row_base;
+    logic [XHAT_ROW_W-1:0] xhat_row_base;
+    logic [PAR_ADDR_W-1:0] par_upper_base;
+    logic [PAR_ADDR_W-1:0] par_lower_base;
+    logic [T_W-1:0] t_len;
+    logic [STEP_W-1:0] n_par;
+    logic [PUNCT_PERIOD_W-1:0] period;
+    logic [PHASE_W-1:0] phase_step;
+    logic [1:0][KEEP_EXT_W-1:0] keep;
+  } hnl_fe_load_t;
+
+  typedef enum logic [1:0] {
+    SECTION_SYS   = 2'd0,
+    SECTION_UPPER = 2'd1,
+    SECTION_LOWER = 2'd2
+  } hnl_fe_section_e;
+
+  // Sixteen lanes of one load, as the datapath consumes them
+  typedef struct packed {
+    logic [SLOT_ID_W-1:0] slot_id;
+    hnl_fe_section_e section;
+    logic [LANES-1:0] keep;
+    logic [LANES-1:0] valid;
+    logic [LANES-1:0][LANE_W-1:0] source;
+    logic [LANE_COUNT_W-1:0] input_bytes;
+    logic [LANE_COUNT_W-1:0] lanes;
+    logic harq_combine;
+    logic harq_store;
+    logic [STORE_ROW_W-1:0] sys_row;
+    logic [XHAT_ROW_W-1:0] xhat_row;
+    logic [PAR_ADDR_W-1:0] par_addr;
+    logic par_high;
+    logic par_write;
+    logic load_last;
+    logic has_input;
+  } hnl_fe_group_t;
+
+  // A finished load waiting for its error flags and HARQ write response
+  typedef struct packed {
+    logic [SLOT_ID_W-1:0] slot_id;
+    logic has_input;
+    logic harq_combine;
+    logic harq_store;
+  } hnl_fe_done_t;
+
+endpackage

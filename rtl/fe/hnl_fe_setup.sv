@@ -1,0 +1,294 @@
+// Front-end load setup
+
+module hnl_fe_setup
+  import hnl_pkg::*;
+  import hnl_fe_pkg::*;
+#(
+    parameter  int NUM_CORES_P = NUM_CORES,
+    localparam int CORE_IDX_W  = (NUM_CORES_P > 1) ? $clog2(NUM_CORES_P) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_enable,
+    input logic i_ctx_busy,
+
+    // Load requests, one port per core
+    input  logic          i_load_valid[NUM_CORES_P],
+    output logic          o_load_ready[NUM_CORES_P],
+    input  hnl_load_req_t i_load      [NUM_CORES_P],
+
+    // Context of the requesting slot
+    output logic                         o_ctx_rd_en,
+    output logic         [SLOT_ID_W-1:0] o_ctx_rd_slot,
+    input  hnl_fe_slot_t                 i_ctx_rd_data,
+
+    // DMA requests of the load
+    output logic          o_in_req_valid,
+    input  logic          i_in_req_ready,
+    output hnl_dma_req_t  o_in_req,
+    output logic          o_harq_rd_req_valid,
+    input  logic          i_harq_rd_req_ready,
+    output hnl_dma_req_t  o_harq_rd_req,
+    output logic          o_harq_wr_req_valid,
+    input  logic          i_harq_wr_req_ready,
+    output hnl_dma_wreq_t o_harq_wr_req,
+
+    // Load record for the datapath
+    output logic         o_rec_valid,
+    input  logic         i_rec_ready,
+    output hnl_fe_load_t o_rec
+);
+
+  localparam int TRANS_W = CHAIN_W + 1;
+  localparam int KEPT_W = STEP_W + 1;
+  localparam int SPLIT = 9;
+  localparam int TRANS_HIGH_W = TRANS_W - SPLIT;
+  localparam int BYTE_OFFSET_W = 30;
+  localparam int ADDR_HIGH_W = AXI_ADDR_W - BYTE_OFFSET_W;
+  localparam int STAGES = 7;
+
+  // Offsets are sums of products of the transmission with per-profile counts. Each
+  // product is taken in two halves of the transmission number, and each address
+  // in two halves, so no stage holds more than one narrow multiply or add.
+  typedef struct packed {
+    logic [SPLIT+T_W-1:0] sys_low;
+    logic [TRANS_HIGH_W+T_W-1:0] sys_high;
+    logic [SPLIT+KEPT_W-1:0] in_low;
+    logic [TRANS_HIGH_W+KEPT_W-1:0] in_high;
+    logic [SPLIT+KEPT_W-1:0] harq_low;
+    logic [TRANS_HIGH_W+KEPT_W-1:0] harq_high;
+  } partials_t;
+
+  typedef struct packed {
+    logic [BYTE_OFFSET_W:0] in_low;
+    logic [BYTE_OFFSET_W:0] harq_in_low;
+    logic [BYTE_OFFSET_W:0] harq_out_low;
+  } addr_low_t;
+
+  // Arbitration and pipeline control
+  logic [NUM_CORES_P-1:0] request;
+  logic arb_valid;
+  logic [CORE_IDX_W-1:0] arb_index;
+  logic [NUM_CORES_P-1:0] arb_grant;
+  logic accept;
+  logic advance;
+  logic [STAGES-2:0] valid_r;
+
+  // Stage contents
+  hnl_load_req_t req_r[0:STAGES-2];
+  hnl_fe_slot_t ctx_r[1:STAGES-2];
+  logic [TRANS_W-1:0] chain_part_r;
+  logic [KEPT_W-1:0] kept_sum_r[1:3];
+  logic [KEPT_W-1:0] parity_sum_r[1:3];
+  partials_t partials_r;
+  logic [BYTE_OFFSET_W-1:0] sys_offset_r;
+  logic [BYTE_OFFSET_W-1:0] in_parity_r;
+  logic [BYTE_OFFSET_W-1:0] harq_parity_r;
+  logic [BYTE_OFFSET_W-1:0] in_offset_r;
+  logic [BYTE_OFFSET_W-1:0] harq_offset_r;
+  logic [XFER_LEN_W-1:0] in_bytes_r[4:5];
+  logic [XFER_LEN_W-1:0] harq_bytes_r[4:5];
+  addr_low_t addr_low_r;
+
+  // Issue stage
+  logic in_pending_r;
+  logic harq_rd_pending_r;
+  logic harq_wr_pending_r;
+  logic rec_pending_r;
+  logic in_pending_nxt;
+  logic harq_rd_pending_nxt;
+  logic harq_wr_pending_nxt;
+  logic rec_pending_nxt;
+  hnl_dma_req_t in_req_r;
+  hnl_dma_req_t harq_rd_req_r;
+  hnl_dma_wreq_t harq_wr_req_r;
+  hnl_fe_load_t rec_r;
+
+  // Pick a core's load, and move the whole pipeline when the issue stage is free
+  for (genvar core = 0; core < NUM_CORES_P; core++) begin : g_request
+    assign request[core] = i_load_valid[core];
+    assign o_load_ready[core] = accept && arb_grant[core];
+  end
+
+  hnl_dma_arbiter #(
+      .N(NUM_CORES_P)
+  ) u_arbiter (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_request(request),
+      .i_advance(accept),
+      .o_valid(arb_valid),
+      .o_index(arb_index),
+      .o_grant(arb_grant)
+  );
+
+  assign in_pending_nxt = in_pending_r && !(o_in_req_valid && i_in_req_ready);
+  assign harq_rd_pending_nxt = harq_rd_pending_r && !(o_harq_rd_req_valid && i_harq_rd_req_ready);
+  assign harq_wr_pending_nxt = harq_wr_pending_r && !(o_harq_wr_req_valid && i_harq_wr_req_ready);
+  assign rec_pending_nxt = rec_pending_r && !(o_rec_valid && i_rec_ready);
+  assign advance = !(in_pending_nxt || harq_rd_pending_nxt || harq_wr_pending_nxt || rec_pending_nxt);
+  assign accept = i_enable && !i_ctx_busy && arb_valid && advance;
+
+  assign o_ctx_rd_en = accept;
+  assign o_ctx_rd_slot = i_load[arb_index].slot_id;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else if (advance) begin
+      valid_r <= {valid_r[STAGES-3:0], accept};
+    end
+  end
+
+  // Wait for the context read in stage 0, then take it and clip the transmission
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      if (accept) begin
+        req_r[0] <= i_load[arb_index];
+      end
+      req_r[1] <= req_r[0];
+      ctx_r[1] <= i_ctx_rd_data;
+      chain_part_r <= (req_r[0].transmission < TRANS_W'(i_ctx_rd_data.chain_len))
+          ? req_r[0].transmission : TRANS_W'(i_ctx_rd_data.chain_len);
+      kept_sum_r[1] <= KEPT_W'(i_ctx_rd_data.kept[0]) + KEPT_W'(i_ctx_rd_data.kept[1]);
+      parity_sum_r[1] <= KEPT_W'(i_ctx_rd_data.n_par) << 1;
+      for (int stage = 2; stage < STAGES - 1; stage++) begin
+        req_r[stage] <= req_r[stage-1];
+        ctx_r[stage] <= ctx_r[stage-1];
+      end
+      for (int stage = 2; stage <= 3; stage++) begin
+        kept_sum_r[stage]   <= kept_sum_r[stage-1];
+        parity_sum_r[stage] <= parity_sum_r[stage-1];
+      end
+    end
+  end
+
+  // Stage 2: partial products of the two halves of the transmission number
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      partials_r.sys_low <= chain_part_r[SPLIT-1:0] * ctx_r[1].t_len;
+      partials_r.sys_high <= chain_part_r[TRANS_W-1:SPLIT] * ctx_r[1].t_len;
+      partials_r.in_low <= req_r[1].transmission[SPLIT-1:0] * kept_sum_r[1];
+      partials_r.in_high <= req_r[1].transmission[TRANS_W-1:SPLIT] * kept_sum_r[1];
+      partials_r.harq_low <= req_r[1].transmission[SPLIT-1:0] * parity_sum_r[1];
+      partials_r.harq_high <= req_r[1].transmission[TRANS_W-1:SPLIT] * parity_sum_r[1];
+    end
+  end
+
+  // Stage 3: whole products
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      sys_offset_r <= BYTE_OFFSET_W'(partials_r.sys_low) + (BYTE_OFFSET_W'(partials_r.sys_high) << SPLIT);
+      in_parity_r <= BYTE_OFFSET_W'(partials_r.in_low) + (BYTE_OFFSET_W'(partials_r.in_high) << SPLIT);
+      harq_parity_r <= BYTE_OFFSET_W'(partials_r.harq_low) + (BYTE_OFFSET_W'(partials_r.harq_high) << SPLIT);
+    end
+  end
+
+  // Stage 4: offsets into the input and HARQ buffers, and the byte counts
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      in_offset_r <= sys_offset_r + in_parity_r;
+      harq_offset_r <= sys_offset_r + harq_parity_r;
+      in_bytes_r[4] <= (req_r[3].has_systematic ? XFER_LEN_W'(ctx_r[3].t_len) : '0)
+          + XFER_LEN_W'(kept_sum_r[3]);
+      harq_bytes_r[4] <= (req_r[3].has_systematic ? XFER_LEN_W'(ctx_r[3].t_len) : '0)
+          + XFER_LEN_W'(parity_sum_r[3]);
+      in_bytes_r[5] <= in_bytes_r[4];
+      harq_bytes_r[5] <= harq_bytes_r[4];
+    end
+  end
+
+  // Stage 5: low halves of the addresses, with their carries
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      addr_low_r.in_low <= (BYTE_OFFSET_W + 1)'(ctx_r[4].in_addr[BYTE_OFFSET_W-1:0])
+          + (BYTE_OFFSET_W + 1)'(in_offset_r);
+      addr_low_r.harq_in_low <= (BYTE_OFFSET_W + 1)'(ctx_r[4].harq_in_addr[BYTE_OFFSET_W-1:0])
+          + (BYTE_OFFSET_W + 1)'(harq_offset_r);
+      addr_low_r.harq_out_low <= (BYTE_OFFSET_W + 1)'(ctx_r[4].harq_out_addr[BYTE_OFFSET_W-1:0])
+          + (BYTE_OFFSET_W + 1)'(harq_offset_r);
+    end
+  end
+
+  // Stage 6: hold each request until it is taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_pending_r <= 1'b0;
+      harq_rd_pending_r <= 1'b0;
+      harq_wr_pending_r <= 1'b0;
+      rec_pending_r <= 1'b0;
+    end else if (advance) begin
+      in_pending_r <= valid_r[STAGES-2] && (in_bytes_r[5] != '0);
+      harq_rd_pending_r <= valid_r[STAGES-2] && ctx_r[5].harq_combine;
+      harq_wr_pending_r <= valid_r[STAGES-2] && ctx_r[5].harq_store;
+      rec_pending_r <= valid_r[STAGES-2];
+    end else begin
+      in_pending_r <= in_pending_nxt;
+      harq_rd_pending_r <= harq_rd_pending_nxt;
+      harq_wr_pending_r <= harq_wr_pending_nxt;
+      rec_pending_r <= rec_pending_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      in_req_r.addr <= {
+        ctx_r[5].in_addr[AXI_ADDR_W-1:BYTE_OFFSET_W] + ADDR_HIGH_W'(addr_low_r.in_low[BYTE_OFFSET_W]),
+        addr_low_r.in_low[BYTE_OFFSET_W-1:0]
+      };
+      in_req_r.bytes <= in_bytes_r[5];
+      in_req_r.job_id <= ctx_r[5].job_id;
+      harq_rd_req_r.addr <= {
+        ctx_r[5].harq_in_addr[AXI_ADDR_W-1:BYTE_OFFSET_W] + ADDR_HIGH_W'(addr_low_r.harq_in_low[BYTE_OFFSET_W]),
+        addr_low_r.harq_in_low[BYTE_OFFSET_W-1:0]
+      };
+      harq_rd_req_r.bytes <= harq_bytes_r[5];
+      harq_rd_req_r.job_id <= ctx_r[5].job_id;
+      harq_wr_req_r.addr <= {
+        ctx_r[5].harq_out_addr[AXI_ADDR_W-1:BYTE_OFFSET_W] + ADDR_HIGH_W'(addr_low_r.harq_out_low[BYTE_OFFSET_W]),
+        addr_low_r.harq_out_low[BYTE_OFFSET_W-1:0]
+      };
+      harq_wr_req_r.bytes <= harq_bytes_r[5];
+      harq_wr_req_r.job_id <= ctx_r[5].job_id;
+      harq_wr_req_r.buffer <= WBUF_HARQ;
+      rec_r.slot_id <= req_r[5].slot_id;
+      rec_r.has_systematic <= req_r[5].has_systematic;
+      rec_r.has_input <= (in_bytes_r[5] != '0);
+      rec_r.harq_combine <= ctx_r[5].harq_combine;
+      rec_r.harq_store <= ctx_r[5].harq_store;
+      rec_r.sys_row_base <= req_r[5].sys_row_base;
+      rec_r.xhat_row_base <= req_r[5].xhat_row_base;
+      rec_r.par_upper_base <= req_r[5].par_upper_base;
+      rec_r.par_lower_base <= req_r[5].par_lower_base;
+      rec_r.t_len <= ctx_r[5].t_len;
+      rec_r.n_par <= ctx_r[5].n_par;
+      rec_r.period <= ctx_r[5].period;
+      rec_r.phase_step <= ctx_r[5].phase_step;
+      rec_r.keep <= ctx_r[5].keep;
+    end
+  end
+
+
+  assign o_in_req_valid = in_pending_r;
+  assign o_in_req = in_req_r;
+  assign o_harq_rd_req_valid = harq_rd_pending_r;
+  assign o_harq_rd_req = harq_rd_req_r;
+  assign o_harq_wr_req_valid = harq_wr_pending_r;
+  assign o_harq_wr_req = harq_wr_req_r;
+  assign o_rec_valid = rec_pending_r;
+  assign o_rec = rec_r;
+
+  // Assertions
+  a_load_from_own_core :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> ((int'(i_load[arb_index].slot_id) >> 1) == int'(arb_index)))
+  else $error("%m: core %0d asked to load slot %0d", arb_index, i_load[arb_index].slot_id);
+
+  a_in_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_in_req_valid && !i_in_req_ready) |=> (o_in_req_valid && $stable(
+      o_in_req
+  )))
+  else $error("%m: input request changed before it was taken");
+
+endmodule
