@@ -11,6 +11,9 @@ JOBS ?= $(shell nproc)
 # Shipped builds as top:filelist
 BUILDS := hnl_common_lint_top:lint/hnl_common_lint.f
 BUILDS += hnl_engine:rtl/engine/hnl_engine.f
+BUILDS += hnl_dma:rtl/dma/hnl_dma.f
+BUILDS += hnl_front_end:rtl/fe/hnl_fe.f
+BUILDS += hnl_encoder:rtl/enc/hnl_enc.f
 
 # Builds for make synth, full size and outside CI
 SYNTH_BUILDS ?= $(BUILDS)

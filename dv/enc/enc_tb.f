@@ -1,0 +1,2 @@
+-f rtl/enc/hnl_enc.f
+dv/enc/enc_tb.sv

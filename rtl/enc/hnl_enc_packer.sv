@@ -1,0 +1,131 @@
+// Transmission stream packer
+
+module hnl_enc_packer
+  import hnl_pkg::*;
+  import hnl_enc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_start,
+
+    // Stream pieces
+    input  logic           i_chunk_valid,
+    input  hnl_enc_chunk_t i_chunk,
+    output logic           o_chunk_ready,
+
+    // DMA write data
+    output logic           o_wr_data_valid,
+    output hnl_dma_wdata_t o_wr_data,
+    input  logic           i_wr_data_ready,
+
+    output logic o_idle
+);
+
+  localparam int BYTES_LEFT_W = ENC_FILL_W - 2;
+  localparam int CARRY_BYTES = BEAT_BYTES + 1;
+
+  logic [ENC_PACK_W-1:0] acc_r;
+  logic [ENC_FILL_W-1:0] fill_r;
+  logic end_r;
+  logic stream_end_r;
+
+  logic [BYTES_LEFT_W-1:0] bytes_left;
+  logic beat_valid;
+  logic beat_last;
+  logic take;
+  logic fire;
+  logic [ENC_WORD_W-1:0] data_mask;
+  logic [ENC_PACK_W-1:0] placed;
+  logic [7:0] carry_byte;
+
+  // Close a column with its whole bytes and the stream with its partial last byte
+  assign bytes_left = stream_end_r ? BYTES_LEFT_W'((fill_r + ENC_FILL_W'(7)) >> 3)
+      : BYTES_LEFT_W'(fill_r >> 3);
+  assign beat_valid = fill_r >= ENC_FILL_W'(AXI_DATA_W) || (end_r && (bytes_left != '0));
+  assign beat_last = end_r && (bytes_left <= BYTES_LEFT_W'(BEAT_BYTES));
+  assign o_chunk_ready = !end_r && (fill_r < ENC_FILL_W'(AXI_DATA_W));
+  assign take = i_chunk_valid && o_chunk_ready;
+  assign fire = beat_valid && i_wr_data_ready;
+
+  // Append the piece
+  always_comb begin
+    for (int i = 0; i < ENC_WORD_W; i++) begin
+      data_mask[i] = ENC_WORD_COUNT_W'(i) < i_chunk.count;
+    end
+  end
+
+  assign placed = ENC_PACK_W'(i_chunk.data & data_mask) << fill_r;
+
+  // Keep the carried partial byte
+  always_comb begin
+    carry_byte = '0;
+    for (int b = 0; b < CARRY_BYTES; b++) begin
+      if (fill_r[ENC_FILL_W-1:3] == (ENC_FILL_W - 3)'(b)) begin
+        carry_byte = acc_r[8*b+:8];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_r <= '0;
+      fill_r <= '0;
+      end_r <= 1'b0;
+      stream_end_r <= 1'b0;
+    end else if (i_start) begin
+      acc_r <= '0;
+      fill_r <= '0;
+      end_r <= 1'b0;
+      stream_end_r <= 1'b0;
+    end else if (take) begin
+      acc_r <= acc_r | placed;
+      fill_r <= fill_r + ENC_FILL_W'(i_chunk.count);
+      end_r <= i_chunk.column_end;
+      stream_end_r <= i_chunk.stream_end;
+    end else if (fire) begin
+      if (beat_last) begin
+        acc_r  <= stream_end_r ? '0 : ENC_PACK_W'(carry_byte);
+        fill_r <= stream_end_r ? '0 : ENC_FILL_W'(fill_r[2:0]);
+        end_r  <= 1'b0;
+      end else begin
+        acc_r  <= acc_r >> AXI_DATA_W;
+        fill_r <= fill_r - ENC_FILL_W'(AXI_DATA_W);
+      end
+    end else if (end_r && (bytes_left == '0)) begin
+      end_r <= 1'b0;
+      if (stream_end_r) begin
+        acc_r  <= '0;
+        fill_r <= '0;
+      end
+    end
+  end
+
+  assign o_wr_data_valid = beat_valid;
+  assign o_wr_data.data = acc_r[AXI_DATA_W-1:0];
+  assign o_wr_data.last = beat_last;
+  assign o_idle = (fill_r == '0) && !end_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_data_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_data_valid && !i_wr_data_ready |=> o_wr_data_valid && $stable(
+      o_wr_data
+  ))
+  else $error("%m: write data changed before it was taken");
+
+  a_fill_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= ENC_FILL_W'(ENC_PACK_W))
+  else $error("%m: packer holds %0d bits", fill_r);
+
+  a_clean_above_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (acc_r >> fill_r) == '0)
+  else $error("%m: bits above the fill level");
+
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_chunk_valid |-> i_chunk.count <= ENC_WORD_COUNT_W'(ENC_WORD_W))
+  else $error("%m: piece of %0d bits", i_chunk.count);
+`endif
+
+endmodule
