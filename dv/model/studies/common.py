@@ -1,0 +1,90 @@
+"""Study helpers"""
+
+import multiprocessing
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+from hnlmodel import Channel, ChainLayout, Decoder, encode, front_end, front_end_float, seed_of  # noqa: E402
+
+
+def simulate(task):
+    """Decode one batch of chains at one Eb/N0 in each requested mode on the same noise.
+
+    task: (profile, chain_length, batch, ebn0_db, seed name, gain, modes), where a
+    mode is ("fixed" or "float", early termination, profile changes) with an
+    optional fourth entry False to leave out the no-change rule.
+    Returns one dictionary of counts per mode. The no_change_lost count holds the
+    blocks that stopped on the no-change rule in error while the first mode
+    decoded them.
+    """
+    profile, chain_length, batch, ebn0_db, name, gain, modes = task
+    rng = np.random.default_rng(seed_of(name + "/payload"))
+    payload = rng.integers(0, 2, (batch, chain_length, profile.payload_bits), dtype=np.uint8)
+    codeword = encode(profile, payload)
+    channel = Channel(ebn0_db, codeword.layout.rate, gain)
+    llr = channel.llr(codeword.bits, name + "/noise")
+    fixed_input = front_end(profile, chain_length, channel.quantize(llr))
+    float_input = front_end_float(profile, chain_length, llr)
+    counts = []
+    reference_wrong = None
+    for mode in modes:
+        arithmetic, early, changes = mode[:3]
+        no_change_rule = mode[3] if len(mode) > 3 else True
+        used = profile.replace(**changes) if changes else profile
+        decoder_input = fixed_input if arithmetic == "fixed" else float_input
+        decoder = Decoder(used, chain_length, arithmetic, gain, no_change_rule)
+        result = decoder.decode(decoder_input.systematic, decoder_input.parity, early)
+        wrong = result.payload != payload
+        wrong_block = wrong.any(axis=-1)
+        if reference_wrong is None:
+            reference_wrong = wrong_block
+        no_change = result.stop == 2
+        counts.append({
+            "bits": wrong.size,
+            "bit_errors": int(wrong.sum()),
+            "blocks": batch * chain_length,
+            "block_errors": int(wrong_block.sum()),
+            "calls": int(result.calls.sum()),
+            "no_change_stops": int(no_change.sum()),
+            "no_change_wrong": int((no_change & wrong_block).sum()),
+            "no_change_lost": int((no_change & wrong_block & ~reference_wrong).sum()),
+        })
+    return counts
+
+
+def run_tasks(tasks, workers):
+    """Run the tasks in order on a pool, reporting progress every tenth of the way."""
+    results = []
+    step = max(1, len(tasks) // 10)
+    with multiprocessing.get_context("fork").Pool(max(1, workers)) as pool:
+        for result in pool.imap(simulate, tasks, chunksize=1):
+            results.append(result)
+            if len(results) % step == 0 or len(results) == len(tasks):
+                print(f"    {len(results)}/{len(tasks)} batches done", flush=True)
+    return results
+
+
+def add_counts(rows):
+    total = {}
+    for row in rows:
+        for key, value in row.items():
+            total[key] = total.get(key, 0) + value
+    return total
+
+
+def crossing(points, level=1e-3):
+    """Eb/N0 where BER falls through level, interpolated in log BER between grid points."""
+    points = sorted(points)
+    for (x0, y0), (x1, y1) in zip(points, points[1:]):
+        if y0 >= level > y1 > 0:
+            t = (np.log10(y0) - np.log10(level)) / (np.log10(y0) - np.log10(y1))
+            return x0 + t * (x1 - x0)
+    return None
+
+
+def chain_rate(profile, chain_length):
+    return ChainLayout(profile, chain_length).rate
