@@ -1,0 +1,2 @@
+-f rtl/engine/hnl_engine.f
+dv/engine/tb_engine.sv
