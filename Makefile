@@ -14,6 +14,7 @@ BUILDS += hnl_engine:rtl/engine/hnl_engine.f
 BUILDS += hnl_dma:rtl/dma/hnl_dma.f
 BUILDS += hnl_front_end:rtl/fe/hnl_fe.f
 BUILDS += hnl_encoder:rtl/enc/hnl_enc.f
+BUILDS += hnl_core:rtl/hnl_core.f
 
 # Builds for make synth, full size and outside CI
 SYNTH_BUILDS ?= $(BUILDS)

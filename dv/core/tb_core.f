@@ -1,0 +1,2 @@
+-f rtl/hnl_core.f
+dv/core/tb_core.sv

@@ -1,0 +1,1020 @@
+// Decoder core testbench
+
+module tb_core;
+
+  import hnl_pkg::*;
+
+  localparam int CORE_ID = 3;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam longint OUT_BASE = 64'h10_0000_0000;
+  localparam longint STATUS_BASE = 64'h20_0000_0000;
+  localparam longint SLOT_STRIDE = 64'h0_0100_0000;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int errors;
+
+  // Core ports
+  logic [NUM_SLOTS-1:0] dispatch_valid;
+  hnl_job_t dispatch_job;
+  logic [NUM_SLOTS-1:0] slot_free;
+  hnl_stop_e [NUM_SLOTS-1:0] slot_stop;
+  logic [NUM_SLOTS-1:0] done_valid;
+  hnl_job_result_t [NUM_SLOTS-1:0] done;
+  logic [NUM_SLOTS-1:0] done_ready;
+  logic [NUM_SLOTS-1:0] copy_req_valid;
+  hnl_copy_req_t [NUM_SLOTS-1:0] copy_req;
+  logic [NUM_SLOTS-1:0] copy_req_ready;
+  logic [NUM_SLOTS-1:0] copy_head_valid;
+  hnl_copy_head_t copy_head;
+  logic [NUM_SLOTS-1:0] copy_perm_valid;
+  hnl_copy_perm_t copy_perm;
+  logic fe_ctx_valid;
+  logic [SLOT_ID_W-1:0] fe_ctx_slot_id;
+  hnl_fe_context_t fe_ctx;
+  logic fe_ctx_ready;
+  logic load_req_valid;
+  hnl_load_req_t load_req;
+  logic load_req_ready;
+  logic load_done_valid;
+  logic load_done_slot;
+  logic load_done_error;
+  logic sys_wr_valid;
+  hnl_sys_write_t sys_wr;
+  logic par_wr_valid;
+  hnl_par_write_t par_wr;
+  logic par_wr_ready;
+  logic out_req_valid;
+  hnl_dma_wreq_t out_req;
+  logic out_req_ready;
+  logic out_data_valid;
+  hnl_dma_wdata_t out_data;
+  logic out_data_ready;
+  logic out_resp_valid;
+  hnl_dma_wresp_t out_resp;
+  logic busy;
+  logic clk_en;
+  logic mem_en;
+
+  hnl_core #(
+      .CORE_ID(CORE_ID)
+  ) dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_clk_en(clk_en),
+      .i_mem_en(mem_en),
+      .o_busy(busy),
+      .i_dispatch_valid(dispatch_valid),
+      .i_dispatch_job(dispatch_job),
+      .o_slot_free(slot_free),
+      .i_slot_stop(slot_stop),
+      .o_done_valid(done_valid),
+      .o_done(done),
+      .i_done_ready(done_ready),
+      .o_copy_req_valid(copy_req_valid),
+      .o_copy_req(copy_req),
+      .i_copy_req_ready(copy_req_ready),
+      .i_copy_head_valid(copy_head_valid),
+      .i_copy_head(copy_head),
+      .i_copy_perm_valid(copy_perm_valid),
+      .i_copy_perm(copy_perm),
+      .o_fe_ctx_valid(fe_ctx_valid),
+      .o_fe_ctx_slot_id(fe_ctx_slot_id),
+      .o_fe_ctx(fe_ctx),
+      .i_fe_ctx_ready(fe_ctx_ready),
+      .o_load_req_valid(load_req_valid),
+      .o_load_req(load_req),
+      .i_load_req_ready(load_req_ready),
+      .i_load_done_valid(load_done_valid),
+      .i_load_done_slot(load_done_slot),
+      .i_load_done_error(load_done_error),
+      .i_sys_wr_valid(sys_wr_valid),
+      .i_sys_wr(sys_wr),
+      .i_par_wr_valid(par_wr_valid),
+      .i_par_wr(par_wr),
+      .o_par_wr_ready(par_wr_ready),
+      .o_out_req_valid(out_req_valid),
+      .o_out_req(out_req),
+      .i_out_req_ready(out_req_ready),
+      .o_out_data_valid(out_data_valid),
+      .o_out_data(out_data),
+      .i_out_data_ready(out_data_ready),
+      .i_out_resp_valid(out_resp_valid),
+      .i_out_resp(out_resp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Case data per slot
+  // ---------------------------------------------------------------------------
+
+  string case_dir;
+  string case_name[NUM_SLOTS];
+  longint profile_field[NUM_SLOTS][string];
+  hnl_profile_full_t profile[NUM_SLOTS];
+  int perm[NUM_SLOTS][$];
+  int sys_llr[NUM_SLOTS][$];
+  int par_llr[NUM_SLOTS][$];
+  int call_words[NUM_SLOTS][$];
+  int call_component[NUM_SLOTS][$];
+  int call_target[NUM_SLOTS][$];
+  longint status_expected[NUM_SLOTS][$];
+  int payload_expected[NUM_SLOTS][$];
+  bit profile_empty[NUM_SLOTS];
+
+  int chain_len[NUM_SLOTS];
+  int t_len[NUM_SLOTS];
+  int groups[NUM_SLOTS];
+  int n_par[NUM_SLOTS];
+  int par_words[NUM_SLOTS];
+  int msc[NUM_SLOTS];
+  int payload_bytes[NUM_SLOTS];
+  bit early[NUM_SLOTS];
+
+  // Progress per slot
+  logic [JOB_ID_W-1:0] job_id[NUM_SLOTS];
+  longint out_addr[NUM_SLOTS];
+  longint status_addr[NUM_SLOTS];
+  int calls_seen[NUM_SLOTS];
+  int beats_seen[NUM_SLOTS];
+  int blocks_payload[NUM_SLOTS];
+  int blocks_status[NUM_SLOTS];
+  int blocks_ok[NUM_SLOTS];
+  int passes_ok[NUM_SLOTS];
+  bit payload_ok[NUM_SLOTS];
+  int error_block[NUM_SLOTS];
+  int load_error_transmission[NUM_SLOTS];
+  bit done_seen[NUM_SLOTS];
+  hnl_job_status_e expect_status[NUM_SLOTS];
+  int stop_after_calls[NUM_SLOTS];
+  int job_seq;
+  bit dispatch_lock;
+
+  task automatic read_hex(string path, ref int values[$], input int bits);
+    int fd;
+    int value;
+    values.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(
+        fd, "%h", value
+    ) == 1) begin
+      if (bits < 32 && value >= (1 << (bits - 1))) value -= (1 << bits);
+      values.push_back(value);
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic read_unsigned(string path, ref int values[$]);
+    int fd;
+    int value;
+    values.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(fd, "%h", value) == 1) values.push_back(value);
+    $fclose(fd);
+  endtask
+
+  function automatic longint field(int slot, string name);
+    if (!profile_field[slot].exists(name)) $fatal(1, "profile field %s missing", name);
+    return profile_field[slot][name];
+  endfunction
+
+  // Load a generated case into the slot's expectations
+  task automatic load_case(int slot, string name);
+    string folder;
+    int fd;
+    string key;
+    longint value;
+    int words[$];
+    int info_target;
+    int info_sweep;
+    int info_column;
+    int info_exchange;
+    int info_component;
+    int info_changed;
+
+    folder = {case_dir, "/", name, "/"};
+    case_name[slot] = name;
+    profile_field[slot].delete();
+    fd = $fopen({folder, "profile.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %sprofile.txt", folder);
+    while ($fscanf(fd, "%s %d", key, value) == 2) profile_field[slot][key] = value;
+    $fclose(fd);
+
+    profile[slot] = '0;
+    profile[slot].fields.k = K_W'(field(slot, "k"));
+    profile[slot].fields.m = M_W'(field(slot, "m"));
+    profile[slot].fields.j = J_W'(field(slot, "j"));
+    for (int i = 0; i < K_MAX; i++) begin
+      for (int t = 0; t < J_MAX; t++) begin
+        profile[slot].fields.taps[i][t] = TAP_W'(field(slot, $sformatf("tap%0d%0d", i, t)));
+      end
+    end
+    profile[slot].fields.msc = MSC_W'(field(slot, "msc"));
+    profile[slot].fields.w = WIN_W'(field(slot, "w"));
+    profile[slot].fields.t_len = T_W'(field(slot, "t_len"));
+    profile[slot].fields.iv = IV_W'(field(slot, "iv"));
+    profile[slot].fields.ih = IH_W'(field(slot, "ih"));
+    profile[slot].fields.min_sweeps = IH_W'(field(slot, "min_sweeps"));
+    profile[slot].fields.offset = OFFSET_W'(field(slot, "offset"));
+    profile[slot].fields.scale = SCALE_W'(field(slot, "scale"));
+    profile[slot].fields.punct_period = PUNCT_PERIOD_W'(field(slot, "punct_period"));
+    profile[slot].fields.punct_mask[0] = 32'(field(slot, "punct_mask0"));
+    profile[slot].fields.punct_mask[1] = 32'(field(slot, "punct_mask1"));
+    profile[slot].fields.crc_sel = hnl_crc_sel_e'(field(slot, "crc_sel"));
+    profile[slot].fields.crc_poly = 32'(field(slot, "crc_poly"));
+    profile[slot].fields.crc_init = 32'(field(slot, "crc_init"));
+    profile[slot].derived.steps = STEP_W'(field(slot, "steps"));
+    profile[slot].derived.n_par = STEP_W'(field(slot, "n_par"));
+    profile[slot].derived.groups = GROUP_W'(field(slot, "groups"));
+    for (int s = 0; s <= SUBBLOCKS_MAX; s++) begin
+      profile[slot].derived.sub_start[s] = GROUP_W'(field(slot, $sformatf("sub_start%0d", s)));
+    end
+    profile[slot].derived.buf_rows = (GROUP_W + 1)'(field(slot, "buf_rows"));
+    profile[slot].derived.crc_len = 6'(field(slot, "crc_len"));
+    profile[slot].derived.payload_bits = T_W'(field(slot, "payload_bits"));
+    profile[slot].derived.kept[0] = STEP_W'(field(slot, "kept0"));
+    profile[slot].derived.kept[1] = STEP_W'(field(slot, "kept1"));
+    profile[slot].derived.par_words = 6'(field(slot, "par_words"));
+
+    chain_len[slot] = int'(field(slot, "chain_len"));
+    t_len[slot] = int'(field(slot, "t_len"));
+    groups[slot] = int'(field(slot, "groups"));
+    n_par[slot] = int'(field(slot, "n_par"));
+    par_words[slot] = int'(field(slot, "par_words"));
+    msc[slot] = int'(field(slot, "msc"));
+    payload_bytes[slot] = int'(field(slot, "payload_bits")) / 8;
+    early[slot] = field(slot, "early") != 0;
+
+    read_unsigned({folder, "perm.hex"}, perm[slot]);
+    read_hex({folder, "sys.hex"}, sys_llr[slot], 8);
+    read_hex({folder, "par.hex"}, par_llr[slot], 8);
+    read_unsigned({folder, "calls.hex"}, call_words[slot]);
+    read_unsigned({folder, "payload.hex"}, payload_expected[slot]);
+    read_unsigned({folder, "status.hex"}, words);
+    status_expected[slot].delete();
+    foreach (words[i]) status_expected[slot].push_back(longint'(unsigned'(words[i])));
+
+    call_component[slot].delete();
+    call_target[slot].delete();
+    fd = $fopen({folder, "calls.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %scalls.txt", folder);
+    while ($fscanf(
+        fd,
+        "%d %d %d %d %d %d",
+        info_target,
+        info_sweep,
+        info_column,
+        info_exchange,
+        info_component,
+        info_changed
+    ) == 6) begin
+      call_component[slot].push_back(info_component);
+      call_target[slot].push_back(info_target);
+    end
+    $fclose(fd);
+    $display("[%0d] slot %0d: case %s, L=%0d T=%0d, %0d calls expected", cycle, slot, name,
+             chain_len[slot], t_len[slot], call_component[slot].size());
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and watchdog
+  // ---------------------------------------------------------------------------
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no completion after %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
+  function automatic bit chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Profile store: copies one profile at a time
+  // ---------------------------------------------------------------------------
+
+
+  task automatic copy_server();
+    copy_req_ready = '0;
+    copy_head_valid = '0;
+    copy_perm_valid = '0;
+    copy_head = '0;
+    copy_perm = '0;
+    forever begin
+      @(negedge clk);
+      if (rst_n) begin
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          if (copy_req_valid[slot] && chance(50)) begin
+            copy_req_ready = NUM_SLOTS'(1 << slot);
+            @(negedge clk);
+            copy_req_ready = '0;
+            repeat ($urandom % 3) @(negedge clk);
+            copy_head.empty   = profile_empty[slot];
+            copy_head.profile = profile[slot];
+            copy_head_valid   = NUM_SLOTS'(1 << slot);
+            @(negedge clk);
+            copy_head_valid = '0;
+            if (!profile_empty[slot]) begin
+              for (int group = 0; group < groups[slot]; group++) begin
+                repeat ($urandom % 2) @(negedge clk);
+                copy_perm.group = GROUP_W'(group);
+                copy_perm.last  = (group == groups[slot] - 1);
+                for (int lane = 0; lane < LANES; lane++) begin
+                  copy_perm.entries[lane] = PERM_W'(perm[slot][group*LANES+lane]);
+                end
+                copy_perm_valid = NUM_SLOTS'(1 << slot);
+                @(negedge clk);
+                copy_perm_valid = '0;
+              end
+            end
+            break;
+          end
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Front end: contexts and loads
+  // ---------------------------------------------------------------------------
+
+  hnl_load_req_t load_queue[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fe_ctx_ready   <= 1'b0;
+      load_req_ready <= 1'b0;
+      load_queue.delete();
+    end else begin
+      if (fe_ctx_valid && fe_ctx_ready) begin
+        automatic int slot = int'(fe_ctx_slot_id) - CORE_ID * NUM_SLOTS;
+        if (slot < 0 || slot >= NUM_SLOTS || fe_ctx.job.job_id != job_id[slot % NUM_SLOTS]
+            || fe_ctx.profile != profile[slot % NUM_SLOTS]) begin
+          $error("context for slot id %0d does not match its job", fe_ctx_slot_id);
+          errors++;
+        end
+      end
+      if (load_req_valid && load_req_ready) begin
+        load_queue.push_back(load_req);
+      end
+      fe_ctx_ready   <= chance(60);
+      load_req_ready <= chance(60) && (load_queue.size() < 4);
+    end
+  end
+
+  // Serve loads in request order from the case data
+
+  task automatic load_server();
+    hnl_load_req_t request;
+    int slot;
+    int transmission;
+    int columns;
+    sys_wr_valid = 1'b0;
+    sys_wr = '0;
+    par_wr_valid = 1'b0;
+    par_wr = '0;
+    load_done_valid = 1'b0;
+    load_done_slot = 1'b0;
+    load_done_error = 1'b0;
+    forever begin
+      @(negedge clk);
+      load_done_valid = 1'b0;
+      if (rst_n && load_queue.size() != 0) begin
+        request = load_queue.pop_front();
+        slot = int'(request.slot_id) - CORE_ID * NUM_SLOTS;
+        transmission = int'(request.transmission);
+        columns = chain_len[slot%NUM_SLOTS] + msc[slot%NUM_SLOTS];
+        if (slot < 0 || slot >= NUM_SLOTS || transmission >= columns) begin
+          $error("load request for slot id %0d transmission %0d", request.slot_id, transmission);
+          errors++;
+          continue;
+        end
+        if (request.has_systematic != (transmission < chain_len[slot])) begin
+          $error("slot %0d transmission %0d: systematic flag wrong", slot, transmission);
+          errors++;
+        end
+        // Answer most loads quickly and some after a long memory latency
+        repeat ((!measuring && chance(15)) ? 100 + $urandom % 200 : $urandom % 20) @(negedge clk);
+
+        // Channel rows
+        if (request.has_systematic) begin
+          for (int group = 0; group < groups[slot]; group++) begin
+            sys_wr.slot = 1'(slot);
+            sys_wr.row = request.sys_row_base + STORE_ROW_W'(group);
+            sys_wr.xhat_row = request.xhat_row_base + XHAT_ROW_W'(group);
+            for (int lane = 0; lane < LANES; lane++) begin
+              sys_wr.llr[lane] = LLR_W'(sys_llr[slot][(transmission*t_len[slot])+group*LANES+lane]);
+            end
+            sys_wr_valid = 1'b1;
+            @(negedge clk);
+            sys_wr_valid = 1'b0;
+            if (chance(20)) @(negedge clk);
+          end
+        end
+
+        // Parity words of both components
+        for (int comp = 0; comp < 2; comp++) begin
+          for (int word = 0; word < par_words[slot]; word++) begin
+            par_wr.addr = ((comp == 0) ? request.par_upper_base : request.par_lower_base)
+                + PAR_ADDR_W'(word);
+            for (int step = 0; step < PAR_STEPS_PER_WORD; step++) begin
+              int n;
+              n = word * PAR_STEPS_PER_WORD + step;
+              par_wr.data[step*LLR_W+:LLR_W] = (n < n_par[slot]) ?
+                  LLR_W'(par_llr[slot][(comp*columns+transmission)*n_par[slot]+n]) : '0;
+            end
+            par_wr_valid = 1'b1;
+            @(posedge clk);
+            while (!par_wr_ready) @(posedge clk);
+            @(negedge clk);
+            par_wr_valid = 1'b0;
+          end
+        end
+        load_done_valid = 1'b1;
+        load_done_slot  = 1'(slot);
+        load_done_error = (transmission == load_error_transmission[slot]);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Engine output monitor: every call's extrinsics against the model
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n && dut.out_valid) begin
+      automatic int slot = int'(dut.out_beat.slot);
+      automatic int call = calls_seen[slot];
+      automatic int group = beats_seen[slot];
+      automatic int mismatches = 0;
+      if (call >= call_component[slot].size()) begin
+        $error("slot %0d: call %0d past the model's %0d calls", slot, call,
+               call_component[slot].size());
+        errors++;
+      end else begin
+        if (int'(dut.out_beat.comp) != call_component[slot][call]) begin
+          $error("slot %0d call %0d: component %0d, model %0d", slot, call, dut.out_beat.comp,
+                 call_component[slot][call]);
+          errors++;
+        end
+        for (int lane = 0; lane < LANES; lane++) begin
+          automatic int word = call_words[slot][call*t_len[slot]+group*LANES+lane];
+          automatic bit written = word[8];
+          if (dut.out_beat.written[lane] != written) mismatches++;
+          else if (written) begin
+            if (dut.out_beat.ext[lane] != 7'(word[6:0])) mismatches++;
+            if (dut.out_beat.xhat[lane] != word[7]) mismatches++;
+          end
+        end
+        if (mismatches != 0) begin
+          $error("slot %0d call %0d (target %0d, comp %0d) group %0d: %0d lanes differ", slot,
+                 call, call_target[slot][call], call_component[slot][call], group, mismatches);
+          for (int lane = 0; lane < LANES; lane++) begin
+            automatic int word = call_words[slot][call*t_len[slot]+group*LANES+lane];
+            $display("  lane %2d: written %0d/%0d ext %3d/%3d xhat %0d/%0d", lane,
+                     dut.out_beat.written[lane], word[8], $signed(dut.out_beat.ext[lane]),
+                     $signed(7'(word[6:0])), dut.out_beat.xhat[lane], word[7]);
+          end
+          errors++;
+        end
+      end
+      if (dut.out_beat.last != (group == groups[slot] - 1)) begin
+        $error("slot %0d call %0d: last flag on group %0d", slot, call, group);
+        errors++;
+      end
+      if (dut.out_beat.last) begin
+        calls_seen[slot] <= call + 1;
+        beats_seen[slot] <= 0;
+        if (errors > 20) $fatal(1, "FAIL: too many errors");
+      end else begin
+        beats_seen[slot] <= group + 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Block output port: random stalls, in-order responses
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint due;
+    bit error;
+    int slot;
+    bit status;
+    bit pass;
+  } response_t;
+
+  response_t response_queue[$];
+  bit in_burst;
+  hnl_dma_wreq_t burst_req;
+  int burst_slot;
+  int burst_block;
+  int burst_beat;
+  bit burst_status;
+
+  function automatic int slot_of_job(logic [JOB_ID_W-1:0] id);
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (job_id[slot] == id) return slot;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_req_ready <= 1'b0;
+      out_data_ready <= 1'b0;
+      out_resp_valid <= 1'b0;
+      out_resp <= '0;
+      in_burst = 1'b0;
+      response_queue.delete();
+    end else begin
+      // Requests
+      if (out_req_valid && out_req_ready) begin
+        if (in_burst) begin
+          $error("write request before the previous request's data");
+          errors++;
+        end
+        in_burst = 1'b1;
+        burst_req = out_req;
+        burst_beat = 0;
+        burst_slot = slot_of_job(out_req.job_id);
+        burst_status = (out_req.buffer == WBUF_STATUS);
+        if (burst_slot < 0) begin
+          $error("write for unknown job %0d", out_req.job_id);
+          errors++;
+          burst_slot = 0;
+        end
+        if (burst_status) begin
+          burst_block = int'((longint'(out_req.addr) - status_addr[burst_slot]) / 4);
+          if (out_req.bytes != 4 || burst_block != blocks_status[burst_slot]) begin
+            $error("slot %0d: status write of %0d bytes at block %0d, expected block %0d",
+                   burst_slot, out_req.bytes, burst_block, blocks_status[burst_slot]);
+            errors++;
+          end
+        end else begin
+          burst_block = blocks_payload[burst_slot];
+          if (out_req.buffer != WBUF_OUTPUT || int'(out_req.bytes) != payload_bytes[burst_slot]
+              || longint'(out_req.addr) != out_addr[burst_slot]
+                 + longint'(burst_block * payload_bytes[burst_slot])) begin
+            $error("slot %0d block %0d: payload write at %h of %0d bytes", burst_slot, burst_block,
+                   out_req.addr, out_req.bytes);
+            errors++;
+          end
+        end
+      end
+
+      // Data beats
+      if (out_data_valid && out_data_ready) begin
+        if (!in_burst) begin
+          $error("write data without a request");
+          errors++;
+        end else if (burst_status) begin
+          if (longint'(out_data.data[31:0]) != status_expected[burst_slot][burst_block]) begin
+            $error("slot %0d block %0d: status %h, model %h", burst_slot, burst_block,
+                   out_data.data[31:0], status_expected[burst_slot][burst_block]);
+            errors++;
+          end
+          blocks_status[burst_slot]++;
+          if (!out_data.last) begin
+            $error("status beat without last");
+            errors++;
+          end
+          in_burst = 1'b0;
+          response_queue.push_back('{cycle + 2 + ($urandom % 40), 1'b0, burst_slot, 1'b1,
+                                   status_expected[burst_slot][burst_block][1:0] == BLK_CRC_PASS});
+        end else begin
+          automatic int bad = 0;
+          automatic int bytes = payload_bytes[burst_slot];
+          for (int b = 0; b < BEAT_BYTES; b++) begin
+            automatic int index = burst_beat * BEAT_BYTES + b;
+            if (index < bytes && out_data.data[b*8+:8]
+                != 8'(payload_expected[burst_slot][burst_block*bytes+index])) begin
+              bad++;
+            end
+          end
+          if (bad != 0) begin
+            $error("slot %0d block %0d beat %0d: %0d payload bytes differ", burst_slot,
+                   burst_block, burst_beat, bad);
+            errors++;
+          end
+          burst_beat++;
+          if (out_data.last != (burst_beat * BEAT_BYTES >= bytes)) begin
+            $error("slot %0d block %0d: last flag on beat %0d", burst_slot, burst_block,
+                   burst_beat - 1);
+            errors++;
+          end
+          if (out_data.last) begin
+            blocks_payload[burst_slot]++;
+            in_burst = 1'b0;
+            response_queue.push_back('{cycle + 2 + ($urandom % 40),
+                                     burst_block == error_block[burst_slot], burst_slot, 1'b0, 1'b0
+                                     });
+          end
+        end
+      end
+
+      // Responses in order
+      out_resp_valid <= 1'b0;
+      if (response_queue.size() != 0 && response_queue[0].due <= cycle) begin
+        automatic response_t response = response_queue.pop_front();
+        out_resp_valid <= 1'b1;
+        out_resp.error <= response.error;
+        out_resp.out_of_bounds <= 1'b0;
+        if (!response.status) begin
+          payload_ok[response.slot] = !response.error;
+        end else if (!response.error && payload_ok[response.slot]) begin
+          blocks_ok[response.slot]++;
+          if (response.pass) passes_ok[response.slot]++;
+        end
+      end
+
+      out_req_ready  <= chance(70);
+      out_data_ready <= chance(70);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job manager: dispatch, stop and completion
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    logic [NUM_SLOTS-1:0] ready_nxt;
+    hnl_stop_e [NUM_SLOTS-1:0] stop_nxt;
+    if (!rst_n) begin
+      done_ready <= '0;
+      slot_stop  <= '{default: STOP_NONE};
+    end else begin
+      stop_nxt = slot_stop;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (done_valid[slot] && done_ready[slot]) begin
+          check_done(slot, done[slot]);
+          done_seen[slot] = 1'b1;
+          stop_nxt[slot]  = STOP_NONE;
+        end
+        ready_nxt[slot] = chance(50);
+        if (stop_after_calls[slot] > 0 && calls_seen[slot] >= stop_after_calls[slot]
+            && !done_seen[slot]) begin
+          stop_nxt[slot] = STOP_ABORT;
+        end
+      end
+      done_ready <= ready_nxt;
+      slot_stop  <= stop_nxt;
+    end
+  end
+
+  task automatic check_done(int slot, hnl_job_result_t result);
+    int blocks;
+    int calls;
+    int per_call;
+    per_call = 2 * groups[slot] + par_words[slot];
+    blocks = blocks_ok[slot];
+    calls = calls_seen[slot];
+    case (expect_status[slot])
+      JOB_OK: begin
+        calls = call_component[slot].size();
+        if (blocks != chain_len[slot] || blocks_status[slot] != blocks
+            || blocks_payload[slot] != blocks) begin
+          $error("slot %0d: %0d blocks written whole, %0d payloads, %0d status words, expected %0d",
+                 slot, blocks, blocks_payload[slot], blocks_status[slot], chain_len[slot]);
+          errors++;
+        end
+      end
+      JOB_ABORTED: begin
+        if (blocks >= chain_len[slot] || blocks_status[slot] != blocks) begin
+          $error("slot %0d: abort left %0d of %0d blocks written", slot, blocks, chain_len[slot]);
+          errors++;
+        end
+      end
+      JOB_BUS_ERROR: begin
+        if (blocks >= chain_len[slot]) begin
+          $error("slot %0d: bus error after the last block", slot);
+          errors++;
+        end
+      end
+      default: begin
+        calls = 0;
+        if (blocks_payload[slot] != 0 || blocks_status[slot] != 0) begin
+          $error("slot %0d: writes from a job that never started", slot);
+          errors++;
+        end
+      end
+    endcase
+    $display("[%0d] slot %0d: job %0d done, status %s, %0d blocks, %0d calls, %0d passes", cycle,
+             slot, result.job_id, result.status.name(), result.blocks, result.calls,
+             result.crc_passes);
+    if (result.job_id != job_id[slot] || result.status != expect_status[slot]
+        || result.blocks != COUNT_W'(blocks) || result.calls != COUNT_W'(calls)
+        || result.crc_passes != COUNT_W'(passes_ok[slot])
+        || result.mem_accesses != COUNT_W'(calls * per_call)) begin
+      $error(
+          "slot %0d: completion %p, expected job %0d status %s blocks %0d calls %0d passes %0d accesses %0d",
+          slot, result, job_id[slot], expect_status[slot].name(), blocks, calls, passes_ok[slot],
+          calls * per_call);
+      errors++;
+    end
+    if (calls_seen[slot] != calls) begin
+      $error("slot %0d: %0d calls seen at the engine, expected %0d", slot, calls_seen[slot], calls);
+      errors++;
+    end
+  endtask
+
+  // Bytes of every buffer the job needs
+  function automatic hnl_job_t make_job(int slot, int out_shortfall);
+    hnl_job_t job;
+    longint   columns;
+    columns = chain_len[slot] + msc[slot];
+    job = '0;
+    job.job_id = job_id[slot];
+    job.op = OP_DECODE;
+    job.profile = PROFILE_IDX_W'(slot + 2);
+    job.flag_et = early[slot];
+    job.chain_len = CHAIN_W'(chain_len[slot]);
+    job.tag = 32'hC0DE_0000 + 32'(job_seq);
+    job.in_addr = AXI_ADDR_W'(64'h30_0000_0000);
+    job.out_addr = AXI_ADDR_W'(out_addr[slot]);
+    job.status_addr = AXI_ADDR_W'(status_addr[slot]);
+    job.in_len = 32
+        '(chain_len[slot] * t_len[slot] + columns * (field(slot, "kept0") + field(slot, "kept1")));
+    job.out_len = 32'(chain_len[slot] * payload_bytes[slot] - out_shortfall);
+    job.status_len = 32'(4 * chain_len[slot]);
+    return job;
+  endfunction
+
+  task automatic start_job(int slot, hnl_job_status_e status, int out_shortfall,
+                           bit at_once = 1'b0);
+    job_seq++;
+    job_id[slot] = JOB_ID_W'(job_seq);
+    out_addr[slot] = OUT_BASE + slot * SLOT_STRIDE + 3 + job_seq * 64'h1_0000;
+    status_addr[slot] = STATUS_BASE + slot * SLOT_STRIDE + job_seq * 64'h1_0000;
+    calls_seen[slot] = 0;
+    beats_seen[slot] = 0;
+    blocks_payload[slot] = 0;
+    blocks_status[slot] = 0;
+    blocks_ok[slot] = 0;
+    passes_ok[slot] = 0;
+    payload_ok[slot] = 1'b1;
+    done_seen[slot] = 1'b0;
+    expect_status[slot] = status;
+    if (!at_once) @(negedge clk);
+    while (!slot_free[slot] || dispatch_lock) @(negedge clk);
+    dispatch_lock  = 1'b1;
+    dispatch_job   = make_job(slot, out_shortfall);
+    dispatch_valid = NUM_SLOTS'(1 << slot);
+    @(negedge clk);
+    dispatch_valid = '0;
+    dispatch_lock  = 1'b0;
+    $display("[%0d] slot %0d: dispatched job %0d (%s)", cycle, slot, job_id[slot], case_name[slot]);
+  endtask
+
+  task automatic wait_done(int slot);
+    while (!done_seen[slot]) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Engine busy fraction while both slots decode
+  // ---------------------------------------------------------------------------
+
+  bit measuring;
+  longint first_call_cycle;
+  longint last_call_cycle;
+  int measured_calls;
+
+  always @(posedge clk) begin
+    if (rst_n && measuring && dut.engine_call_valid && dut.engine_call_ready
+        && calls_seen[0] >= 8 && calls_seen[1] >= 8
+        && calls_seen[0] < call_component[0].size() - 4
+        && calls_seen[1] < call_component[1].size() - 4) begin
+      if (measured_calls == 0) first_call_cycle = cycle;
+      last_call_cycle = cycle;
+      measured_calls++;
+    end
+  end
+
+  task automatic report_busy(int interval);
+    real cycles_per_call;
+    real fraction;
+    real target;
+    if (measured_calls < 10) begin
+      $error("only %0d calls measured with both slots busy", measured_calls);
+      errors++;
+      return;
+    end
+    cycles_per_call = real'(last_call_cycle - first_call_cycle) / real'(measured_calls - 1);
+    fraction = real'(interval) / cycles_per_call;
+    target = 648.0 / (648.0 + 31.0);
+    $display(
+        "engine busy fraction with both slots loaded: %0.3f (%0.2f cycles per call over %0d calls, target one call every %0d cycles, pass above %0.3f)",
+        fraction, cycles_per_call, measured_calls, interval, target);
+    if (fraction < target) begin
+      $error("engine busy fraction %0.3f below %0.3f", fraction, target);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  // Run the profile store and front end, restarting them at every reset
+  event restart_servers;
+
+  initial begin
+    forever begin
+      fork
+        begin : servers
+          fork
+            copy_server();
+            load_server();
+          join
+        end
+      join_none
+      @(restart_servers);
+      disable servers;
+    end
+  end
+
+  // Gate the core clock and memories for a while
+  task automatic sleep_core(int cycles);
+    @(negedge clk);
+    if (busy) begin
+      $error("core busy when it should sleep");
+      errors++;
+    end
+    clk_en = 1'b0;
+    mem_en = 1'b0;
+    repeat (cycles) @(negedge clk);
+    clk_en = 1'b1;
+    mem_en = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // Reset the core and the models around it; the caller acts in the first cycle after
+  task automatic reset_core();
+    @(negedge clk);
+    rst_n = 1'b0;
+    ->restart_servers;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial run_scenarios();
+
+  // Hold assertions off for the first edge, which samples registers before reset loads them
+  initial begin
+    $assertoff;
+    @(negedge clk);
+    $asserton;
+  end
+
+  task automatic run_scenarios();
+    errors = 0;
+    cycle  = 0;
+    if (!$value$plusargs("cases=%s", case_dir)) case_dir = "build/core/cases";
+    job_seq = 0;
+    dispatch_lock = 1'b0;
+    measuring = 1'b0;
+    measured_calls = 0;
+    dispatch_valid = '0;
+    dispatch_job = '0;
+    clk_en = 1'b1;
+    mem_en = 1'b1;
+    rst_n = 1'b0;
+    foreach (stop_after_calls[slot]) stop_after_calls[slot] = 0;
+    foreach (profile_empty[slot]) profile_empty[slot] = 1'b0;
+    foreach (job_id[slot]) job_id[slot] = '1;
+    foreach (error_block[slot]) error_block[slot] = -1;
+    foreach (load_error_transmission[slot]) load_error_transmission[slot] = -1;
+    reset_core();
+
+    // Empty profile and a short output buffer complete before any transfer
+    $display("[%0d] scenario: empty profile and length error", cycle);
+    load_case(0, "abort_b");
+    load_case(1, "abort_b");
+    profile_empty[0] = 1'b1;
+    fork
+      start_job(0, JOB_PROFILE_EMPTY, 0);
+      start_job(1, JOB_LENGTH_ERROR, 1);
+    join
+    wait_done(0);
+    wait_done(1);
+    profile_empty[0] = 1'b0;
+
+    // Two default chains, one per slot, with early termination off
+    $display("[%0d] scenario: two default chains", cycle);
+    load_case(0, "pair_a");
+    load_case(1, "pair_b");
+    measuring = 1'b1;
+    fork
+      start_job(0, JOB_OK, 0);
+      start_job(1, JOB_OK, 0);
+    join
+    wait_done(0);
+    wait_done(1);
+    measuring = 1'b0;
+    report_busy((n_par[0] + 7) / 8);
+
+    // Sleep while idle, then wake for the next jobs
+    sleep_core(100);
+
+    // Shortest chains with m_sc=2 and the minimum window
+    $display("[%0d] scenario: chain ends with m_sc=2 and w=3", cycle);
+    load_case(0, "short_a");
+    load_case(1, "short_b");
+    fork
+      start_job(0, JOB_OK, 0);
+      start_job(1, JOB_OK, 0);
+    join
+    wait_done(0);
+    wait_done(1);
+
+    // Two profiles at once, early termination on, one without CRC
+    $display("[%0d] scenario: two profiles with early termination", cycle);
+    load_case(0, "mixed_a");
+    load_case(1, "mixed_b");
+    fork
+      start_job(0, JOB_OK, 0);
+      start_job(1, JOB_OK, 0);
+    join
+    wait_done(0);
+    wait_done(1);
+
+    // Abort at a call boundary in the middle of a window, the other slot running
+    $display("[%0d] scenario: abort with unfinished target blocks", cycle);
+    load_case(0, "abort_a");
+    load_case(1, "abort_b");
+    stop_after_calls[0] = 30 + $urandom % 40;
+    fork
+      start_job(0, JOB_ABORTED, 0);
+      start_job(1, JOB_OK, 0);
+    join
+    wait_done(0);
+    stop_after_calls[0] = 0;
+
+    // The aborted slot takes the next job cleanly
+    load_case(0, "abort_b");
+    start_job(0, JOB_OK, 0);
+    wait_done(0);
+    wait_done(1);
+
+    // Largest profiles: k=4, J=6, m=63, T=1024 beside k=3, w=6
+    $display("[%0d] scenario: profiles at the limits", cycle);
+    load_case(0, "limit_a");
+    load_case(1, "limit_b");
+    fork
+      start_job(0, JOB_OK, 0);
+      start_job(1, JOB_OK, 0);
+    join
+    wait_done(0);
+    wait_done(1);
+
+    // Error response on a block write, and a failed load on the other slot
+    $display("[%0d] scenario: bus errors", cycle);
+    load_case(0, "abort_a");
+    load_case(1, "pair_b");
+    error_block[0] = 1;
+    load_error_transmission[1] = 4;
+    fork
+      start_job(0, JOB_BUS_ERROR, 0);
+      start_job(1, JOB_BUS_ERROR, 0);
+    join
+    wait_done(0);
+    wait_done(1);
+    error_block[0] = -1;
+    load_error_transmission[1] = -1;
+
+    // Reset in mid-traffic, then dispatch in the first cycle after it
+    $display("[%0d] scenario: reset under traffic", cycle);
+    load_case(0, "pair_a");
+    load_case(1, "pair_b");
+    fork
+      start_job(0, JOB_OK, 0);
+      start_job(1, JOB_OK, 0);
+    join
+    while (calls_seen[0] < 40) @(posedge clk);
+    reset_core();
+    load_case(0, "abort_b");
+    fork
+      start_job(0, JOB_OK, 0, 1'b1);
+      start_job(1, JOB_OK, 0);
+    join
+    wait_done(0);
+    wait_done(1);
+
+    repeat (20) @(posedge clk);
+    if (busy) begin
+      $error("core still busy after every job completed");
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "FAIL: core test, %0d errors", errors);
+    $display("PASS: core test, %0d cycles", cycle);
+    $finish;
+  endtask
+
+endmodule
