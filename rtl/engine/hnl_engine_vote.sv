@@ -171,14 +171,14 @@ module hnl_engine_vote
   else $error("%m: result is X");
 
   function automatic logic unused_messages_zero(
-      logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] messages,
+      logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] row_messages,
       logic [NUM_TAPS-1:0] tap_valid);
     logic silent;
     silent = 1'b1;
     for (int step = 0; step < ROW_STEPS; step++) begin
       for (int stream = 0; stream < K_MAX; stream++) begin
         for (int index = 0; index < J_MAX; index++) begin
-          if (!tap_valid[stream*J_MAX+index] && messages[step][stream][index] != '0) begin
+          if (!tap_valid[stream*J_MAX+index] && row_messages[step][stream][index] != '0) begin
             silent = 1'b0;
           end
         end
