@@ -1,0 +1,327 @@
+#!/usr/bin/env python3
+# Mutant runs
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from mutant_table import ROOT, WAIVER_COLUMNS, TableError, read_rows, read_table, relative  # noqa: E402
+
+COPIED = ["rtl", "dv", "tools", "lint", "Makefile"]
+MAX_WAIVERS = 2
+RESULT_COLUMNS = ["id", "unit", "file", "line", "operator", "test", "status", "seconds", "detail"]
+TIMEOUT_EXIT = "exit 124"
+
+# The build check compiles the mutated file's smallest file list in both open front ends.
+# Warnings never fail it, because the test compile does not stop on them either.
+BUILD_CHECKS = [
+    ["verilator", "--lint-only", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+     "lint/verilator.vlt", "-f"],
+    ["slang", "-q", "-f"],
+]
+
+print_lock = threading.Lock()
+
+
+class RunError(Exception):
+    pass
+
+
+def say(message):
+    with print_lock:
+        print(message, flush=True)
+
+
+def child_environment():
+    """Environment for a nested make, free of the calling make's job server and flags."""
+    environment = dict(os.environ)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
+        environment.pop(name, None)
+    return environment
+
+
+def run_command(command, folder, limit, log):
+    """Run a command in its own process group; return (exit code or None on time-out, seconds)."""
+    start = time.monotonic()
+    log.write(f"$ {' '.join(command)}\n")
+    log.flush()
+    process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                               env=child_environment(), start_new_session=True)
+    try:
+        code = process.wait(timeout=limit)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        code = None
+    return code, time.monotonic() - start
+
+
+def copy_tree(source, target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
+    for name in COPIED:
+        path = source / name
+        if path.is_dir():
+            shutil.copytree(path, target / name, ignore=ignore, symlinks=True)
+        elif path.is_file():
+            shutil.copy2(path, target / name)
+        else:
+            raise RunError(f"{relative(path)} is missing")
+
+
+def expand_list(folder, list_path, seen=None):
+    """Return the source files of a file list, following nested -f lists."""
+    seen = set() if seen is None else seen
+    if list_path in seen:
+        return []
+    seen.add(list_path)
+    files = []
+    for word in (folder / list_path).read_text().split():
+        if word.startswith("-f"):
+            continue
+        if word.endswith(".f"):
+            files.extend(expand_list(folder, word, seen))
+        elif not word.startswith(("-", "+")):
+            files.append(word)
+    return files
+
+
+class Runner:
+    def __init__(self, args):
+        self.args = args
+        self.output = Path(args.output)
+        self.snapshot = self.output / "snapshot"
+        self.logs = self.output / "logs"
+        self.jobs = args.jobs
+        self.make_jobs = max(1, (os.cpu_count() or 2) // self.jobs)
+        self.list_checks = {}
+        self.list_lock = threading.Lock()
+        self.tests = set()
+
+    # Copy the sources once, so every run sees the same tree
+    def take_snapshot(self):
+        say(f"mutants: copying {', '.join(COPIED)} to {relative(self.snapshot)}")
+        copy_tree(ROOT, self.snapshot)
+        self.logs.mkdir(parents=True, exist_ok=True)
+        result = subprocess.run(["make", "--no-print-directory", "list-tests"], cwd=self.snapshot,
+                                capture_output=True, text=True, env=child_environment())
+        if result.returncode != 0:
+            raise RunError(f"make list-tests failed in the copy:\n{result.stderr}")
+        self.tests = set(result.stdout.split())
+
+    def file_lists(self, source):
+        lists = []
+        for path in sorted((self.snapshot / "rtl").rglob("*.f")):
+            name = path.relative_to(self.snapshot).as_posix()
+            files = expand_list(self.snapshot, name)
+            if source in files:
+                lists.append((len(files), name))
+        return [name for _, name in sorted(lists)]
+
+    def build(self, folder, list_name, log):
+        for check in BUILD_CHECKS:
+            code, _ = run_command(check + [list_name], folder, self.args.build_timeout, log)
+            if code != 0:
+                return False
+        return True
+
+    def build_list(self, source, log):
+        """The smallest file list that holds the file and builds unchanged."""
+        for list_name in self.file_lists(source):
+            with self.list_lock:
+                if list_name not in self.list_checks:
+                    with open(self.logs / ("list-" + list_name.replace("/", "_") + ".log"), "w") as list_log:
+                        self.list_checks[list_name] = self.build(self.snapshot, list_name, list_log)
+                good = self.list_checks[list_name]
+            if good:
+                return list_name
+            log.write(f"{list_name} does not build unchanged, trying the next list\n")
+        return None
+
+    def run_test(self, folder, test, log):
+        """Run one test in a copy; return pass, fail or time-out, the seconds and a detail."""
+        command = ["make", "--no-print-directory", "test", f"TESTS={test}", f"JOBS={self.make_jobs}",
+                   "TEST_JOBS=1", f"TEST_TIMEOUT={self.args.timeout}"]
+        code, seconds = run_command(command, folder, self.args.timeout + 300, log)
+        if code is None:
+            return "time-out", seconds, "make stopped at the wall-clock limit"
+        result_file = folder / "build" / "infra" / "tests" / f"{test}.result"
+        test_log = folder / "build" / "infra" / "tests" / f"{test}.log"
+        if test_log.exists():
+            log.write(f"--- {test} log\n")
+            log.write(test_log.read_text(errors="replace"))
+        if not result_file.exists():
+            return "error", seconds, f"no result file for {test} (make exit {code})"
+        result = result_file.read_text().strip()
+        if result == "pass":
+            return "pass", seconds, ""
+        if result == TIMEOUT_EXIT:
+            return "time-out", seconds, "test stopped at the wall-clock limit"
+        return "fail", seconds, result
+
+    def baseline(self, test):
+        folder = self.output / f"baseline-{test}"
+        say(f"baseline {test}: started")
+        copy_tree(self.snapshot, folder)
+        with open(self.logs / f"baseline-{test}.log", "w") as log:
+            outcome, seconds, detail = self.run_test(folder, test, log)
+        if not self.args.keep:
+            shutil.rmtree(folder)
+        say(f"baseline {test}: {outcome} ({seconds:.0f} s)")
+        return outcome == "pass", f"{outcome} {detail}".strip()
+
+    def mutant(self, row):
+        identifier = row["id"]
+        number = int(row["line"])
+        source = self.snapshot / row["file"]
+
+        # Refuse a row whose line has changed
+        lines = source.read_text().split("\n") if source.exists() else []
+        if number < 1 or number > len(lines) or lines[number - 1].strip() != row["old"].strip():
+            say(f"mutant {identifier}: line gone ({row['file']}:{number})")
+            return "line gone", 0.0, f"{row['file']}:{number} no longer reads {row['old'].strip()!r}"
+
+        folder = self.output / identifier
+        say(f"mutant {identifier}: started ({row['file']}:{number} {row['operator']})")
+        copy_tree(self.snapshot, folder)
+        with open(self.logs / f"{identifier}.log", "w") as log:
+            log.write(f"deliberate test bug {identifier} in {row['file']}:{number}\n")
+            log.write(f"- {row['old'].strip()}\n+ {row['new'].strip()}\n")
+
+            # Apply the one-line change to the copy
+            target = folder / row["file"]
+            copied = target.read_text().split("\n")
+            indent = copied[number - 1][:len(copied[number - 1]) - len(copied[number - 1].lstrip())]
+            copied[number - 1] = indent + row["new"].strip()
+            target.write_text("\n".join(copied))
+
+            list_name = self.build_list(row["file"], log)
+            if list_name is None:
+                outcome, seconds, detail = "error", 0.0, "no file list holds the file and builds unchanged"
+            elif not self.build(folder, list_name, log):
+                outcome, seconds, detail = "no build", 0.0, f"does not build with {list_name}"
+            else:
+                result, seconds, detail = self.run_test(folder, row["test"], log)
+                outcome = {"pass": "survived", "fail": "killed", "time-out": "timed out"}.get(result, "error")
+        if not self.args.keep:
+            shutil.rmtree(folder)
+        say(f"mutant {identifier}: {outcome} ({seconds:.0f} s)")
+        return outcome, seconds, detail
+
+
+def read_waivers(path):
+    if not path.exists():
+        raise RunError(f"{relative(path)} is missing")
+    waivers = read_rows(path, WAIVER_COLUMNS)
+    if len(waivers) > MAX_WAIVERS:
+        raise RunError(f"{relative(path)} holds {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    for waiver in waivers:
+        if not waiver["reason"].strip():
+            raise RunError(f"{relative(path)}: waiver {waiver['id']} has no reason")
+    return {waiver["id"]: waiver["reason"] for waiver in waivers}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Apply each mutant to a copy and run its test.")
+    parser.add_argument("--table", default="dv/mutants/mutants.csv")
+    parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--ids", nargs="*", default=[])
+    parser.add_argument("--waivers", default="dv/mutants/waivers.csv")
+    parser.add_argument("--output", default="build/mutants")
+    parser.add_argument("--results", default=None, help="results table, OUTPUT/results.csv by default")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds for one test run")
+    parser.add_argument("--build-timeout", type=int, default=600, help="seconds for one build check")
+    parser.add_argument("--keep", action="store_true", help="keep the copies")
+    args = parser.parse_args()
+    for name in ("table", "waivers", "output"):
+        value = Path(getattr(args, name))
+        setattr(args, name, value if value.is_absolute() else ROOT / value)
+    results_path = Path(args.results) if args.results else args.output / "results.csv"
+    if not results_path.is_absolute():
+        results_path = ROOT / results_path
+
+    if not args.table.exists():
+        raise RunError(f"{relative(args.table)} is missing")
+    rows = read_table(args.table)
+    waivers = read_waivers(args.waivers)
+    selected = [row for row in rows
+                if (not args.units or row["unit"] in args.units) and (not args.ids or row["id"] in args.ids)]
+    if not selected:
+        raise RunError(f"no rows of {relative(args.table)} for units {args.units or 'any'} "
+                       f"and ids {args.ids or 'any'}")
+    say(f"mutants: {len(selected)} rows of {relative(args.table)}, {args.jobs} at once")
+
+    runner = Runner(args)
+    runner.take_snapshot()
+    results = {}
+
+    # Every test must pass unchanged before its mutants count
+    tests = sorted({row["test"] for row in selected})
+    missing = [test for test in tests if test not in runner.tests]
+    for row in selected:
+        if row["test"] in missing:
+            results[row["id"]] = ("error", 0.0, f"no test {row['test']} in make list-tests")
+    runnable = [test for test in tests if test not in missing]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baselines = dict(zip(runnable, pool.map(runner.baseline, runnable)))
+    for row in selected:
+        passed, detail = baselines.get(row["test"], (True, ""))
+        if not passed:
+            results[row["id"]] = ("error", 0.0, f"{row['test']} fails unchanged: {detail}")
+
+    pending = [row for row in selected if row["id"] not in results]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome in zip(pending, pool.map(runner.mutant, pending)):
+            results[row["id"]] = outcome
+
+    # Write the results and judge them
+    results_path.parent.mkdir(parents=True, exist_ok=True)
+    with open(results_path, "w", newline="") as handle:
+        writer = csv.writer(handle, lineterminator="\n")
+        writer.writerow(RESULT_COLUMNS)
+        for row in selected:
+            status, seconds, detail = results[row["id"]]
+            writer.writerow([row["id"], row["unit"], row["file"], row["line"], row["operator"], row["test"],
+                             status, f"{seconds:.0f}", detail])
+
+    counts = {}
+    failures = []
+    for row in selected:
+        status, _, detail = results[row["id"]]
+        counts[status] = counts.get(status, 0) + 1
+        where = f"{row['id']} {row['file']}:{row['line']} ({row['operator']}, test {row['test']})"
+        if status == "killed":
+            continue
+        if status == "survived" and row["id"] in waivers:
+            say(f"mutants: {where} survived, waived: {waivers[row['id']]}")
+            continue
+        failures.append(f"{where}: {status}{': ' + detail if detail else ''}")
+
+    say(f"mutants: {counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived, "
+        f"{counts.get('no build', 0)} no build, {counts.get('timed out', 0)} timed out")
+    if counts.get("line gone", 0) or counts.get("error", 0):
+        say(f"mutants: {counts.get('line gone', 0)} line gone, {counts.get('error', 0)} could not run")
+    for failure in failures:
+        say(f"mutants: {failure}")
+    say(f"mutants: results in {relative(results_path)}, logs in {relative(runner.logs)}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except (RunError, TableError, OSError) as error:
+        print(f"mutants: {error}", file=sys.stderr)
+        sys.exit(1)
