@@ -567,6 +567,10 @@ the block's payload.
    * - others
      - 0
 
+The stop reason names the early-termination rule that fired at the end of the last
+sweep run, even when that sweep was the I_H-th. When both rules fire in one sweep, the
+reason is 1. Reason 0 means that early termination was off or that neither rule fired.
+
 Data formats
 ------------
 
