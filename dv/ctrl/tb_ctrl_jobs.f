@@ -1,0 +1,4 @@
+-f rtl/hnl_common.f
+-f rtl/ctrl/hnl_ctrl.f
+dv/ctrl/hnl_tb_axil_master.sv
+dv/ctrl/tb_ctrl_jobs.sv

@@ -1,0 +1,1613 @@
+// Job manager and power controller testbench
+
+`timescale 1ns / 1ps
+
+module tb_ctrl_jobs;
+
+  import hnl_pkg::*;
+  import hnl_ctrl_pkg::*;
+
+  localparam int UNITS = NUM_UNITS;
+  localparam int TIMEOUT_CYCLES = 600000;
+
+  typedef struct packed {
+    logic [31:0] tag;
+    logic [1:0] op;
+    logic [PROFILE_IDX_W-1:0] profile;
+    logic flag_et;
+    logic flag_harq_combine;
+    logic flag_harq_store;
+    logic [CHAIN_W-1:0] chain_len;
+    logic [AXI_ADDR_W-1:0] in_addr;
+    logic [AXI_ADDR_W-1:0] out_addr;
+    logic [AXI_ADDR_W-1:0] status_addr;
+    logic [AXI_ADDR_W-1:0] harq_in_addr;
+    logic [AXI_ADDR_W-1:0] harq_out_addr;
+    logic [31:0] in_len;
+    logic [31:0] out_len;
+    logic [31:0] status_len;
+    logic [31:0] harq_len;
+    logic read_error;
+  } desc_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int unsigned errors = 0;
+
+  // Loop bounds held in variables, which the compiler does not unroll
+  int unit_count = UNITS;
+  int desc_bytes = DESC_BYTES;
+  int beat_bytes = BEAT_BYTES;
+  int cpl_bytes = CPL_BYTES;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  logic [AXIL_ADDR_W-1:0] awaddr;
+  logic [2:0] awprot;
+  logic awvalid;
+  logic awready;
+  logic [AXIL_DATA_W-1:0] wdata;
+  logic [3:0] wstrb;
+  logic wvalid;
+  logic wready;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [AXIL_ADDR_W-1:0] araddr;
+  logic [2:0] arprot;
+  logic arvalid;
+  logic arready;
+  logic [AXIL_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rvalid;
+  logic rready;
+
+  logic prof_req_valid;
+  logic jm_req_valid;
+  hnl_reg_req_t reg_req;
+  hnl_reg_rsp_t prof_rsp;
+  hnl_reg_rsp_t jm_rsp;
+  logic enable;
+
+  logic desc_req_valid;
+  hnl_dma_req_t desc_req;
+  logic desc_req_ready;
+  logic desc_rdata_valid;
+  hnl_dma_rdata_t desc_rdata;
+  logic desc_rdata_ready;
+  logic cpl_wreq_valid;
+  hnl_dma_wreq_t cpl_wreq;
+  logic cpl_wreq_ready;
+  logic cpl_wdata_valid;
+  hnl_dma_wdata_t cpl_wdata;
+  logic cpl_wdata_ready;
+  logic cpl_wresp_valid;
+  hnl_dma_wresp_t cpl_wresp;
+  logic bounds_wr_valid;
+  logic [JOB_ID_W-1:0] bounds_wr_job;
+  hnl_wbuf_e bounds_wr_buf;
+  hnl_bounds_t bounds_wr;
+
+  logic [SLOT_UNITS-1:0] slot_free;
+  logic [SLOT_UNITS-1:0] dispatch_valid;
+  hnl_job_t dispatch_job;
+  logic [SLOT_UNITS-1:0] done_valid;
+  hnl_job_result_t [SLOT_UNITS-1:0] done_result;
+  logic [SLOT_UNITS-1:0] done_ready;
+  hnl_stop_e [SLOT_UNITS-1:0] slot_stop;
+  logic enc_free;
+  logic enc_dispatch_valid;
+  logic enc_done_valid;
+  hnl_job_result_t enc_done_result;
+  logic enc_done_ready;
+  hnl_stop_e enc_stop;
+
+  logic [NUM_CORES-1:0] core_busy;
+  logic [NUM_CORES-1:0] core_awake;
+  logic [NUM_CORES-1:0] core_waking;
+  logic [NUM_CORES-1:0] wake;
+  logic [NUM_CORES-1:0] core_clk_en;
+  logic [NUM_CORES-1:0] core_mem_en;
+  logic [NUM_QUEUES-1:0] irq;
+  logic busy;
+  logic enc_busy;
+  logic [SLOT_UNITS-1:0] slot_busy;
+
+  hnl_tb_axil_master u_axil (
+      .i_clk(clk),
+      .o_awaddr(awaddr),
+      .o_awprot(awprot),
+      .o_awvalid(awvalid),
+      .i_awready(awready),
+      .o_wdata(wdata),
+      .o_wstrb(wstrb),
+      .o_wvalid(wvalid),
+      .i_wready(wready),
+      .i_bresp(bresp),
+      .i_bvalid(bvalid),
+      .o_bready(bready),
+      .o_araddr(araddr),
+      .o_arprot(arprot),
+      .o_arvalid(arvalid),
+      .i_arready(arready),
+      .i_rdata(rdata),
+      .i_rresp(rresp),
+      .i_rvalid(rvalid),
+      .o_rready(rready)
+  );
+
+  hnl_regs u_regs (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_s_axil_awaddr(awaddr),
+      .i_s_axil_awprot(awprot),
+      .i_s_axil_awvalid(awvalid),
+      .o_s_axil_awready(awready),
+      .i_s_axil_wdata(wdata),
+      .i_s_axil_wstrb(wstrb),
+      .i_s_axil_wvalid(wvalid),
+      .o_s_axil_wready(wready),
+      .o_s_axil_bresp(bresp),
+      .o_s_axil_bvalid(bvalid),
+      .i_s_axil_bready(bready),
+      .i_s_axil_araddr(araddr),
+      .i_s_axil_arprot(arprot),
+      .i_s_axil_arvalid(arvalid),
+      .o_s_axil_arready(arready),
+      .o_s_axil_rdata(rdata),
+      .o_s_axil_rresp(rresp),
+      .o_s_axil_rvalid(rvalid),
+      .i_s_axil_rready(rready),
+      .o_prof_req_valid(prof_req_valid),
+      .o_jm_req_valid(jm_req_valid),
+      .o_reg_req(reg_req),
+      .i_prof_rsp(prof_rsp),
+      .i_jm_rsp(jm_rsp),
+      .o_enable(enable),
+      .i_busy(busy),
+      .i_encoder_busy(enc_busy),
+      .i_core_awake(core_awake),
+      .i_irq(irq),
+      .i_slot_busy(slot_busy)
+  );
+
+  hnl_job_mgr u_job_mgr (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_req_valid(jm_req_valid),
+      .i_req(reg_req),
+      .o_rsp(jm_rsp),
+      .i_enable(enable),
+      .o_desc_req_valid(desc_req_valid),
+      .o_desc_req(desc_req),
+      .i_desc_req_ready(desc_req_ready),
+      .i_desc_rdata_valid(desc_rdata_valid),
+      .i_desc_rdata(desc_rdata),
+      .o_desc_rdata_ready(desc_rdata_ready),
+      .o_cpl_wreq_valid(cpl_wreq_valid),
+      .o_cpl_wreq(cpl_wreq),
+      .i_cpl_wreq_ready(cpl_wreq_ready),
+      .o_cpl_wdata_valid(cpl_wdata_valid),
+      .o_cpl_wdata(cpl_wdata),
+      .i_cpl_wdata_ready(cpl_wdata_ready),
+      .i_cpl_wresp_valid(cpl_wresp_valid),
+      .i_cpl_wresp(cpl_wresp),
+      .o_bounds_wr_valid(bounds_wr_valid),
+      .o_bounds_wr_job(bounds_wr_job),
+      .o_bounds_wr_buf(bounds_wr_buf),
+      .o_bounds_wr(bounds_wr),
+      .i_slot_free(slot_free),
+      .o_dispatch_valid(dispatch_valid),
+      .o_dispatch_job(dispatch_job),
+      .i_done_valid(done_valid),
+      .i_done_result(done_result),
+      .o_done_ready(done_ready),
+      .o_slot_stop(slot_stop),
+      .i_enc_free(enc_free),
+      .o_enc_dispatch_valid(enc_dispatch_valid),
+      .i_enc_done_valid(enc_done_valid),
+      .i_enc_done_result(enc_done_result),
+      .o_enc_done_ready(enc_done_ready),
+      .o_enc_stop(enc_stop),
+      .i_core_awake(core_awake),
+      .i_core_waking(core_waking),
+      .o_wake(wake),
+      .o_irq(irq),
+      .o_busy(busy),
+      .o_enc_busy(enc_busy),
+      .o_slot_busy(slot_busy)
+  );
+
+  hnl_power_ctrl u_power (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_core_busy(core_busy),
+      .i_wake(wake),
+      .o_core_awake(core_awake),
+      .o_core_waking(core_waking),
+      .o_core_clk_en(core_clk_en),
+      .o_core_mem_en(core_mem_en)
+  );
+
+  // Profile store range is not under test here
+  always_ff @(posedge clk) begin
+    prof_rsp.rdata <= '0;
+    prof_rsp.error <= prof_req_valid;
+  end
+
+  // Nothing may be accepted or offered in reset, and every core is clocked
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (awready || wready || arready || bvalid || rvalid || desc_req_valid || desc_rdata_ready
+          || cpl_wreq_valid || cpl_wdata_valid || bounds_wr_valid || dispatch_valid != '0
+          || enc_dispatch_valid || done_ready != '0 || enc_done_ready) begin
+        fail("handshake output high in reset");
+      end
+      if (core_clk_en != '1 || core_mem_en != '1) fail("core enables low in reset");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Memory, descriptors and the reference of what each record must hold
+  // ---------------------------------------------------------------------------
+
+  logic [7:0] memory[logic [AXI_ADDR_W-1:0]];
+  desc_t descs[int unsigned];
+  bit desc_error_at[logic [AXI_ADDR_W-1:0]];
+  bit cpl_error_at[logic [AXI_ADDR_W-1:0]];
+  hnl_job_result_t result_of[int unsigned];
+  bit dispatched[int unsigned];
+  int unsigned duration_of[int unsigned];
+  hnl_bounds_t bounds_table[int unsigned];
+  int unsigned next_tag = 32'h100;
+  int unsigned unstarted_records = 0;
+
+  // Per-queue reference state
+  logic [AXI_ADDR_W-1:0] q_desc_base[NUM_QUEUES];
+  logic [AXI_ADDR_W-1:0] q_cpl_base[NUM_QUEUES];
+  int q_desc_size[NUM_QUEUES];
+  int q_cpl_size[NUM_QUEUES];
+  int unsigned q_tail[NUM_QUEUES];
+  int unsigned q_next_record[NUM_QUEUES];
+  int unsigned q_write_index[NUM_QUEUES];
+  int unsigned q_ack[NUM_QUEUES];
+  int unsigned q_ok[NUM_QUEUES];
+  int unsigned q_failed[NUM_QUEUES];
+  int unsigned q_late_drops[NUM_QUEUES];
+  int unsigned q_records[NUM_QUEUES];
+  int unsigned q_discarded[NUM_QUEUES];
+  bit q_aborting[NUM_QUEUES];
+  int unsigned q_dispatches[NUM_QUEUES];
+  int unsigned q_last_dispatch[NUM_QUEUES];
+  bit q_any_dispatch[NUM_QUEUES];
+  longint q_last_write_cycle[NUM_QUEUES];
+
+  function automatic int unsigned key(int q, int unsigned index);
+    return (q << 16) | (index & 16'hFFFF);
+  endfunction
+
+  function automatic bit bad_descriptor(desc_t d);
+    return !(d.op == OP_ENCODE || d.op == OP_DECODE) || d.chain_len == 0;
+  endfunction
+
+  function automatic hnl_job_result_t slot_result(hnl_job_t job, bit stopped, longint ran);
+    hnl_job_result_t result;
+    result.job_id = job.job_id;
+    result.status = stopped ? JOB_ABORTED : JOB_OK;
+    result.blocks = stopped ? 32'(ran / 16) : 32'(job.chain_len);
+    result.crc_passes = job.tag ^ 32'h0000_5555;
+    result.calls = job.tag * 3;
+    result.mem_accesses = ~job.tag;
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Bounds table model
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n && bounds_wr_valid) begin
+      bounds_table[(int'(bounds_wr_job)<<2)|int'(bounds_wr_buf)] = bounds_wr;
+    end
+  end
+
+  function automatic bit bounds_match(int job, hnl_wbuf_e buffer, logic [AXI_ADDR_W-1:0] base,
+                                      logic [31:0] bytes);
+    int unsigned index;
+    index = (job << 2) | int'(buffer);
+    if (!bounds_table.exists(index)) return 1'b0;
+    return bounds_table[index].base == base && bounds_table[index].bytes == bytes;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Descriptor reads: in order, with latency, stalls and injected errors
+  // ---------------------------------------------------------------------------
+
+  int unsigned desc_latency_min = 5;
+  int unsigned desc_latency_max = 40;
+  int unsigned stall_percent = 30;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    longint due;
+  } read_t;
+
+  read_t read_queue[$];
+  longint fetched_at[logic [AXI_ADDR_W-1:0]];
+  int unsigned descriptor_at[logic [AXI_ADDR_W-1:0]];
+  logic desc_req_ready_q = 1'b0;
+  logic desc_rdata_valid_q = 1'b0;
+  hnl_dma_rdata_t desc_rdata_q;
+  int read_beat = 0;
+
+  assign desc_req_ready = desc_req_ready_q;
+  assign desc_rdata_valid = desc_rdata_valid_q;
+  assign desc_rdata = desc_rdata_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_queue.delete();
+      desc_req_ready_q   <= 1'b0;
+      desc_rdata_valid_q <= 1'b0;
+      read_beat = 0;
+    end else begin
+      // Take a request
+      if (desc_req_valid && desc_req_ready_q) begin
+        if (desc_req.bytes != XFER_LEN_W'(DESC_BYTES)) fail("descriptor read is not 64 bytes");
+        read_queue.push_back('{addr: desc_req.addr,
+                             due: cycle + $urandom_range(desc_latency_min, desc_latency_max)});
+      end
+      desc_req_ready_q <= ($urandom_range(99) >= stall_percent);
+
+      // Return the beats of the oldest request
+      if (desc_rdata_valid_q && desc_rdata_ready) begin
+        if (read_beat == 1) begin
+          fetched_at[read_queue[0].addr] = cycle;
+          void'(read_queue.pop_front());
+          read_beat = 0;
+        end else begin
+          read_beat = 1;
+        end
+      end
+      desc_rdata_valid_q <= 1'b0;
+      if (read_queue.size() != 0 && read_queue[0].due <= cycle && $urandom_range(
+              99
+          ) >= stall_percent) begin
+        logic [AXI_ADDR_W-1:0] base;
+        base = read_queue[0].addr + AXI_ADDR_W'(BEAT_BYTES * read_beat);
+        for (int b = 0; b < beat_bytes; b++) begin
+          desc_rdata_q.data[8*b+:8] <= memory.exists(base + AXI_ADDR_W'(b)) ?
+              memory[base+AXI_ADDR_W'(b)] : 8'hEE;
+        end
+        desc_rdata_q.bytes <= BEAT_BYTE_W'(BEAT_BYTES);
+        desc_rdata_q.last  <= (read_beat == 1);
+        desc_rdata_q.error <= desc_error_at.exists(read_queue[0].addr);
+        desc_rdata_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion writes: check every record as it arrives
+  // ---------------------------------------------------------------------------
+
+  int unsigned cpl_latency_max = 30;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [QUEUE_W-1:0] queue_id;
+  } write_t;
+
+  typedef struct packed {
+    longint due;
+    logic error;
+    logic [QUEUE_W-1:0] queue_id;
+  } response_t;
+
+  write_t write_queue[$];
+  response_t response_queue[$];
+  logic cpl_wreq_ready_q = 1'b0;
+  logic cpl_wdata_ready_q = 1'b0;
+  logic cpl_wresp_valid_q = 1'b0;
+  hnl_dma_wresp_t cpl_wresp_q;
+
+  assign cpl_wreq_ready = cpl_wreq_ready_q;
+  assign cpl_wdata_ready = cpl_wdata_ready_q;
+  assign cpl_wresp_valid = cpl_wresp_valid_q;
+  assign cpl_wresp = cpl_wresp_q;
+
+  // Check one record against the descriptor and what its unit reported
+  function automatic void check_record(int q, logic [AXI_ADDR_W-1:0] addr, logic [255:0] beat);
+    logic [31:0] status;
+    int unsigned ring_index;
+    int unsigned ring_entries;
+    logic [AXI_ADDR_W-1:0] expected_addr;
+    desc_t d;
+    logic [31:0] want_tag;
+    logic [7:0] want_code;
+    logic [7:0] want_op;
+    logic [127:0] want_counts;
+    status = beat[CPL_STATUS*8+:32];
+    ring_index = status[CPL_STATUS_RING_IDX_LSB+:16];
+    ring_entries = 1 << q_cpl_size[q];
+    expected_addr = q_cpl_base[q] + AXI_ADDR_W'(32 * (q_write_index[q] % ring_entries));
+    if (addr != expected_addr) begin
+      fail($sformatf("queue %0d record at 0x%0h, expected 0x%0h", q, addr, expected_addr));
+    end
+    if (q_write_index[q] - q_ack[q] >= ring_entries) begin
+      fail($sformatf(
+           "queue %0d record %0d written over an unacknowledged one (ack %0d)",
+           q,
+           q_write_index[q],
+           q_ack[q]
+           ));
+    end
+    q_write_index[q]++;
+    if (ring_index != (q_next_record[q] & 16'hFFFF)) begin
+      fail($sformatf(
+           "queue %0d record for descriptor %0d, expected %0d",
+           q,
+           ring_index,
+           q_next_record[q] & 16'hFFFF
+           ));
+      q_next_record[q] = ring_index;
+    end
+    q_next_record[q]++;
+    q_records[q]++;
+    if (!descs.exists(key(q, ring_index))) begin
+      fail($sformatf("queue %0d record for descriptor %0d that was never posted", q, ring_index));
+      return;
+    end
+    d = descs[key(q, ring_index)];
+    want_counts = '0;
+    want_tag = d.tag;
+    want_op = 8'(d.op);
+    if (d.read_error) begin
+      want_tag  = '0;
+      want_op   = 8'(OP_NONE);
+      want_code = JOB_DESC_ERROR;
+    end else if (bad_descriptor(d)) begin
+      want_code = JOB_BAD_DESCRIPTOR;
+    end else if (result_of.exists(d.tag)) begin
+      want_code = result_of[d.tag].status;
+      want_counts = {
+        result_of[d.tag].mem_accesses,
+        result_of[d.tag].calls,
+        result_of[d.tag].crc_passes,
+        result_of[d.tag].blocks
+      };
+    end else begin
+      want_code = JOB_ABORTED;
+      unstarted_records++;
+      if (!q_aborting[q]) begin
+        fail($sformatf("queue %0d descriptor %0d completed without running", q, ring_index));
+      end
+    end
+    if (beat[CPL_TAG*8+:32] != want_tag || status[7:0] != want_code
+        || status[15:8] != want_op || beat[CPL_BLOCKS*8+:128] != want_counts
+        || beat[255:192] != '0) begin
+      fail($sformatf(
+           {
+             "queue %0d descriptor %0d record: tag 0x%0h status 0x%08h counts 0x%0h,",
+             " expected tag 0x%0h code %0d op %0d counts 0x%0h"
+           },
+           q,
+           ring_index,
+           beat[31:0],
+           status,
+           beat[CPL_BLOCKS*8+:128],
+           want_tag,
+           want_code,
+           want_op,
+           want_counts
+           ));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_queue.delete();
+      response_queue.delete();
+      cpl_wreq_ready_q  <= 1'b0;
+      cpl_wdata_ready_q <= 1'b0;
+      cpl_wresp_valid_q <= 1'b0;
+    end else begin
+      // Requests: ring bounds, buffer and length
+      if (cpl_wreq_valid && cpl_wreq_ready_q) begin
+        int q;
+        q = int'(cpl_wreq.job_id);
+        if (cpl_wreq.buffer != WBUF_CPL_RING || q >= NUM_QUEUES
+            || cpl_wreq.bytes != XFER_LEN_W'(CPL_BYTES)) begin
+          fail("completion request with the wrong buffer, queue or length");
+        end else if (!bounds_match(
+                q, WBUF_CPL_RING, q_cpl_base[q], 32'(CPL_BYTES) << q_cpl_size[q]
+            )) begin
+          fail($sformatf("queue %0d completion ring bounds not written", q));
+        end else if (cpl_wreq.addr < q_cpl_base[q] || cpl_wreq.addr + CPL_BYTES
+                     > q_cpl_base[q] + (AXI_ADDR_W'(CPL_BYTES) << q_cpl_size[q])) begin
+          fail($sformatf("queue %0d completion write outside its ring", q));
+        end
+        write_queue.push_back('{addr: cpl_wreq.addr, queue_id: cpl_wreq.job_id[QUEUE_W-1:0]});
+      end
+      cpl_wreq_ready_q <= ($urandom_range(99) >= stall_percent);
+
+      // Data: store it unless an error is injected there, and check the record
+      if (cpl_wdata_valid && cpl_wdata_ready_q) begin
+        write_t w;
+        bit failed;
+        if (write_queue.size() == 0) begin
+          fail("completion data without a request");
+        end else begin
+          w = write_queue.pop_front();
+          failed = cpl_error_at.exists(w.addr);
+          if (!cpl_wdata.last) fail("completion record not in one beat");
+          check_record(int'(w.queue_id), w.addr, cpl_wdata.data);
+          if (!failed) begin
+            for (int b = 0; b < cpl_bytes; b++) begin
+              memory[w.addr+AXI_ADDR_W'(b)] = cpl_wdata.data[8*b+:8];
+            end
+          end
+          response_queue.push_back('{due: cycle + $urandom_range(1, cpl_latency_max),
+                                   error: failed, queue_id: w.queue_id});
+        end
+      end
+      cpl_wdata_ready_q <= ($urandom_range(99) >= stall_percent);
+
+      // Responses in order, one cycle each
+      cpl_wresp_valid_q <= 1'b0;
+      if (!cpl_wresp_valid_q && response_queue.size() != 0 && response_queue[0].due <= cycle) begin
+        response_t r;
+        int q;
+        r = response_queue.pop_front();
+        q = int'(r.queue_id);
+        cpl_wresp_valid_q <= 1'b1;
+        cpl_wresp_q.error <= r.error;
+        cpl_wresp_q.out_of_bounds <= 1'b0;
+        if (r.error) begin
+          q_failed[q]++;
+        end else if (q_failed[q] != 0) begin
+          q_late_drops[q]++;
+        end else begin
+          q_ok[q]++;
+          q_last_write_cycle[q] = cycle;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decoder slots and the encoder
+  // ---------------------------------------------------------------------------
+
+  int unit_state[UNITS];
+  hnl_job_t unit_job[UNITS];
+  longint unit_start[UNITS];
+  longint unit_end[UNITS];
+  longint unit_stop_at[UNITS];
+  bit unit_saw_stop[UNITS];
+  hnl_job_result_t unit_result[UNITS];
+  logic [UNITS-1:0] unit_free_q = '1;
+  logic [UNITS-1:0] unit_done_q = '0;
+  int unsigned stops_seen = 0;
+  longint dispatch_cycle[int unsigned];
+  int dispatch_unit[int unsigned];
+
+  assign slot_free = unit_free_q[SLOT_UNITS-1:0];
+  assign enc_free = unit_free_q[ENC_UNIT];
+  assign done_valid = unit_done_q[SLOT_UNITS-1:0];
+  assign enc_done_valid = unit_done_q[ENC_UNIT];
+
+  always_comb begin
+    for (int s = 0; s < SLOT_UNITS; s++) done_result[s] = unit_result[s];
+    enc_done_result = unit_result[ENC_UNIT];
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core_busy[c] = !unit_free_q[2*c] || !unit_free_q[2*c+1];
+    end
+  end
+
+  // Check a dispatched job against its descriptor and the bounds table
+  function automatic void check_dispatch(int unit, hnl_job_t job);
+    desc_t d;
+    int q;
+    q = int'(job.queue);
+    if (!descs.exists(key(q, job.ring_idx))) begin
+      fail($sformatf(
+           "unit %0d got a job for queue %0d descriptor %0d never posted", unit, q, job.ring_idx));
+      return;
+    end
+    d = descs[key(q, job.ring_idx)];
+    if (d.read_error || bad_descriptor(d)) begin
+      fail($sformatf("queue %0d descriptor %0d dispatched though it is not a job", q, job.ring_idx
+           ));
+    end
+    if (job.tag != d.tag || job.op != hnl_op_e'(d.op) || job.profile != d.profile
+        || job.flag_et != d.flag_et || job.flag_harq_combine != d.flag_harq_combine
+        || job.flag_harq_store != d.flag_harq_store || job.chain_len != d.chain_len
+        || job.in_addr != d.in_addr || job.out_addr != d.out_addr
+        || job.status_addr != d.status_addr || job.harq_in_addr != d.harq_in_addr
+        || job.harq_out_addr != d.harq_out_addr || job.in_len != d.in_len
+        || job.out_len != d.out_len || job.status_len != d.status_len
+        || job.harq_len != d.harq_len) begin
+      fail($sformatf("queue %0d descriptor %0d dispatched with fields that differ", q, job.ring_idx
+           ));
+    end
+    if (dispatched.exists(d.tag)) begin
+      fail($sformatf("queue %0d descriptor %0d dispatched twice", q, job.ring_idx));
+    end
+    dispatched[d.tag] = 1'b1;
+    dispatch_cycle[d.tag] = cycle;
+    dispatch_unit[d.tag] = unit;
+    if ((job.op == OP_DECODE) != (unit < SLOT_UNITS)) begin
+      fail($sformatf("%s job sent to unit %0d", job.op.name(), unit));
+    end
+    if (unit < SLOT_UNITS && !(core_awake[unit/2] && core_clk_en[unit/2])) begin
+      fail($sformatf("job dispatched to slot %0d on a core that is not awake", unit));
+    end
+    if (q_any_dispatch[q] && (((job.ring_idx - q_last_dispatch[q]) & 16'hFFFF) == 0
+                              || ((job.ring_idx - q_last_dispatch[q]) & 16'hFFFF) > 16'h7FFF))
+    begin
+      fail($sformatf(
+           "queue %0d dispatched descriptor %0d after %0d", q, job.ring_idx, q_last_dispatch[q]));
+    end
+    q_any_dispatch[q]  = 1'b1;
+    q_last_dispatch[q] = job.ring_idx;
+    q_dispatches[q]++;
+    if (!bounds_match(
+            int'(job.job_id), WBUF_OUTPUT, d.out_addr, d.out_len
+        ) || !bounds_match(
+            int'(job.job_id), WBUF_STATUS, d.status_addr, d.status_len
+        ) || !bounds_match(
+            int'(job.job_id), WBUF_HARQ, d.harq_out_addr, d.harq_len
+        )) begin
+      fail($sformatf(
+           "queue %0d descriptor %0d dispatched before its bounds were written", q, job.ring_idx));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int u = 0; u < UNITS; u++) unit_state[u] = 0;
+      unit_free_q <= '1;
+      unit_done_q <= '0;
+    end else begin
+      for (int u = 0; u < unit_count; u++) begin
+        logic dispatch_here;
+        logic ready_here;
+        hnl_stop_e stop_here;
+        dispatch_here = (u < SLOT_UNITS) ? dispatch_valid[u] : enc_dispatch_valid;
+        ready_here = (u < SLOT_UNITS) ? done_ready[u] : enc_done_ready;
+        stop_here = (u < SLOT_UNITS) ? slot_stop[u] : enc_stop;
+        if (u < SLOT_UNITS && unit_state[u] != 0 && !core_clk_en[u/2]) begin
+          fail($sformatf("slot %0d lost its clock while busy", u));
+        end
+        case (unit_state[u])
+          0: begin
+            if (ready_here) fail($sformatf("done taken from idle unit %0d", u));
+            if (dispatch_here) begin
+              check_dispatch(u, dispatch_job);
+              unit_job[u] = dispatch_job;
+              unit_start[u] = cycle;
+              unit_end[u] = cycle +
+                  (duration_of.exists(dispatch_job.tag) ? duration_of[dispatch_job.tag] : 40);
+              unit_stop_at[u] = 0;
+              unit_saw_stop[u] = 1'b0;
+              unit_state[u] = 1;
+              unit_free_q[u] <= 1'b0;
+            end
+          end
+          1: begin
+            if (dispatch_here) fail($sformatf("dispatch to busy unit %0d", u));
+            if (stop_here != STOP_NONE && !unit_saw_stop[u]) begin
+              unit_saw_stop[u] = 1'b1;
+              unit_stop_at[u]  = cycle + $urandom_range(50, 300);
+              stops_seen++;
+            end
+            if (cycle >= unit_end[u] || (unit_saw_stop[u] && cycle >= unit_stop_at[u])) begin
+              unit_result[u] = slot_result(unit_job[u], unit_saw_stop[u], cycle - unit_start[u]);
+              unit_state[u]  = 2;
+              unit_done_q[u] <= 1'b1;
+            end
+          end
+          default: begin
+            if (dispatch_here) fail($sformatf("dispatch to busy unit %0d", u));
+            if (unit_done_q[u] && ready_here) begin
+              result_of[unit_job[u].tag] = unit_result[u];
+              unit_state[u] = 0;
+              unit_done_q[u] <= 1'b0;
+              unit_free_q[u] <= 1'b1;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Software side
+  // ---------------------------------------------------------------------------
+
+  task automatic write_q(input int q, input logic [7:0] offset, input logic [31:0] value,
+                         input logic [1:0] want = AXI_RESP_OKAY);
+    u_axil.write_check(queue_reg(q, offset), value, want);
+  endtask
+
+  task automatic read_q(input int q, input logic [7:0] offset, output logic [31:0] value);
+    logic [1:0] resp;
+    u_axil.read(queue_reg(q, offset), value, resp);
+    if (resp !== AXI_RESP_OKAY) fail($sformatf("queue %0d register 0x%02h refused", q, offset));
+  endtask
+
+  task automatic check_q(input int q, input logic [7:0] offset, input logic [31:0] want,
+                         input logic [31:0] mask = 32'hFFFF_FFFF);
+    u_axil.read_check(queue_reg(q, offset), want, mask);
+  endtask
+
+  task automatic setup_queue(input int q, input int desc_size, input int cpl_size, input bit high,
+                             input bit irq_enable, input int irq_count = 0,
+                             input int irq_timeout = 0);
+    logic [31:0] head;
+    logic [ 7:0] offsets[8];
+    logic [31:0] values [8];
+    write_q(q, Q_CTRL, 32'h0);
+    q_desc_base[q] = 40'h12_0000_0000 + AXI_ADDR_W'(q) * 40'h10_0000;
+    q_cpl_base[q] = 40'h34_0000_0000 + AXI_ADDR_W'(q) * 40'h10_0000 + 40'h40;
+    q_desc_size[q] = desc_size;
+    q_cpl_size[q] = cpl_size;
+    offsets = '{
+        Q_DESC_BASE_LO,
+        Q_DESC_BASE_HI,
+        Q_DESC_SIZE,
+        Q_CPL_BASE_LO,
+        Q_CPL_BASE_HI,
+        Q_CPL_SIZE,
+        Q_IRQ_COUNT,
+        Q_IRQ_TIMEOUT
+    };
+    values = '{
+        q_desc_base[q][31:0],
+        32'(q_desc_base[q][AXI_ADDR_W-1:32]),
+        32'(desc_size),
+        q_cpl_base[q][31:0],
+        32'(q_cpl_base[q][AXI_ADDR_W-1:32]),
+        32'(cpl_size),
+        32'(irq_count),
+        32'(irq_timeout)
+    };
+    for (int n = 0; n < 8; n++) write_q(q, offsets[n], values[n]);
+    read_q(q, Q_CPL_HEAD, head);
+    q_write_index[q] = head;
+    q_ack[q] = head;
+    write_q(q, Q_CPL_TAIL, head);
+    write_q(q, Q_CTRL,
+            32'((1 << Q_CTRL_ENABLE_BIT) | (int'(high) << Q_CTRL_HIGH_PRIORITY_BIT)
+                           | (int'(irq_enable) << Q_CTRL_IRQ_ENABLE_BIT)));
+  endtask
+
+  // Descriptors are built in one place: post() queues a request that the
+  // process below serves at the next clock edge
+  typedef struct packed {
+    logic [QUEUE_W-1:0] queue_id;
+    logic [1:0] op;
+    logic [31:0] duration;
+    logic read_error;
+    logic [CHAIN_W-1:0] chain;
+  } post_t;
+
+  post_t post_pending[$];
+  int unsigned post_ticket = 0;
+  int unsigned post_served = 0;
+
+  always @(posedge clk) begin
+    while (post_pending.size() != 0) begin
+      post_t request;
+      desc_t d;
+      logic [AXI_ADDR_W-1:0] addr;
+      logic [511:0] bytes;
+      int unsigned index;
+      int q;
+      request = post_pending.pop_front();
+      q = int'(request.queue_id);
+      index = q_tail[q];
+      d = '0;
+      d.tag = next_tag++;
+      d.op = request.op;
+      d.profile = PROFILE_IDX_W'($urandom);
+      d.flag_et = 1'($urandom);
+      d.flag_harq_combine = 1'($urandom);
+      d.flag_harq_store = 1'($urandom);
+      d.chain_len = request.chain;
+      d.in_addr = {8'h50, 32'($urandom)};
+      d.out_addr = {8'h60, 32'($urandom)};
+      d.status_addr = {8'h70, 32'($urandom)};
+      d.harq_in_addr = {8'h80, 32'($urandom)};
+      d.harq_out_addr = {8'h90, 32'($urandom)};
+      d.in_len = $urandom;
+      d.out_len = $urandom;
+      d.status_len = $urandom;
+      d.harq_len = $urandom;
+      d.read_error = request.read_error;
+      bytes = '0;
+      bytes[DESC_CONTROL*8+:32] = {
+        d.chain_len,
+        5'b0,
+        d.flag_harq_store,
+        d.flag_harq_combine,
+        d.flag_et,
+        1'b0,
+        d.profile,
+        2'b0,
+        d.op
+      };
+      bytes[DESC_TAG*8+:32] = d.tag;
+      bytes[DESC_IN_ADDR*8+:64] = 64'(d.in_addr);
+      bytes[DESC_OUT_ADDR*8+:64] = 64'(d.out_addr);
+      bytes[DESC_STATUS_ADDR*8+:64] = 64'(d.status_addr);
+      bytes[DESC_HARQ_IN_ADDR*8+:64] = 64'(d.harq_in_addr);
+      bytes[DESC_HARQ_OUT_ADDR*8+:64] = 64'(d.harq_out_addr);
+      bytes[DESC_IN_LEN*8+:32] = d.in_len;
+      bytes[DESC_OUT_LEN*8+:32] = d.out_len;
+      bytes[DESC_STATUS_LEN*8+:32] = d.status_len;
+      bytes[DESC_HARQ_LEN*8+:32] = d.harq_len;
+      addr = q_desc_base[q] + AXI_ADDR_W'(DESC_BYTES * (index % (1 << q_desc_size[q])));
+      for (int b = 0; b < desc_bytes; b++) memory[addr+AXI_ADDR_W'(b)] = bytes[8*b+:8];
+      descriptor_at[addr] = key(q, index);
+      if (fetched_at.exists(addr)) fetched_at.delete(addr);
+      if (request.read_error) desc_error_at[addr] = 1'b1;
+      else if (desc_error_at.exists(addr)) desc_error_at.delete(addr);
+      descs[key(q, index)] = d;
+      duration_of[d.tag] = request.duration;
+      q_tail[q] = (index + 1) & 16'hFFFF;
+      post_served++;
+    end
+  end
+
+  // Write one descriptor at the tail; the doorbell is separate
+  task automatic post(input int q, input hnl_op_e op, input int duration = 40,
+                      input bit read_error = 1'b0, input int chain = 3);
+    int unsigned ticket;
+    ticket = post_ticket++;
+    post_pending.push_back('{queue_id: QUEUE_W'(q), op: op, duration: duration,
+                           read_error: read_error, chain: CHAIN_W'(chain)});
+    while (post_served <= ticket) @(posedge clk);
+  endtask
+
+  task automatic doorbell(input int q);
+    write_q(q, Q_DESC_TAIL, q_tail[q]);
+  endtask
+
+  // Acknowledge every record written so far
+  task automatic acknowledge(input int q);
+    logic [31:0] head;
+    read_q(q, Q_CPL_HEAD, head);
+    // Records can land while the read is in flight, so the head may trail a little
+    if (((q_ok[q] - head) & 16'hFFFF) > 8) begin
+      fail($sformatf("queue %0d head %0d, %0d records written", q, head, q_ok[q]));
+    end
+    q_ack[q] = head;
+    write_q(q, Q_CPL_TAIL, head);
+  endtask
+
+  // Acknowledge in the background until told to stop
+  bit auto_ack[NUM_QUEUES];
+
+  initial begin
+    for (int q = 0; q < NUM_QUEUES; q++) auto_ack[q] = 1'b0;
+    forever begin
+      repeat (37) @(posedge clk);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (auto_ack[q] && rst_n && q_ok[q] != q_ack[q]) acknowledge(q);
+      end
+    end
+  end
+
+  task automatic wait_ok(input int q, input int unsigned count, input string what);
+    longint start;
+    start = cycle;
+    while (q_ok[q] < count) begin
+      @(posedge clk);
+      if (cycle - start > 60000) begin
+        fail($sformatf("%s: queue %0d wrote %0d of %0d records", what, q, q_ok[q], count));
+        break;
+      end
+    end
+  endtask
+
+  task automatic wait_status(input int q, input int bit_index, input bit value, input string what);
+    logic [31:0] status;
+    longint start;
+    start = cycle;
+    do begin
+      read_q(q, Q_STATUS, status);
+      if (cycle - start > 60000) begin
+        fail($sformatf("%s: queue %0d status 0x%08h", what, q, status));
+        break;
+      end
+    end while (status[bit_index] != value);
+  endtask
+
+  task automatic wait_idle(input string what);
+    longint start;
+    start = cycle;
+    while (busy || unit_free_q != '1) begin
+      @(posedge clk);
+      if (cycle - start > 60000) begin
+        fail($sformatf("%s: design still busy", what));
+        break;
+      end
+    end
+  endtask
+
+  // Every descriptor consumed so far has exactly one record, written or dropped
+  task automatic check_accounts(input int q, input string what);
+    logic [31:0] head;
+    logic [31:0] cpl_head;
+    logic [31:0] dropped;
+    read_q(q, Q_DESC_HEAD, head);
+    read_q(q, Q_CPL_HEAD, cpl_head);
+    read_q(q, Q_DROPPED, dropped);
+    if (head != (q_tail[q] & 16'hFFFF)) begin
+      fail($sformatf("%s: queue %0d head %0d, tail %0d", what, q, head, q_tail[q]));
+    end
+    if (cpl_head != (q_ok[q] & 16'hFFFF)) begin
+      fail($sformatf("%s: queue %0d completion head %0d, %0d written", what, q, cpl_head, q_ok[q]));
+    end
+    if (((q_ok[q] + dropped + q_discarded[q]) & 16'hFFFF) != head) begin
+      fail($sformatf(
+           "%s: queue %0d consumed %0d, written %0d, dropped %0d, discarded %0d",
+           what,
+           q,
+           head,
+           q_ok[q],
+           dropped,
+           q_discarded[q]
+           ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Interrupt monitor
+  // ---------------------------------------------------------------------------
+
+  longint irq_rise[NUM_QUEUES];
+  longint irq_fall[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] irq_q = '0;
+
+  always @(posedge clk) begin
+    irq_q <= irq;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (irq[q] && !irq_q[q]) irq_rise[q] = cycle;
+      if (!irq[q] && irq_q[q]) irq_fall[q] = cycle;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic reset_reference();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      q_tail[q] = 0;
+      q_next_record[q] = 0;
+      q_write_index[q] = 0;
+      q_ack[q] = 0;
+      q_ok[q] = 0;
+      q_failed[q] = 0;
+      q_late_drops[q] = 0;
+      q_records[q] = 0;
+      q_discarded[q] = 0;
+      q_aborting[q] = 1'b0;
+      q_dispatches[q] = 0;
+      q_any_dispatch[q] = 1'b0;
+      auto_ack[q] = 1'b0;
+    end
+  endtask
+
+  task automatic test_basic();
+    $display("test: four queues, both classes, encode and decode (cycle %0d)", cycle);
+    u_axil.read_check(REG_STATUS, 32'h0);
+    u_axil.read_check(REG_CORE_AWAKE, 32'h0);
+    setup_queue(0, 4, 4, 1'b1, 1'b0);
+    setup_queue(1, 4, 3, 1'b0, 1'b0);
+    setup_queue(2, 5, 4, 1'b1, 1'b0);
+    setup_queue(3, 4, 5, 1'b0, 1'b0);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      auto_ack[q] = 1'b1;
+      for (int n = 0; n < 12; n++) begin
+        post(q, ($urandom_range(4) == 0) ? OP_ENCODE : OP_DECODE, $urandom_range(20, 200));
+      end
+    end
+    post(1, OP_NONE);
+    post(1, OP_DECODE);
+    post(2, OP_DECODE, 30, 1'b0, 0);
+    post(2, hnl_op_e'(2'd3));
+    post(2, OP_ENCODE);
+    for (int q = 0; q < NUM_QUEUES; q++) doorbell(q);
+
+    // Nothing moves until the global enable is set
+    repeat (200) @(posedge clk);
+    if (q_dispatches[0] != 0 || q_records[0] != 0) fail("jobs ran with CTRL.ENABLE low");
+    u_axil.write_check(REG_CTRL, 32'h1);
+    for (int q = 0; q < NUM_QUEUES; q++) wait_ok(q, q_tail[q], "basic");
+    wait_idle("basic");
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      acknowledge(q);
+      check_accounts(q, "basic");
+      check_q(q, Q_STATUS, 32'h1);
+      auto_ack[q] = 1'b0;
+    end
+    u_axil.read_check(REG_STATUS, 32'h0);
+    u_axil.read_check(REG_SLOT_BUSY, 32'h0);
+  endtask
+
+  // The next job of a queue arrived from memory well before now
+  function automatic bit high_job_waiting(int q);
+    int unsigned index;
+    logic [AXI_ADDR_W-1:0] addr;
+    index = (q_last_dispatch[q] + 1) & 16'hFFFF;
+    if (index == q_tail[q]) return 1'b0;
+    addr = q_desc_base[q] + AXI_ADDR_W'(DESC_BYTES * (index % (1 << q_desc_size[q])));
+    return descriptor_at.exists(
+        addr
+    ) && descriptor_at[addr] == key(
+        q, index
+    ) && fetched_at.exists(
+        addr
+    ) && fetched_at[addr] + 10 < cycle;
+  endfunction
+
+  // High class first, round robin inside it
+  task automatic test_priority();
+    int dispatches_at_fill;
+    int low_during_backlog;
+    int worst_gap;
+    $display("test: priority classes and round robin (cycle %0d)", cycle);
+    desc_latency_min = 3;
+    desc_latency_max = 6;
+    setup_queue(0, 4, 5, 1'b1, 1'b0);
+    setup_queue(1, 4, 5, 1'b1, 1'b0);
+    setup_queue(2, 5, 5, 1'b0, 1'b0);
+    for (int q = 0; q < 3; q++) q_dispatches[q] = 0;
+    for (int q = 0; q < 3; q++) begin
+      auto_ack[q] = 1'b1;
+      for (int n = 0; n < 14; n++) post(q, OP_DECODE, 400);
+    end
+    for (int q = 0; q < 3; q++) doorbell(q);
+
+    // After every slot has been filled once, a freed slot goes to the low queue
+    // only when neither high queue's next job had arrived from memory
+    dispatches_at_fill = 0;
+    low_during_backlog = 0;
+    worst_gap = 0;
+    while (q_dispatches[0] + q_dispatches[1] + q_dispatches[2] < SLOT_UNITS) @(posedge clk);
+    begin
+      int unsigned low_seen;
+      low_seen = q_dispatches[2];
+      while (q_dispatches[0] < 12 || q_dispatches[1] < 12) begin
+        int gap;
+        @(posedge clk);
+        gap = int'(q_dispatches[0]) - int'(q_dispatches[1]);
+        if (gap < 0) gap = -gap;
+        if (gap > worst_gap) worst_gap = gap;
+        if (q_dispatches[2] != low_seen) begin
+          low_seen = q_dispatches[2];
+          for (int q = 0; q < 2; q++) begin
+            if (high_job_waiting(q)) low_during_backlog++;
+          end
+        end
+        if (cycle > 400000) break;
+      end
+    end
+    if (low_during_backlog != 0) begin
+      fail($sformatf(
+           "low queue dispatched %0d jobs while a high queue's job waited", low_during_backlog));
+    end
+    if (worst_gap > 2) fail($sformatf("round robin drifted by %0d dispatches", worst_gap));
+    $display("  high queues %0d and %0d, low %0d dispatched", q_dispatches[0], q_dispatches[1],
+             q_dispatches[2]);
+    for (int q = 0; q < 3; q++) wait_ok(q, q_tail[q], "priority");
+    wait_idle("priority");
+    for (int q = 0; q < 3; q++) begin
+      acknowledge(q);
+      check_accounts(q, "priority");
+      auto_ack[q] = 1'b0;
+    end
+    desc_latency_min = 5;
+    desc_latency_max = 40;
+  endtask
+
+  // A queue waiting for the encoder does not hold up others; order stays per queue
+  task automatic test_encoder_blocking();
+    int unsigned first_enc;
+    longint enc_start;
+    longint enc_end;
+    int decodes_meanwhile;
+    $display("test: queue waiting for the encoder (cycle %0d)", cycle);
+    for (int q = 1; q < 4; q++) auto_ack[q] = 1'b1;
+    post(3, OP_ENCODE, 600);
+    post(3, OP_ENCODE, 100);
+    first_enc = descs[key(3, (q_tail[3]-2)&16'hFFFF)].tag;
+    doorbell(3);
+    while (!dispatched.exists(first_enc)) @(posedge clk);
+    post(1, OP_ENCODE, 100);
+    post(1, OP_DECODE, 50);
+    post(1, OP_DECODE, 50);
+    doorbell(1);
+    for (int n = 0; n < 6; n++) post(2, OP_DECODE, 50);
+    doorbell(2);
+    for (int q = 1; q < 4; q++) wait_ok(q, q_tail[q], "encoder");
+    wait_idle("encoder");
+    enc_start = dispatch_cycle[first_enc];
+    enc_end = enc_start + 600;
+    decodes_meanwhile = 0;
+    for (int n = 0; n < 6; n++) begin
+      int unsigned tag;
+      tag = descs[key(2, (q_tail[2]-6+n)&16'hFFFF)].tag;
+      if (dispatch_cycle[tag] > enc_start && dispatch_cycle[tag] < enc_end) decodes_meanwhile++;
+    end
+    if (decodes_meanwhile != 6) begin
+      fail($sformatf("only %0d decode jobs ran while the encoder was busy", decodes_meanwhile));
+    end
+    for (int q = 1; q < 4; q++) begin
+      acknowledge(q);
+      check_accounts(q, "encoder");
+      auto_ack[q] = 1'b0;
+    end
+  endtask
+
+  // One queue's completion ring fills and is never drained while another runs
+  task automatic test_full_ring();
+    logic [31:0] value;
+    longint start;
+    $display("test: full completion ring on one queue (cycle %0d)", cycle);
+    write_q(0, Q_CTRL, 32'h0);
+    setup_queue(0, 4, 2, 1'b1, 1'b0);
+    setup_queue(1, 5, 4, 1'b0, 1'b0);
+    auto_ack[1] = 1'b1;
+    for (int n = 0; n < 10; n++) post(0, OP_DECODE, 30);
+    for (int n = 0; n < 20; n++) post(1, ($urandom_range(3) == 0) ? OP_ENCODE : OP_DECODE, 60);
+    doorbell(0);
+    doorbell(1);
+    wait_ok(1, q_tail[1], "full ring, other queue");
+    wait_ok(0, q_ack[0] + 4, "full ring");
+    repeat (300) @(posedge clk);
+    if (q_ok[0] != q_ack[0] + 4) begin
+      fail($sformatf("full ring: %0d records in a ring of 4", q_ok[0] - q_ack[0]));
+    end
+    read_q(0, Q_DESC_HEAD, value);
+    if (value != ((q_tail[0] - 6) & 16'hFFFF)) begin
+      fail($sformatf(
+           "full ring: %0d descriptors fetched, expected 4 of 10",
+           (value - (q_tail[0] - 10)) & 16'hFFFF
+           ));
+    end
+
+    // Free two records: exactly two more jobs run
+    q_ack[0] = q_ack[0] + 2;
+    write_q(0, Q_CPL_TAIL, q_ack[0] & 16'hFFFF);
+    wait_ok(0, q_ack[0] + 4, "full ring after two acks");
+    repeat (300) @(posedge clk);
+    check_q(0, Q_DESC_HEAD, (q_tail[0] - 4) & 16'hFFFF);
+
+    // Abort the full queue: nothing is in flight, so it finishes at once
+    q_aborting[0] = 1'b1;
+    start = cycle;
+    write_q(0, Q_CTRL, 32'h4);
+    wait_status(0, Q_STATUS_ABORT_DONE_BIT, 1'b1, "abort of the full queue");
+    if (cycle - start > 200) fail("abort of a full queue waited for software");
+    check_q(0, Q_ABORT_FIRST, (q_tail[0] - 4) & 16'hFFFF);
+    check_q(0, Q_ABORT_COUNT, 32'd4);
+    q_discarded[0] += 4;
+    check_accounts(0, "full ring");
+    q_next_record[0] = q_tail[0];
+    q_aborting[0] = 1'b0;
+    wait_ok(1, q_tail[1], "full ring, other queue");
+    acknowledge(1);
+    check_accounts(1, "full ring");
+    auto_ack[1] = 1'b0;
+    acknowledge(0);
+  endtask
+
+  // A queue whose oldest job runs long holds at most its cap of entries
+  task automatic test_queue_cap();
+    int unsigned base;
+    int unsigned long_tag;
+    logic [31:0] head;
+    $display("test: per-queue cap of the completion buffer (cycle %0d)", cycle);
+    setup_queue(0, 5, 6, 1'b0, 1'b0);
+    setup_queue(1, 4, 4, 1'b0, 1'b0);
+    base = q_tail[0];
+    post(0, OP_DECODE, 4000);
+    long_tag = descs[key(0, base)].tag;
+    for (int n = 0; n < 28; n++) post(0, OP_DECODE, 20);
+    doorbell(0);
+    repeat (1500) @(posedge clk);
+    read_q(0, Q_DESC_HEAD, head);
+    if (((head - base) & 16'hFFFF) != CPL_QUEUE_CAP) begin
+      fail($sformatf(
+           "queue cap: %0d descriptors fetched behind a long job, expected %0d",
+           (head - base) & 16'hFFFF,
+           CPL_QUEUE_CAP
+           ));
+    end
+
+    // Another queue still gets entries and finishes first
+    auto_ack[1] = 1'b1;
+    for (int n = 0; n < 6; n++) post(1, OP_DECODE, 20);
+    doorbell(1);
+    wait_ok(1, q_ok[1] + 6, "queue cap, other queue");
+    if (result_of.exists(long_tag)) fail("queue cap: the other queue waited for the long job");
+    wait_ok(0, q_ok[0] + 29, "queue cap");
+    wait_idle("queue cap");
+    acknowledge(0);
+    acknowledge(1);
+    check_accounts(0, "queue cap");
+    check_accounts(1, "queue cap");
+    auto_ack[1] = 1'b0;
+  endtask
+
+  // Abort with jobs running, staged and posted but not fetched
+  task automatic test_abort();
+    logic [31:0] value;
+    int unsigned dispatches_before;
+    int unsigned running;
+    int unsigned first;
+    int unsigned recorded;
+    $display("test: abort with jobs in flight (cycle %0d)", cycle);
+    setup_queue(2, 5, 5, 1'b0, 1'b0);
+    auto_ack[2] = 1'b1;
+    for (int n = 0; n < 24; n++) post(2, OP_DECODE, 3000);
+    // Abort once every slot is busy, so jobs also wait in staging
+    dispatches_before = q_dispatches[2];
+    doorbell(2);
+    while (q_dispatches[2] < dispatches_before + SLOT_UNITS) @(posedge clk);
+    repeat (100) @(posedge clk);
+    unstarted_records = 0;
+    stops_seen = 0;
+    q_aborting[2] = 1'b1;
+    write_q(2, Q_CTRL, 32'h5);
+    write_q(2, Q_CTRL, 32'h1, AXI_RESP_SLVERR);
+    wait_status(2, Q_STATUS_ABORT_DONE_BIT, 1'b1, "abort");
+    check_q(2, Q_STATUS, 32'h8);
+    wait_idle("abort");
+    recorded = q_records[2];
+    if (stops_seen < SLOT_UNITS) begin
+      fail($sformatf("only %0d running jobs were stopped", stops_seen));
+    end
+    if (unstarted_records == 0) fail("abort: no staged job completed as aborted");
+    read_q(2, Q_ABORT_FIRST, value);
+    first = value;
+    if (first != (q_next_record[2] & 16'hFFFF)) begin
+      fail($sformatf("abort: first discarded %0d, expected %0d", first, q_next_record[2]));
+    end
+    check_q(2, Q_ABORT_COUNT, (q_tail[2] - first) & 16'hFFFF);
+    $display("  %0d stopped, %0d never started, %0d discarded", stops_seen, unstarted_records,
+             (q_tail[2] - first) & 16'hFFFF);
+    q_discarded[2] += (q_tail[2] - first) & 16'hFFFF;
+    check_accounts(2, "abort");
+    q_next_record[2] = q_tail[2];
+    q_aborting[2] = 1'b0;
+
+    // Re-enable and run again
+    write_q(2, Q_CTRL, 32'h1);
+    for (int n = 0; n < 3; n++) post(2, OP_DECODE, 40);
+    doorbell(2);
+    wait_ok(2, q_ok[2] + 3, "after abort");
+    check_q(2, Q_STATUS, 32'h1);
+    auto_ack[2] = 1'b0;
+    acknowledge(2);
+  endtask
+
+  // A descriptor read fails while earlier jobs of its queue run
+  task automatic test_desc_error();
+    int unsigned base;
+    int unsigned ok_before;
+    logic [31:0] value;
+    $display("test: descriptor read error with jobs in flight (cycle %0d)", cycle);
+    setup_queue(1, 4, 4, 1'b0, 1'b1, 0, 0);
+    auto_ack[3] = 1'b1;
+    base = q_tail[1];
+    ok_before = q_ok[1];
+    for (int n = 0; n < 8; n++) post(1, OP_DECODE, 400, n == 4);
+    for (int n = 0; n < 8; n++) post(3, OP_DECODE, 100);
+    doorbell(1);
+    doorbell(3);
+    wait_status(1, Q_STATUS_HALTED_BIT, 1'b1, "descriptor error");
+    check_q(1, Q_STATUS, 32'h0000_0112, 32'h0000_0F1F);
+    if (!irq[1]) fail("descriptor error did not raise the interrupt");
+    if (q_ok[1] != ok_before + 5) begin
+      fail($sformatf("descriptor error: %0d records, expected 5", q_ok[1] - ok_before));
+    end
+    for (int n = 0; n < 4; n++) begin
+      if (!result_of.exists(descs[key(1, base+n)].tag)) begin
+        fail($sformatf("job %0d before the error did not run", n));
+      end
+    end
+    for (int n = 4; n < 8; n++) begin
+      if (dispatched.exists(descs[key(1, base+n)].tag)) begin
+        fail($sformatf("job %0d at or after the error ran", n));
+      end
+    end
+    check_q(1, Q_DESC_HEAD, (base + 5) & 16'hFFFF);
+    read_q(1, Q_DROPPED, value);
+    if (value != 0) fail("descriptor error dropped records");
+
+    // Fix the ring and enable again: the rest runs
+    acknowledge(1);
+    for (int n = 5; n < 8; n++) begin
+      logic [AXI_ADDR_W-1:0] addr;
+      addr = q_desc_base[1] + AXI_ADDR_W'(DESC_BYTES * ((base + n) % 16));
+      if (desc_error_at.exists(addr)) desc_error_at.delete(addr);
+    end
+    write_q(1, Q_CTRL, 32'h9);
+    if (irq[1]) fail("interrupt still high after enabling the halted queue");
+    wait_ok(1, ok_before + 8, "after descriptor error");
+    wait_ok(3, q_tail[3], "beside descriptor error");
+    acknowledge(1);
+    acknowledge(3);
+    check_accounts(1, "descriptor error");
+    check_accounts(3, "descriptor error");
+    auto_ack[3] = 1'b0;
+    write_q(1, Q_CTRL, 32'h1);
+  endtask
+
+  // A completion write fails
+  task automatic test_cpl_error();
+    logic [31:0] value;
+    logic [AXI_ADDR_W-1:0] bad_addr;
+    int unsigned good_before;
+    $display("test: failed completion write (cycle %0d)", cycle);
+    setup_queue(3, 5, 4, 1'b1, 1'b1);
+    good_before = q_ok[3];
+    stops_seen = 0;
+    bad_addr = q_cpl_base[3] + AXI_ADDR_W'(32 * ((q_write_index[3] + 3) % 16));
+    cpl_error_at[bad_addr] = 1'b1;
+    for (int n = 0; n < 12; n++) post(3, OP_DECODE, 60 + 40 * n);
+    doorbell(3);
+    wait_status(3, Q_STATUS_HALTED_BIT, 1'b1, "completion error");
+    check_q(3, Q_STATUS, 32'h0000_0212, 32'h0000_0F1F);
+    if (!irq[3]) fail("completion error did not raise the interrupt");
+    write_q(3, Q_CTRL, 32'h1, AXI_RESP_SLVERR);
+    wait_idle("completion error");
+    repeat (50) @(posedge clk);
+    if (stops_seen == 0) fail("running jobs of the halted queue were not stopped");
+    if (q_ok[3] != good_before + 3) begin
+      fail($sformatf("completion error: %0d records written, expected 3", q_ok[3] - good_before));
+    end
+    read_q(3, Q_DROPPED, value);
+    $display("  %0d written, %0d dropped", q_ok[3] - good_before, value);
+    if (value == 0) fail("nothing counted as dropped");
+    begin
+      logic [31:0] head;
+      read_q(3, Q_DESC_HEAD, head);
+      if (((q_ok[3] + value) & 16'hFFFF) != head) begin
+        fail($sformatf(
+             "completion error: consumed %0d, written %0d, dropped %0d", head, q_ok[3], value));
+      end
+      cpl_error_at.delete(bad_addr);
+      acknowledge(3);
+      write_q(3, Q_CTRL, 32'h1);
+      q_failed[3] = 0;
+      q_next_record[3] = head;
+      q_write_index[3] = q_ok[3];
+      for (int n = 0; n < 4; n++) post(3, OP_DECODE, 40);
+      doorbell(3);
+      wait_ok(3, q_ok[3] + ((q_tail[3] - head) & 16'hFFFF), "after completion error");
+      acknowledge(3);
+      check_q(3, Q_DESC_HEAD, q_tail[3] & 16'hFFFF);
+      check_q(3, Q_DROPPED, value);
+    end
+    write_q(3, Q_CTRL, 32'h1);
+  endtask
+
+  // Interrupts by count and by timeout
+  task automatic test_interrupts();
+    longint written;
+    $display("test: interrupt count and timeout (cycle %0d)", cycle);
+    setup_queue(0, 4, 4, 1'b1, 1'b1, 3, 0);
+    post(0, OP_DECODE, 20);
+    post(0, OP_DECODE, 20);
+    doorbell(0);
+    wait_ok(0, q_ok[0] + 2, "interrupt count");
+    repeat (20) @(posedge clk);
+    if (irq[0]) fail("interrupt raised below the count");
+    post(0, OP_DECODE, 20);
+    doorbell(0);
+    wait_ok(0, q_ok[0] + 1, "interrupt count");
+    repeat (4) @(posedge clk);
+    if (!irq[0]) fail("interrupt not raised at the count");
+    u_axil.read_check(REG_IRQ_STATUS, 32'h1, 32'h1);
+    acknowledge(0);
+    repeat (3) @(posedge clk);
+    if (irq[0]) fail("interrupt not cleared by the acknowledgement");
+
+    // Timeout only
+    write_q(0, Q_IRQ_COUNT, 32'd0);
+    write_q(0, Q_IRQ_TIMEOUT, 32'd300);
+    post(0, OP_DECODE, 20);
+    doorbell(0);
+    wait_ok(0, q_ok[0] + 1, "interrupt timeout");
+    written = q_last_write_cycle[0];
+    while (!irq[0] && cycle < written + 400) @(posedge clk);
+    @(posedge clk);
+    if (!irq[0] || irq_rise[0] < written + 300 || irq_rise[0] > written + 304) begin
+      fail($sformatf(
+           "timeout interrupt rose %0d cycles after the record, expected 300 to 304",
+           irq_rise[0] - written
+           ));
+    end
+    acknowledge(0);
+    repeat (3) @(posedge clk);
+    if (irq[0]) fail("timeout interrupt not cleared by the acknowledgement");
+
+    // A disabled interrupt stays low
+    write_q(0, Q_CTRL, 32'h3);
+    post(0, OP_DECODE, 20);
+    doorbell(0);
+    wait_ok(0, q_ok[0] + 1, "interrupt disabled");
+    repeat (400) @(posedge clk);
+    if (irq[0]) fail("interrupt raised with IRQ_ENABLE low");
+    check_q(0, Q_STATUS, 32'h11, 32'h1F);
+    acknowledge(0);
+  endtask
+
+  // Awake cores are filled first, and idle cores go to sleep
+  task automatic test_power();
+    logic [31:0] value;
+    logic [1:0] resp;
+    int unsigned dispatches_before;
+    $display("test: dispatch and core power (cycle %0d)", cycle);
+    write_q(0, Q_IRQ_TIMEOUT, 32'd0);
+    wait_idle("power");
+    repeat (40) @(posedge clk);
+    u_axil.read_check(REG_CORE_AWAKE, 32'h0);
+    if (core_clk_en != '0 || core_mem_en != '0) fail("idle cores keep their enables high");
+    for (int n = 0; n < 6; n++) begin
+      post(0, OP_DECODE, 30);
+      doorbell(0);
+      wait_ok(0, q_ok[0] + 1, "power");
+      acknowledge(0);
+    end
+    for (int n = 0; n < 6; n++) begin
+      int unsigned tag;
+      tag = descs[key(0, (q_tail[0]-6+n)&16'hFFFF)].tag;
+      if (dispatch_unit[tag] / 2 != 0) begin
+        fail($sformatf("single jobs went to core %0d", dispatch_unit[tag] / 2));
+      end
+    end
+    for (int n = 0; n < 4; n++) post(0, OP_DECODE, 2000);
+    dispatches_before = q_dispatches[0];
+    doorbell(0);
+    while (q_dispatches[0] < dispatches_before + 4) @(posedge clk);
+    repeat (20) @(posedge clk);
+    u_axil.read(REG_CORE_AWAKE, value, resp);
+    if (value != 32'h3) fail($sformatf("four jobs woke cores 0x%02h, expected 0x03", value));
+    wait_ok(0, q_ok[0] + 4, "power");
+    acknowledge(0);
+    wait_idle("power");
+    repeat (40) @(posedge clk);
+    u_axil.read_check(REG_CORE_AWAKE, 32'h0);
+  endtask
+
+  // Reset with traffic on every queue, then an access in the first cycle
+  task automatic test_reset();
+    logic [ 1:0] first_bresp;
+    logic [ 1:0] first_rresp;
+    logic [31:0] first_data;
+    $display("test: reset in mid-traffic (cycle %0d)", cycle);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      setup_queue(q, 4, 4, q[0], 1'b1, 2, 500);
+      auto_ack[q] = 1'b1;
+      for (int n = 0; n < 10; n++)
+      post(q, ($urandom_range(3) == 0) ? OP_ENCODE : OP_DECODE, $urandom_range(50, 500));
+      doorbell(q);
+    end
+    repeat (600) @(posedge clk);
+    for (int q = 0; q < NUM_QUEUES; q++) auto_ack[q] = 1'b0;
+    repeat (100) @(posedge clk);
+    if (busy == 1'b0 || q_records[0] + q_records[1] + q_records[2] + q_records[3] == 0) begin
+      fail("reset test: no traffic in flight when the reset came");
+    end
+    u_axil.abandon = 1'b1;
+    u_axil.quiet();
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    u_axil.flush();
+    u_axil.abandon = 1'b0;
+    reset_reference();
+    descs.delete();
+    bounds_table.delete();
+    desc_error_at.delete();
+    cpl_error_at.delete();
+    rst_n <= 1'b1;
+    u_axil.access_now(queue_reg(0, Q_DESC_BASE_LO), 32'h0000_1000, queue_reg(0, Q_CTRL),
+                      first_bresp, first_data, first_rresp);
+    if (first_bresp !== AXI_RESP_OKAY || first_rresp !== AXI_RESP_OKAY || first_data !== 0) begin
+      fail($sformatf(
+           "first access after reset: %0d %0d 0x%08h", first_bresp, first_rresp, first_data));
+    end
+    check_q(0, Q_DESC_BASE_LO, 32'h0000_1000);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      check_q(q, Q_STATUS, 32'h0);
+      check_q(q, Q_DESC_HEAD, 32'h0);
+      check_q(q, Q_CPL_HEAD, 32'h0);
+      check_q(q, Q_DROPPED, 32'h0);
+    end
+    u_axil.read_check(REG_CTRL, 32'h0);
+    u_axil.read_check(REG_STATUS, 32'h0);
+    u_axil.read_check(REG_IRQ_STATUS, 32'h0);
+    if (irq != '0 || busy) fail("interrupt or busy after reset");
+    repeat (30) @(posedge clk);
+    if (core_clk_en != '0) fail("cores awake after reset");
+
+    // The design runs again
+    u_axil.write_check(REG_CTRL, 32'h1);
+    for (int q = 0; q < 2; q++) begin
+      setup_queue(q, 4, 4, 1'b0, 1'b0);
+      auto_ack[q] = 1'b1;
+      for (int n = 0; n < 6; n++) post(q, OP_DECODE, 50);
+      post(q, OP_ENCODE, 50);
+      doorbell(q);
+    end
+    for (int q = 0; q < 2; q++) wait_ok(q, q_tail[q], "after reset");
+    wait_idle("after reset");
+    for (int q = 0; q < 2; q++) begin
+      acknowledge(q);
+      check_accounts(q, "after reset");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_ctrl_jobs: seed %0d", seed);
+    reset_reference();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    u_axil.stall_percent = 30;
+    test_basic();
+    test_priority();
+    test_encoder_blocking();
+    test_full_ring();
+    test_queue_cap();
+    test_abort();
+    test_desc_error();
+    test_cpl_error();
+    test_interrupts();
+    test_power();
+    test_reset();
+
+    errors += u_axil.errors;
+    if (errors == 0) begin
+      $display("tb_ctrl_jobs: 1 passed, 0 failed");
+    end else begin
+      $display("tb_ctrl_jobs: 0 passed, 1 failed (%0d errors)", errors);
+      $fatal(1, "tb_ctrl_jobs failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (TIMEOUT_CYCLES) @(posedge clk);
+    $fatal(1, "tb_ctrl_jobs: time-out at cycle %0d", cycle);
+  end
+
+endmodule

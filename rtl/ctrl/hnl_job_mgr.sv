@@ -1,0 +1,812 @@
+// Job manager
+
+module hnl_job_mgr
+  import hnl_pkg::*;
+  import hnl_ctrl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Register bus and global enable
+    input  logic         i_req_valid,
+    input  hnl_reg_req_t i_req,
+    output hnl_reg_rsp_t o_rsp,
+    input  logic         i_enable,
+
+    // Descriptor reads (RD_CLIENT_DESC)
+    output logic           o_desc_req_valid,
+    output hnl_dma_req_t   o_desc_req,
+    input  logic           i_desc_req_ready,
+    input  logic           i_desc_rdata_valid,
+    input  hnl_dma_rdata_t i_desc_rdata,
+    output logic           o_desc_rdata_ready,
+
+    // Completion writes (WR_CLIENT_CPL)
+    output logic           o_cpl_wreq_valid,
+    output hnl_dma_wreq_t  o_cpl_wreq,
+    input  logic           i_cpl_wreq_ready,
+    output logic           o_cpl_wdata_valid,
+    output hnl_dma_wdata_t o_cpl_wdata,
+    input  logic           i_cpl_wdata_ready,
+    input  logic           i_cpl_wresp_valid,
+    input  hnl_dma_wresp_t i_cpl_wresp,
+
+    // DMA bounds table
+    output logic                       o_bounds_wr_valid,
+    output logic        [JOB_ID_W-1:0] o_bounds_wr_job,
+    output hnl_wbuf_e                  o_bounds_wr_buf,
+    output hnl_bounds_t                o_bounds_wr,
+
+    // Decoder slots
+    input  logic            [SLOT_UNITS-1:0] i_slot_free,
+    output logic            [SLOT_UNITS-1:0] o_dispatch_valid,
+    output hnl_job_t                         o_dispatch_job,
+    input  logic            [SLOT_UNITS-1:0] i_done_valid,
+    input  hnl_job_result_t [SLOT_UNITS-1:0] i_done_result,
+    output logic            [SLOT_UNITS-1:0] o_done_ready,
+    output hnl_stop_e       [SLOT_UNITS-1:0] o_slot_stop,
+
+    // Encoder
+    input  logic            i_enc_free,
+    output logic            o_enc_dispatch_valid,
+    input  logic            i_enc_done_valid,
+    input  hnl_job_result_t i_enc_done_result,
+    output logic            o_enc_done_ready,
+    output hnl_stop_e       o_enc_stop,
+
+    // Power controller
+    input  logic [NUM_CORES-1:0] i_core_awake,
+    input  logic [NUM_CORES-1:0] i_core_waking,
+    output logic [NUM_CORES-1:0] o_wake,
+
+    // Status
+    output logic [NUM_QUEUES-1:0] o_irq,
+    output logic                  o_busy,
+    output logic                  o_enc_busy,
+    output logic [SLOT_UNITS-1:0] o_slot_busy
+);
+
+  // Completion buffer entries
+  hnl_entry_state_e   [ CPL_ENTRIES-1:0]                   ent_state_r;
+  logic               [ CPL_ENTRIES-1:0][     QUEUE_W-1:0] ent_queue_r;
+  logic               [ CPL_ENTRIES-1:0][  RING_IDX_W-1:0] ent_ring_idx_r;
+  hnl_op_e            [ CPL_ENTRIES-1:0]                   ent_op_r;
+  logic               [ CPL_ENTRIES-1:0][            31:0] ent_tag_r;
+  hnl_job_status_e    [ CPL_ENTRIES-1:0]                   ent_code_r;
+  logic               [ CPL_ENTRIES-1:0]                   ent_counts_valid_r;
+  logic               [ CPL_ENTRIES-1:0]                   ent_discard_r;
+  logic               [ CPL_ENTRIES-1:0]                   ent_free;
+
+  // Per-queue order of entries and their counts
+  logic               [  NUM_QUEUES-1:0][   PENDING_W-1:0] pending_cnt_r;
+  logic               [  NUM_QUEUES-1:0][   PENDING_W-1:0] held_cnt;
+  logic               [  NUM_QUEUES-1:0]                   order_head_valid;
+  logic               [  NUM_QUEUES-1:0][    JOB_ID_W-1:0] order_head_entry;
+  logic               [  NUM_QUEUES-1:0]                   order_push;
+  logic               [  NUM_QUEUES-1:0]                   order_ready;
+  logic               [  NUM_QUEUES-1:0]                   order_pop;
+  logic               [  NUM_QUEUES-1:0]                   idle;
+
+  // Units: decoder slots and the encoder
+  logic               [   NUM_UNITS-1:0]                   unit_busy_r;
+  logic               [   NUM_UNITS-1:0][    JOB_ID_W-1:0] unit_job_r;
+  logic               [   NUM_UNITS-1:0]                   unit_free;
+  logic               [   NUM_UNITS-1:0]                   done_valid;
+  hnl_job_result_t    [   NUM_UNITS-1:0]                   done_result;
+  logic               [   NUM_UNITS-1:0]                   done_grant;
+  logic               [      UNIT_W-1:0]                   done_unit;
+  logic               [      UNIT_W-1:0]                   done_last_r;
+  logic                                                    done_take;
+  logic               [    JOB_ID_W-1:0]                   done_job;
+  hnl_job_result_t                                         done_report;
+  logic                                                    done_store_r;
+  logic               [    JOB_ID_W-1:0]                   done_job_r;
+  hnl_job_result_t                                         done_report_r;
+  logic               [   NUM_UNITS-1:0]                   unit_stop;
+
+  // Dispatch sequence
+  hnl_dispatch_seq_e                                       seq_r;
+  logic               [      UNIT_W-1:0]                   seq_unit_r;
+  hnl_job_t                                                seq_job_r;
+  logic               [     QUEUE_W-1:0]                   dispatch_last_high_r;
+  logic               [     QUEUE_W-1:0]                   dispatch_last_low_r;
+  logic               [   NUM_CORES-1:0]                   wake_r;
+
+  // Queue registers and the paths
+  hnl_queue_view_t    [  NUM_QUEUES-1:0]                   view;
+  hnl_queue_event_t   [  NUM_QUEUES-1:0]                   queue_event;
+
+  logic                                                    alloc_valid;
+  logic               [    JOB_ID_W-1:0]                   alloc_entry;
+  logic               [     QUEUE_W-1:0]                   alloc_queue;
+  logic               [  RING_IDX_W-1:0]                   alloc_ring_idx;
+  logic                                                    ret_valid;
+  logic               [    JOB_ID_W-1:0]                   ret_entry;
+  hnl_fetch_outcome_e                                      ret_outcome;
+  hnl_job_status_e                                         ret_code;
+  hnl_op_e                                                 ret_op;
+  logic               [            31:0]                   ret_tag;
+  logic               [  NUM_QUEUES-1:0]                   fetch_issue;
+  logic               [  NUM_QUEUES-1:0]                   desc_consumed;
+  logic               [  NUM_QUEUES-1:0]                   desc_error;
+  logic               [  NUM_QUEUES-1:0]                   stage_valid;
+  hnl_job_t           [  NUM_QUEUES-1:0]                   stage_job;
+  logic               [  NUM_QUEUES-1:0]                   stage_pop;
+
+  logic               [  NUM_QUEUES-1:0]                   pop_free;
+  logic                                                    issue_valid;
+  logic               [    JOB_ID_W-1:0]                   issue_entry;
+  logic                                                    rsp_free_valid;
+  logic               [    JOB_ID_W-1:0]                   rsp_free_entry;
+  logic               [  NUM_QUEUES-1:0]                   wr_issue;
+  logic               [  NUM_QUEUES-1:0]                   wr_ok;
+  logic               [  NUM_QUEUES-1:0]                   halt_desc;
+  logic               [  NUM_QUEUES-1:0]                   halt_cpl;
+  logic               [  NUM_QUEUES-1:0]                   drop_pop;
+  logic               [  NUM_QUEUES-1:0]                   drop_rsp;
+  logic               [  NUM_QUEUES-1:0][CPL_WR_CNT_W-1:0] out_cnt;
+  logic                                                    counts_rd_en;
+  logic               [    JOB_ID_W-1:0]                   counts_rd_addr;
+  logic               [CPL_COUNTS_W-1:0]                   counts_rd_data;
+
+  // Dispatch decisions
+  logic               [  SLOT_UNITS-1:0]                   awake_slots;
+  logic               [  SLOT_UNITS-1:0]                   awake_free;
+  logic                                                    decode_ready;
+  logic               [      UNIT_W-1:0]                   decode_unit;
+  logic                                                    encode_ready;
+  logic               [  NUM_QUEUES-1:0]                   flush;
+  logic               [  NUM_QUEUES-1:0]                   runnable;
+  logic               [  NUM_QUEUES-1:0]                   wants_wake;
+  logic               [  NUM_QUEUES-1:0]                   flush_pick;
+  logic               [  NUM_QUEUES-1:0]                   run_pick;
+  logic               [     QUEUE_W-1:0]                   run_queue;
+  logic               [     QUEUE_W-1:0]                   flush_queue;
+  logic                                                    seq_accepts;
+  logic                                                    run_start;
+  logic               [      UNIT_W-1:0]                   run_unit;
+  logic               [    JOB_ID_W-1:0]                   seq_job_nxt_entry;
+  logic               [   NUM_CORES-1:0]                   run_wake;
+  logic               [   NUM_CORES-1:0]                   wake_target;
+  logic                                                    bounds_queue_valid;
+  logic               [     QUEUE_W-1:0]                   bounds_queue;
+
+  // ---------------------------------------------------------------------------
+  // Queue registers, fetch and completion writer
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_event[q].fetch_issue = fetch_issue[q];
+      queue_event[q].desc_consumed = desc_consumed[q];
+      queue_event[q].desc_error = desc_error[q];
+      queue_event[q].wr_issue = wr_issue[q];
+      queue_event[q].wr_ok = wr_ok[q];
+      queue_event[q].halt_desc = halt_desc[q];
+      queue_event[q].halt_cpl = halt_cpl[q];
+      queue_event[q].drop_pop = drop_pop[q];
+      queue_event[q].drop_rsp = drop_rsp[q];
+      queue_event[q].bounds_done = bounds_queue_valid && (bounds_queue == QUEUE_W'(q))
+          && (seq_r == SEQ_IDLE || seq_r == SEQ_DISPATCH);
+      held_cnt[q] = pending_cnt_r[q] + PENDING_W'(out_cnt[q]);
+      idle[q] = (pending_cnt_r[q] == '0) && (out_cnt[q] == '0);
+    end
+  end
+
+  hnl_job_queue_regs u_queue_regs (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req_valid(i_req_valid),
+      .i_req(i_req),
+      .o_rsp(o_rsp),
+      .i_event(queue_event),
+      .i_idle(idle),
+      .o_view(view),
+      .o_irq(o_irq)
+  );
+
+  hnl_job_fetch u_fetch (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_enable(i_enable),
+      .i_view(view),
+      .i_pending_cnt(pending_cnt_r),
+      .i_held_cnt(held_cnt),
+      .i_entry_free(ent_free),
+      .o_desc_req_valid(o_desc_req_valid),
+      .o_desc_req(o_desc_req),
+      .i_desc_req_ready(i_desc_req_ready),
+      .i_desc_rdata_valid(i_desc_rdata_valid),
+      .i_desc_rdata(i_desc_rdata),
+      .o_desc_rdata_ready(o_desc_rdata_ready),
+      .o_alloc_valid(alloc_valid),
+      .o_alloc_entry(alloc_entry),
+      .o_alloc_queue(alloc_queue),
+      .o_alloc_ring_idx(alloc_ring_idx),
+      .o_ret_valid(ret_valid),
+      .o_ret_entry(ret_entry),
+      .o_ret_outcome(ret_outcome),
+      .o_ret_code(ret_code),
+      .o_ret_op(ret_op),
+      .o_ret_tag(ret_tag),
+      .o_fetch_issue(fetch_issue),
+      .o_desc_consumed(desc_consumed),
+      .o_desc_error(desc_error),
+      .o_stage_valid(stage_valid),
+      .o_stage_job(stage_job),
+      .i_stage_pop(stage_pop)
+  );
+
+  hnl_job_cpl_writer u_cpl_writer (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_view(view),
+      .i_head_valid(order_head_valid),
+      .i_head_entry(order_head_entry),
+      .o_head_pop(order_pop),
+      .i_ent_state(ent_state_r),
+      .i_ent_discard(ent_discard_r),
+      .i_ent_counts_valid(ent_counts_valid_r),
+      .i_ent_code(ent_code_r),
+      .i_ent_op(ent_op_r),
+      .i_ent_tag(ent_tag_r),
+      .i_ent_ring_idx(ent_ring_idx_r),
+      .o_pop_free(pop_free),
+      .o_issue_valid(issue_valid),
+      .o_issue_entry(issue_entry),
+      .o_rsp_free_valid(rsp_free_valid),
+      .o_rsp_free_entry(rsp_free_entry),
+      .o_wr_issue(wr_issue),
+      .o_wr_ok(wr_ok),
+      .o_halt_desc(halt_desc),
+      .o_halt_cpl(halt_cpl),
+      .o_drop_pop(drop_pop),
+      .o_drop_rsp(drop_rsp),
+      .o_out_cnt(out_cnt),
+      .o_counts_rd_en(counts_rd_en),
+      .o_counts_rd_addr(counts_rd_addr),
+      .i_counts_rd_data(counts_rd_data),
+      .o_wreq_valid(o_cpl_wreq_valid),
+      .o_wreq(o_cpl_wreq),
+      .i_wreq_ready(i_cpl_wreq_ready),
+      .o_wdata_valid(o_cpl_wdata_valid),
+      .o_wdata(o_cpl_wdata),
+      .i_wdata_ready(i_cpl_wdata_ready),
+      .i_wresp_valid(i_cpl_wresp_valid),
+      .i_wresp(i_cpl_wresp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Entry order per queue
+  // ---------------------------------------------------------------------------
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_order
+    assign order_push[q] = alloc_valid && (alloc_queue == QUEUE_W'(q));
+
+    hnl_sync_fifo #(
+        .DEPTH(CPL_QUEUE_CAP),
+        .WIDTH(JOB_ID_W)
+    ) u_order_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(order_push[q]),
+        .o_ready(order_ready[q]),
+        .i_data (alloc_entry),
+        .o_valid(order_head_valid[q]),
+        .i_ready(order_pop[q]),
+        .o_data (order_head_entry[q])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pending_cnt_r[q] <= '0;
+      end else begin
+        pending_cnt_r[q] <= pending_cnt_r[q] + PENDING_W'(order_push[q])
+            - PENDING_W'(order_pop[q] && order_head_valid[q]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry table
+  // ---------------------------------------------------------------------------
+
+  for (genvar e = 0; e < CPL_ENTRIES; e++) begin : g_entry
+    logic done_here;
+    logic pop_free_here;
+
+    assign ent_free[e] = (ent_state_r[e] == ENT_FREE);
+    assign done_here   = done_store_r && (done_job_r == JOB_ID_W'(e));
+
+    always_comb begin
+      pop_free_here = 1'b0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (pop_free[q] && order_head_entry[q] == JOB_ID_W'(e)) begin
+          pop_free_here = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ent_state_r[e] <= ENT_FREE;
+        ent_queue_r[e] <= '0;
+        ent_ring_idx_r[e] <= '0;
+        ent_op_r[e] <= OP_NONE;
+        ent_tag_r[e] <= '0;
+        ent_code_r[e] <= JOB_OK;
+        ent_counts_valid_r[e] <= 1'b0;
+        ent_discard_r[e] <= 1'b0;
+      end else begin
+        // Allocate at fetch
+        if (alloc_valid && alloc_entry == JOB_ID_W'(e)) begin
+          ent_state_r[e] <= ENT_FETCH;
+          ent_queue_r[e] <= alloc_queue;
+          ent_ring_idx_r[e] <= alloc_ring_idx;
+          ent_op_r[e] <= OP_NONE;
+          ent_tag_r[e] <= '0;
+          ent_code_r[e] <= JOB_OK;
+          ent_counts_valid_r[e] <= 1'b0;
+          ent_discard_r[e] <= 1'b0;
+        end
+
+        // Descriptor arrived
+        if (ret_valid && ret_entry == JOB_ID_W'(e)) begin
+          ent_op_r[e]   <= ret_op;
+          ent_tag_r[e]  <= ret_tag;
+          ent_code_r[e] <= ret_code;
+          case (ret_outcome)
+            FETCH_STAGED:   ent_state_r[e] <= ENT_STAGED;
+            FETCH_COMPLETE: ent_state_r[e] <= ENT_DONE;
+            default: begin
+              ent_state_r[e]   <= ENT_DONE;
+              ent_discard_r[e] <= 1'b1;
+            end
+          endcase
+        end
+
+        // Dispatched, or dropped from staging by an abort or a halt
+        if (run_start && seq_job_nxt_entry == JOB_ID_W'(e)) begin
+          ent_state_r[e] <= ENT_RUN;
+        end
+        if (flush_pick != '0 && stage_job[flush_queue].job_id == JOB_ID_W'(e)) begin
+          ent_state_r[e] <= ENT_DONE;
+          ent_code_r[e]  <= JOB_ABORTED;
+        end
+
+        // Job reported done
+        if (done_here) begin
+          ent_state_r[e] <= ENT_DONE;
+          ent_code_r[e] <= done_report_r.status;
+          ent_counts_valid_r[e] <= 1'b1;
+        end
+
+        // Record written, or dropped without a write
+        if (issue_valid && issue_entry == JOB_ID_W'(e)) begin
+          ent_state_r[e] <= ENT_WRITE;
+        end
+        if (pop_free_here || (rsp_free_valid && rsp_free_entry == JOB_ID_W'(e))) begin
+          ent_state_r[e] <= ENT_FREE;
+        end
+      end
+    end
+  end
+
+  // Job counts, written at done and read by the completion writer
+  hnl_ram_1r1w #(
+      .DEPTH(CPL_ENTRIES),
+      .WIDTH(CPL_COUNTS_W)
+  ) u_counts (
+      .i_clk(i_clk),
+      .i_rd_en(counts_rd_en && i_rst_n),
+      .i_rd_addr(counts_rd_addr),
+      .o_rd_data(counts_rd_data),
+      .i_wr_en(done_store_r && i_rst_n),
+      .i_wr_addr(done_job_r),
+      .i_wr_data({
+        done_report_r.mem_accesses,
+        done_report_r.calls,
+        done_report_r.crc_passes,
+        done_report_r.blocks
+      }),
+      .i_wr_mask({CPL_COUNTS_W{1'b1}})
+  );
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [CORE_ID_W-1:0] core_of(logic [UNIT_W-1:0] unit);
+    return CORE_ID_W'(unit >> 1);
+  endfunction
+
+  assign unit_free = {i_enc_free, i_slot_free} & ~unit_busy_r;
+
+  always_comb begin
+    for (int s = 0; s < SLOT_UNITS; s++) begin
+      awake_slots[s] = i_core_awake[s/NUM_SLOTS];
+    end
+  end
+
+  assign awake_free   = unit_free[SLOT_UNITS-1:0] & awake_slots;
+  assign decode_ready = awake_free != '0;
+  assign encode_ready = unit_free[ENC_UNIT];
+
+  // Lowest free slot on an awake core
+  always_comb begin
+    decode_unit = '0;
+    for (int s = SLOT_UNITS - 1; s >= 0; s--) begin
+      if (awake_free[s]) begin
+        decode_unit = UNIT_W'(s);
+      end
+    end
+  end
+
+  // Heads that can start, and heads dropped by an abort or a halt
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic open;
+      open = i_enable && view[q].enabled && !view[q].aborting && !view[q].halted;
+      flush[q] = stage_valid[q] && (view[q].aborting || view[q].dropping);
+      runnable[q] = open && stage_valid[q]
+          && ((stage_job[q].op == OP_DECODE) ? decode_ready : encode_ready);
+      wants_wake[q] = open && stage_valid[q] && (stage_job[q].op == OP_DECODE) && !decode_ready;
+    end
+  end
+
+  assign seq_accepts = (seq_r == SEQ_IDLE) || (seq_r == SEQ_DISPATCH);
+  assign run_pick = seq_accepts ? class_pick(
+      runnable,
+      {view[3].high_priority, view[2].high_priority, view[1].high_priority, view[0].high_priority},
+      dispatch_last_high_r,
+      dispatch_last_low_r
+  ) : '0;
+  assign run_start = run_pick != '0;
+  assign run_queue = queue_index(run_pick);
+  assign run_unit = (stage_job[run_queue].op == OP_DECODE) ? decode_unit : UNIT_W'(ENC_UNIT);
+
+  assign seq_job_nxt_entry = stage_job[run_queue].job_id;
+
+  // Lowest flushing queue
+  always_comb begin
+    flush_pick  = '0;
+    flush_queue = '0;
+    for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+      if (flush[q]) begin
+        flush_pick = '0;
+        flush_pick[q] = 1'b1;
+        flush_queue = QUEUE_W'(q);
+      end
+    end
+  end
+
+  assign stage_pop = run_pick | flush_pick;
+
+  // Wake one sleeping core when no awake core has a free slot
+  always_comb begin
+    logic found;
+    wake_target = '0;
+    found = 1'b0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!found && !i_core_awake[c] && !i_core_waking[c]
+          && (unit_free[NUM_SLOTS*c+:NUM_SLOTS] != '0)) begin
+        wake_target[c] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    if (wants_wake == '0 || i_core_waking != '0) begin
+      wake_target = '0;
+    end
+  end
+
+  // Bounds writes, then the dispatch pulse
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_r <= SEQ_IDLE;
+      seq_unit_r <= '0;
+      seq_job_r <= '0;
+      dispatch_last_high_r <= QUEUE_W'(NUM_QUEUES - 1);
+      dispatch_last_low_r <= QUEUE_W'(NUM_QUEUES - 1);
+      wake_r <= '0;
+    end else begin
+      case (seq_r)
+        SEQ_BOUNDS_OUTPUT: seq_r <= SEQ_BOUNDS_STATUS;
+        SEQ_BOUNDS_STATUS: seq_r <= SEQ_BOUNDS_HARQ;
+        SEQ_BOUNDS_HARQ: seq_r <= SEQ_DISPATCH;
+        default: seq_r <= SEQ_IDLE;
+      endcase
+      if (run_start) begin
+        seq_r <= SEQ_BOUNDS_OUTPUT;
+        seq_unit_r <= run_unit;
+        seq_job_r <= stage_job[run_queue];
+        if (view[run_queue].high_priority) begin
+          dispatch_last_high_r <= run_queue;
+        end else begin
+          dispatch_last_low_r <= run_queue;
+        end
+      end
+
+      // Keep the target core awake from the pick to the dispatch
+      wake_r <= wake_target | run_wake;
+      if (seq_r != SEQ_IDLE && seq_r != SEQ_DISPATCH && seq_unit_r != UNIT_W'(ENC_UNIT)) begin
+        wake_r[core_of(seq_unit_r)] <= 1'b1;
+      end
+    end
+  end
+
+  // Wake the picked core in the pick cycle too, so it cannot fall asleep before the pulse
+  always_comb begin
+    run_wake = '0;
+    if (run_start && run_unit != UNIT_W'(ENC_UNIT)) begin
+      run_wake[core_of(run_unit)] = 1'b1;
+    end
+  end
+
+  assign o_wake = wake_r | run_wake;
+
+  always_comb begin
+    o_dispatch_valid = '0;
+    o_enc_dispatch_valid = 1'b0;
+    if (seq_r == SEQ_DISPATCH && i_rst_n) begin
+      if (seq_unit_r == UNIT_W'(ENC_UNIT)) begin
+        o_enc_dispatch_valid = 1'b1;
+      end else begin
+        o_dispatch_valid[seq_unit_r[SLOT_ID_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  assign o_dispatch_job = seq_job_r;
+
+  // Completion ring bounds go out when no job bounds are being written
+  always_comb begin
+    bounds_queue_valid = 1'b0;
+    bounds_queue = '0;
+    for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+      if (view[q].bounds_pending) begin
+        bounds_queue_valid = 1'b1;
+        bounds_queue = QUEUE_W'(q);
+      end
+    end
+  end
+
+  always_comb begin
+    o_bounds_wr_valid = i_rst_n;
+    o_bounds_wr_job = seq_job_r.job_id;
+    o_bounds_wr_buf = WBUF_OUTPUT;
+    o_bounds_wr = '0;
+    case (seq_r)
+      SEQ_BOUNDS_OUTPUT: begin
+        o_bounds_wr.base  = seq_job_r.out_addr;
+        o_bounds_wr.bytes = seq_job_r.out_len;
+      end
+      SEQ_BOUNDS_STATUS: begin
+        o_bounds_wr_buf   = WBUF_STATUS;
+        o_bounds_wr.base  = seq_job_r.status_addr;
+        o_bounds_wr.bytes = seq_job_r.status_len;
+      end
+      SEQ_BOUNDS_HARQ: begin
+        o_bounds_wr_buf   = WBUF_HARQ;
+        o_bounds_wr.base  = seq_job_r.harq_out_addr;
+        o_bounds_wr.bytes = seq_job_r.harq_len;
+      end
+      default: begin
+        o_bounds_wr_valid = bounds_queue_valid && i_rst_n;
+        o_bounds_wr_job   = JOB_ID_W'(bounds_queue);
+        o_bounds_wr_buf   = WBUF_CPL_RING;
+        o_bounds_wr.base  = view[bounds_queue].cpl_base;
+        o_bounds_wr.bytes = 32'(CPL_BYTES) << view[bounds_queue].cpl_size;
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Done reports, one a cycle in round robin
+  // ---------------------------------------------------------------------------
+
+  assign done_valid = {i_enc_done_valid, i_done_valid} & unit_busy_r;
+
+  always_comb begin
+    done_result[SLOT_UNITS-1:0] = i_done_result;
+    done_result[ENC_UNIT] = i_enc_done_result;
+  end
+
+  assign done_grant = rr_pick_unit(done_valid, done_last_r);
+  assign done_unit  = unit_index(done_grant);
+
+  // Select the granted report without indexing past the units, and store it
+  // in the cycle after the handshake
+  always_comb begin
+    done_job = '0;
+    done_report = '0;
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      if (done_grant[u]) begin
+        done_job = done_job | unit_job_r[u];
+        done_report = done_report | done_result[u];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_store_r <= 1'b0;
+      done_job_r <= '0;
+      done_report_r <= '0;
+    end else begin
+      done_store_r <= done_take;
+      if (done_take) begin
+        done_job_r <= done_job;
+        done_report_r <= done_report;
+      end
+    end
+  end
+
+  assign done_take = done_grant != '0;
+  assign o_done_ready = i_rst_n ? done_grant[SLOT_UNITS-1:0] : '0;
+  assign o_enc_done_ready = i_rst_n && done_grant[ENC_UNIT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unit_busy_r <= '0;
+      unit_job_r  <= '0;
+      done_last_r <= UNIT_W'(NUM_UNITS - 1);
+    end else begin
+      if (done_take) begin
+        unit_busy_r[done_unit] <= 1'b0;
+        done_last_r <= done_unit;
+      end
+      if (run_start) begin
+        unit_busy_r[run_unit] <= 1'b1;
+        unit_job_r[run_unit]  <= seq_job_nxt_entry;
+      end
+    end
+  end
+
+  // Stop running jobs of an aborting or halted queue
+  always_comb begin
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      logic [QUEUE_W-1:0] unit_queue;
+      unit_queue   = ent_queue_r[unit_job_r[u]];
+      unit_stop[u] = unit_busy_r[u] && (view[unit_queue].aborting || view[unit_queue].dropping);
+    end
+    for (int s = 0; s < SLOT_UNITS; s++) begin
+      o_slot_stop[s] = unit_stop[s] ? STOP_ABORT : STOP_NONE;
+    end
+    o_enc_stop = unit_stop[ENC_UNIT] ? STOP_ABORT : STOP_NONE;
+  end
+
+  // Status
+  assign o_busy = (ent_free != '1) || (unit_busy_r != '0);
+  assign o_enc_busy = unit_busy_r[ENC_UNIT] || !i_enc_free;
+  assign o_slot_busy = unit_busy_r[SLOT_UNITS-1:0];
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic unused_job_ids;
+  always_comb begin
+    unused_job_ids = ^done_report_r.job_id;
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      unused_job_ids = unused_job_ids ^ (^done_result[u].job_id);
+    end
+  end
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |->
+      !o_desc_req_valid && !o_desc_rdata_ready && !o_cpl_wreq_valid && !o_cpl_wdata_valid
+      && !o_bounds_wr_valid && o_dispatch_valid == '0 && !o_enc_dispatch_valid
+      && o_done_ready == '0 && !o_enc_done_ready)
+  else $error("%m: handshake active in reset");
+
+  a_dispatch_free_unit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_start |-> unit_free[run_unit])
+  else $error("%m: dispatch to a unit that is not free");
+
+  a_dispatch_awake_core :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_start && run_unit != UNIT_W'(ENC_UNIT) |-> i_core_awake[core_of(
+      run_unit
+  )])
+  else $error("%m: dispatch to a core that is not awake");
+
+  a_done_job_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_take |-> done_report.job_id == done_job)
+  else
+    $error(
+        "%m: done report names job %0d, unit %0d runs job %0d",
+        done_report.job_id,
+        done_unit,
+        done_job
+    );
+
+  a_done_running_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_take |-> ent_state_r[done_job] == ENT_RUN)
+  else $error("%m: done report for an entry that is not running");
+
+  a_done_only_when_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ({i_enc_done_valid, i_done_valid} & ~unit_busy_r) == '0)
+  else $error("%m: done report from a unit with no job");
+
+  a_order_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (order_push & ~order_ready) == '0)
+  else $error("%m: order FIFO overflow");
+
+  a_alloc_free_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc_valid |-> ent_state_r[alloc_entry] == ENT_FREE)
+  else $error("%m: allocated an entry in use");
+
+  a_return_fetching_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ret_valid |-> ent_state_r[ret_entry] == ENT_FETCH)
+  else $error("%m: descriptor returned for an entry that is not fetching");
+
+  a_run_staged_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_start |-> ent_state_r[seq_job_nxt_entry] == ENT_STAGED)
+  else $error("%m: dispatched an entry that is not staged");
+
+  a_dispatch_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seq_r != SEQ_IDLE && seq_r != SEQ_DISPATCH |=> $stable(
+      seq_job_r
+  ))
+  else $error("%m: job changed during its dispatch sequence");
+
+  a_stop_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_slot_stop[0] != STOP_NONE && !o_done_ready[0] |=> o_slot_stop[0] != STOP_NONE)
+  else $error("%m: stop released before the slot's done was taken");
+
+  a_queue_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_cnt[0] <= PENDING_W'(CPL_QUEUE_CAP) && held_cnt[1] <= PENDING_W'(CPL_QUEUE_CAP)
+      && held_cnt[2] <= PENDING_W'(CPL_QUEUE_CAP) && held_cnt[3] <= PENDING_W'(CPL_QUEUE_CAP))
+  else $error("%m: a queue holds more completion entries than its cap");
+
+  // Count the entries of each queue in the table
+  int table_pending[NUM_QUEUES];
+  int table_held[NUM_QUEUES];
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      table_pending[q] = 0;
+      table_held[q] = 0;
+      for (int e = 0; e < CPL_ENTRIES; e++) begin
+        if (ent_state_r[e] != ENT_FREE && ent_queue_r[e] == QUEUE_W'(q)) begin
+          table_held[q]++;
+          if (ent_state_r[e] != ENT_WRITE) begin
+            table_pending[q]++;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_check
+    a_pending_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        table_pending[q] == int'(pending_cnt_r[q]))
+    else
+      $error(
+          "%m: queue %0d counts %0d pending entries, the table holds %0d",
+          q,
+          pending_cnt_r[q],
+          table_pending[q]
+      );
+
+    a_held_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) table_held[q] == int'(held_cnt[q]))
+    else
+      $error(
+          "%m: queue %0d counts %0d held entries, the table holds %0d",
+          q,
+          held_cnt[q],
+          table_held[q]
+      );
+  end
+`endif
+
+endmodule

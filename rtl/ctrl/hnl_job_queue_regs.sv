@@ -1,0 +1,467 @@
+// Queue registers and interrupts
+
+module hnl_job_queue_regs
+  import hnl_pkg::*;
+  import hnl_ctrl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Register bus
+    input  logic         i_req_valid,
+    input  hnl_reg_req_t i_req,
+    output hnl_reg_rsp_t o_rsp,
+
+    // Queue events and state
+    input  hnl_queue_event_t [NUM_QUEUES-1:0] i_event,
+    input  logic             [NUM_QUEUES-1:0] i_idle,
+    output hnl_queue_view_t  [NUM_QUEUES-1:0] o_view,
+    output logic             [NUM_QUEUES-1:0] o_irq
+);
+
+  logic             [NUM_QUEUES-1:0]                  enable_r;
+  logic             [NUM_QUEUES-1:0]                  high_r;
+  logic             [NUM_QUEUES-1:0]                  irq_enable_r;
+  logic             [NUM_QUEUES-1:0]                  aborting_r;
+  logic             [NUM_QUEUES-1:0]                  abort_done_r;
+  logic             [NUM_QUEUES-1:0]                  halted_r;
+  hnl_queue_cause_e [NUM_QUEUES-1:0]                  cause_r;
+  logic             [NUM_QUEUES-1:0]                  desc_stop_r;
+  logic             [NUM_QUEUES-1:0]                  bounds_pending_r;
+  logic             [NUM_QUEUES-1:0][ AXI_ADDR_W-1:0] desc_base_r;
+  logic             [NUM_QUEUES-1:0][RING_SIZE_W-1:0] desc_size_r;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] desc_tail_r;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] desc_head_r;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] fetch_ptr_r;
+  logic             [NUM_QUEUES-1:0][ AXI_ADDR_W-1:0] cpl_base_r;
+  logic             [NUM_QUEUES-1:0][RING_SIZE_W-1:0] cpl_size_r;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] cpl_tail_r;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] cpl_head_r;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] wr_ptr_r;
+  logic             [NUM_QUEUES-1:0][IRQ_COUNT_W-1:0] irq_count_r;
+  logic             [NUM_QUEUES-1:0][IRQ_TIMER_W-1:0] irq_timeout_r;
+  logic             [NUM_QUEUES-1:0][IRQ_TIMER_W-1:0] irq_timer_r;
+  logic             [NUM_QUEUES-1:0][    COUNT_W-1:0] dropped_r;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] abort_first_r;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] abort_count_r;
+  logic             [NUM_QUEUES-1:0]                  irq_r;
+  logic             [NUM_QUEUES-1:0]                  ack_seen_r;
+  logic             [NUM_QUEUES-1:0]                  drop_pop_r;
+  logic             [NUM_QUEUES-1:0]                  tail_pending_r;
+  logic             [NUM_QUEUES-1:0]                  ack_pending_r;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] tail_value_r;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] ack_value_r;
+  logic             [NUM_QUEUES-1:0]                  drop_rsp_r;
+  hnl_reg_rsp_t                                       rsp_r;
+
+  logic             [   QUEUE_W-1:0]                  bus_queue;
+  logic             [           7:0]                  bus_offset;
+  logic             [          31:0]                  read_value;
+  logic                                               read_error;
+  logic                                               write_refused;
+  logic             [          31:0]                  merged;
+  logic                                               bus_write;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] unacked;
+  logic             [NUM_QUEUES-1:0]                  irq_raw;
+  logic             [NUM_QUEUES-1:0]                  tail_too_far;
+  logic             [NUM_QUEUES-1:0]                  ack_too_far;
+  logic             [NUM_QUEUES-1:0]                  size_too_big;
+  logic             [NUM_QUEUES-1:0]                  ctrl_locked;
+  logic             [NUM_QUEUES-1:0]                  config_locked;
+
+  assign bus_queue  = i_req.addr[9:8];
+  assign bus_offset = i_req.addr[7:0];
+  assign bus_write  = i_req_valid && i_req.write;
+
+  function automatic logic [RING_ROOM_W-1:0] ring_entries(logic [RING_SIZE_W-1:0] size);
+    return RING_ROOM_W'(1) << size;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Register read and write checks
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    read_value = '0;
+    read_error = 1'b0;
+    write_refused = 1'b0;
+    merged = '0;
+    case (bus_offset)
+      Q_CTRL: begin
+        read_value[Q_CTRL_ENABLE_BIT] = enable_r[bus_queue];
+        read_value[Q_CTRL_HIGH_PRIORITY_BIT] = high_r[bus_queue];
+        read_value[Q_CTRL_IRQ_ENABLE_BIT] = irq_enable_r[bus_queue];
+        write_refused = ctrl_locked[bus_queue];
+      end
+      Q_STATUS: begin
+        read_value[Q_STATUS_ENABLED_BIT] = enable_r[bus_queue];
+        read_value[Q_STATUS_HALTED_BIT] = halted_r[bus_queue];
+        read_value[Q_STATUS_ABORTING_BIT] = aborting_r[bus_queue];
+        read_value[Q_STATUS_ABORT_DONE_BIT] = abort_done_r[bus_queue];
+        read_value[Q_STATUS_IRQ_BIT] = irq_raw[bus_queue];
+        read_value[Q_STATUS_CAUSE_LSB+:4] = cause_r[bus_queue];
+        write_refused = 1'b1;
+      end
+      Q_DESC_BASE_LO: begin
+        read_value = desc_base_r[bus_queue][31:0];
+        write_refused = config_locked[bus_queue];
+      end
+      Q_DESC_BASE_HI: begin
+        read_value[BASE_HI_W-1:0] = desc_base_r[bus_queue][AXI_ADDR_W-1:32];
+        write_refused = config_locked[bus_queue];
+      end
+      Q_DESC_SIZE: begin
+        read_value[RING_SIZE_W-1:0] = desc_size_r[bus_queue];
+        write_refused = config_locked[bus_queue];
+      end
+      Q_DESC_TAIL: read_value[RING_IDX_W-1:0] = desc_tail_r[bus_queue];
+      Q_DESC_HEAD: begin
+        read_value[RING_IDX_W-1:0] = desc_head_r[bus_queue];
+        write_refused = 1'b1;
+      end
+      Q_CPL_BASE_LO: begin
+        read_value = cpl_base_r[bus_queue][31:0];
+        write_refused = config_locked[bus_queue];
+      end
+      Q_CPL_BASE_HI: begin
+        read_value[BASE_HI_W-1:0] = cpl_base_r[bus_queue][AXI_ADDR_W-1:32];
+        write_refused = config_locked[bus_queue];
+      end
+      Q_CPL_SIZE: begin
+        read_value[RING_SIZE_W-1:0] = cpl_size_r[bus_queue];
+        write_refused = config_locked[bus_queue];
+      end
+      Q_CPL_HEAD: begin
+        read_value[RING_IDX_W-1:0] = cpl_head_r[bus_queue];
+        write_refused = 1'b1;
+      end
+      Q_CPL_TAIL: read_value[RING_IDX_W-1:0] = cpl_tail_r[bus_queue];
+      Q_IRQ_COUNT: read_value[IRQ_COUNT_W-1:0] = irq_count_r[bus_queue];
+      Q_IRQ_TIMEOUT: read_value = irq_timeout_r[bus_queue];
+      Q_DROPPED: begin
+        read_value = dropped_r[bus_queue];
+        write_refused = 1'b1;
+      end
+      Q_ABORT_FIRST: begin
+        read_value[RING_IDX_W-1:0] = abort_first_r[bus_queue];
+        write_refused = 1'b1;
+      end
+      Q_ABORT_COUNT: begin
+        read_value[RING_IDX_W-1:0] = abort_count_r[bus_queue];
+        write_refused = 1'b1;
+      end
+      default: begin
+        read_error = 1'b1;
+      end
+    endcase
+
+    merged = apply_strobes(read_value, i_req.wdata, i_req.wstrb);
+
+    // Reject sizes past the limit, posts past the ring and acks past the head
+    case (bus_offset)
+      Q_DESC_SIZE, Q_CPL_SIZE: begin
+        if (size_too_big[bus_queue]) begin
+          write_refused = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_r <= '0;
+    end else if (i_req_valid) begin
+      rsp_r.rdata <= i_req.write ? '0 : read_value;
+      rsp_r.error <= read_error || (i_req.write && write_refused);
+    end
+  end
+
+  // Tail writes are checked in the cycle after the request, from registers,
+  // and answered then; the next access comes at least two cycles later
+  always_comb begin
+    o_rsp = rsp_r;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if ((tail_pending_r[q] && tail_too_far[q]) || (ack_pending_r[q] && ack_too_far[q])) begin
+        o_rsp.error = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queue state
+  // ---------------------------------------------------------------------------
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    logic write_here;
+    logic ctrl_write;
+    logic config_write;
+    logic tail_write;
+    logic ack_write;
+    logic [RING_IDX_W-1:0] new_tail;
+    logic [RING_IDX_W-1:0] new_ack;
+    logic enable_rise;
+    logic abort_finish;
+
+    // Each register's write enable holds only its own checks, so the tail
+    // arithmetic stays off the enables of the others
+    assign write_here = bus_write && (bus_queue == QUEUE_W'(q));
+    assign ctrl_write = write_here && (bus_offset == Q_CTRL) && !ctrl_locked[q];
+    assign config_write = write_here && !config_locked[q];
+    assign tail_write = tail_pending_r[q] && !tail_too_far[q];
+    assign ack_write = ack_pending_r[q] && !ack_too_far[q];
+    assign enable_rise = ctrl_write && !merged[Q_CTRL_ABORT_BIT] && merged[Q_CTRL_ENABLE_BIT]
+        && !enable_r[q];
+    assign abort_finish = aborting_r[q] && i_idle[q];
+    assign ctrl_locked[q] = aborting_r[q] || (halted_r[q] && !i_idle[q]);
+    assign config_locked[q] = enable_r[q] || !i_idle[q] || aborting_r[q];
+    assign unacked[q] = cpl_head_r[q] - cpl_tail_r[q];
+
+    // Merge tail writes into each queue's own registers, off the read mux
+    always_comb begin
+      for (int b = 0; b < RING_IDX_W / 8; b++) begin
+        new_tail[8*b+:8] = i_req.wstrb[b] ? i_req.wdata[8*b+:8] : desc_tail_r[q][8*b+:8];
+        new_ack[8*b+:8]  = i_req.wstrb[b] ? i_req.wdata[8*b+:8] : cpl_tail_r[q][8*b+:8];
+      end
+    end
+
+    // Check them a cycle later
+    assign tail_too_far[q] = RING_ROOM_W'(tail_value_r[q] - desc_head_r[q]) > ring_entries(
+        desc_size_r[q]
+    );
+    assign ack_too_far[q] = (ack_value_r[q] - cpl_tail_r[q]) > unacked[q];
+
+    always_comb begin
+      size_too_big[q] = (i_req.wstrb[0] && i_req.wdata[7:RING_SIZE_W] != '0)
+          || (i_req.wstrb[1] && i_req.wdata[15:8] != '0)
+          || (i_req.wstrb[2] && i_req.wdata[23:16] != '0)
+          || (i_req.wstrb[3] && i_req.wdata[31:24] != '0);
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        enable_r[q] <= 1'b0;
+        high_r[q] <= 1'b0;
+        irq_enable_r[q] <= 1'b0;
+        aborting_r[q] <= 1'b0;
+        abort_done_r[q] <= 1'b0;
+        halted_r[q] <= 1'b0;
+        cause_r[q] <= Q_CAUSE_NONE;
+        desc_stop_r[q] <= 1'b0;
+        bounds_pending_r[q] <= 1'b0;
+        desc_base_r[q] <= '0;
+        desc_size_r[q] <= '0;
+        desc_tail_r[q] <= '0;
+        desc_head_r[q] <= '0;
+        fetch_ptr_r[q] <= '0;
+        cpl_base_r[q] <= '0;
+        cpl_size_r[q] <= '0;
+        cpl_tail_r[q] <= '0;
+        cpl_head_r[q] <= '0;
+        wr_ptr_r[q] <= '0;
+        irq_count_r[q] <= '0;
+        irq_timeout_r[q] <= '0;
+        irq_timer_r[q] <= '0;
+        dropped_r[q] <= '0;
+        abort_first_r[q] <= '0;
+        abort_count_r[q] <= '0;
+        irq_r[q] <= 1'b0;
+        ack_seen_r[q] <= 1'b0;
+        drop_pop_r[q] <= 1'b0;
+        drop_rsp_r[q] <= 1'b0;
+        tail_pending_r[q] <= 1'b0;
+        ack_pending_r[q] <= 1'b0;
+        tail_value_r[q] <= '0;
+        ack_value_r[q] <= '0;
+      end else begin
+        // Software writes
+        if (ctrl_write) begin
+          high_r[q] <= merged[Q_CTRL_HIGH_PRIORITY_BIT];
+          irq_enable_r[q] <= merged[Q_CTRL_IRQ_ENABLE_BIT];
+          if (merged[Q_CTRL_ABORT_BIT]) begin
+            aborting_r[q] <= 1'b1;
+            abort_done_r[q] <= 1'b0;
+            enable_r[q] <= 1'b0;
+          end else begin
+            enable_r[q] <= merged[Q_CTRL_ENABLE_BIT];
+          end
+        end
+        if (config_write) begin
+          case (bus_offset)
+            Q_DESC_BASE_LO: desc_base_r[q][31:0] <= merged;
+            Q_DESC_BASE_HI: desc_base_r[q][AXI_ADDR_W-1:32] <= merged[BASE_HI_W-1:0];
+            Q_DESC_SIZE: begin
+              if (!size_too_big[q]) desc_size_r[q] <= merged[RING_SIZE_W-1:0];
+            end
+            Q_CPL_BASE_LO: cpl_base_r[q][31:0] <= merged;
+            Q_CPL_BASE_HI: cpl_base_r[q][AXI_ADDR_W-1:32] <= merged[BASE_HI_W-1:0];
+            Q_CPL_SIZE: begin
+              if (!size_too_big[q]) cpl_size_r[q] <= merged[RING_SIZE_W-1:0];
+            end
+            default: ;
+          endcase
+        end
+        if (write_here && bus_offset == Q_IRQ_COUNT) begin
+          irq_count_r[q] <= merged[IRQ_COUNT_W-1:0];
+        end
+        if (write_here && bus_offset == Q_IRQ_TIMEOUT) begin
+          irq_timeout_r[q] <= merged;
+        end
+        tail_pending_r[q] <= write_here && (bus_offset == Q_DESC_TAIL);
+        ack_pending_r[q]  <= write_here && (bus_offset == Q_CPL_TAIL);
+        if (write_here && bus_offset == Q_DESC_TAIL) begin
+          tail_value_r[q] <= new_tail;
+        end
+        if (write_here && bus_offset == Q_CPL_TAIL) begin
+          ack_value_r[q] <= new_ack;
+        end
+        if (tail_write) begin
+          desc_tail_r[q] <= tail_value_r[q];
+        end
+        if (ack_write) begin
+          cpl_tail_r[q] <= ack_value_r[q];
+        end
+
+        // Enabling an idle queue clears its error state and resynchronizes
+        if (enable_rise && i_idle[q]) begin
+          halted_r[q] <= 1'b0;
+          cause_r[q] <= Q_CAUSE_NONE;
+          abort_done_r[q] <= 1'b0;
+          desc_stop_r[q] <= 1'b0;
+          fetch_ptr_r[q] <= desc_head_r[q];
+          wr_ptr_r[q] <= cpl_head_r[q];
+          bounds_pending_r[q] <= 1'b1;
+        end
+
+        // Ring progress
+        if (i_event[q].fetch_issue) begin
+          fetch_ptr_r[q] <= fetch_ptr_r[q] + 1'b1;
+        end
+        if (i_event[q].desc_consumed) begin
+          desc_head_r[q] <= desc_head_r[q] + 1'b1;
+        end
+        if (i_event[q].desc_error) begin
+          desc_stop_r[q] <= 1'b1;
+        end
+        if (i_event[q].wr_issue) begin
+          wr_ptr_r[q] <= wr_ptr_r[q] + 1'b1;
+        end
+        if (i_event[q].wr_ok) begin
+          cpl_head_r[q] <= cpl_head_r[q] + 1'b1;
+        end
+        if (i_event[q].bounds_done) begin
+          bounds_pending_r[q] <= 1'b0;
+        end
+        // Count drops a cycle late, off the completion writer's paths
+        drop_pop_r[q] <= i_event[q].drop_pop;
+        drop_rsp_r[q] <= i_event[q].drop_rsp;
+        if (drop_pop_r[q] || drop_rsp_r[q]) begin
+          dropped_r[q] <= dropped_r[q] + COUNT_W'(drop_pop_r[q]) + COUNT_W'(drop_rsp_r[q]);
+        end
+
+        // Halt the queue on an error
+        if ((i_event[q].halt_cpl || i_event[q].halt_desc) && !halted_r[q]) begin
+          halted_r[q] <= 1'b1;
+          enable_r[q] <= 1'b0;
+          cause_r[q]  <= i_event[q].halt_cpl ? Q_CAUSE_CPL_WRITE_ERROR : Q_CAUSE_DESC_ERROR;
+        end
+
+        // Finish an abort once every record is written or dropped
+        if (abort_finish) begin
+          aborting_r[q] <= 1'b0;
+          abort_done_r[q] <= 1'b1;
+          enable_r[q] <= 1'b0;
+          desc_stop_r[q] <= 1'b0;
+          abort_first_r[q] <= desc_head_r[q];
+          abort_count_r[q] <= desc_tail_r[q] - desc_head_r[q];
+          desc_head_r[q] <= desc_tail_r[q];
+          fetch_ptr_r[q] <= desc_tail_r[q];
+        end
+
+        // Age of the oldest unacknowledged record
+        // Restart the age a cycle after an acknowledgement, which keeps the
+        // tail check off the timer
+        ack_seen_r[q] <= ack_write;
+        if (unacked[q] == '0 || ack_seen_r[q]) begin
+          irq_timer_r[q] <= '0;
+        end else if (irq_timer_r[q] != '1) begin
+          irq_timer_r[q] <= irq_timer_r[q] + 1'b1;
+        end
+
+        irq_r[q] <= irq_enable_r[q] && irq_raw[q];
+      end
+    end
+
+    // Interrupt causes
+    always_comb begin
+      logic count_hit;
+      logic timeout_hit;
+      count_hit = (irq_count_r[q] != '0) && (unacked[q] >= irq_count_r[q]);
+      timeout_hit = (irq_timeout_r[q] != '0) && (unacked[q] != '0)
+          && (irq_timer_r[q] >= irq_timeout_r[q]);
+      irq_raw[q] = count_hit || timeout_hit || halted_r[q];
+    end
+
+    always_comb begin
+      o_view[q].enabled = enable_r[q];
+      o_view[q].high_priority = high_r[q];
+      o_view[q].aborting = aborting_r[q];
+      o_view[q].halted = halted_r[q];
+      o_view[q].dropping = halted_r[q] && (cause_r[q] == Q_CAUSE_CPL_WRITE_ERROR);
+      o_view[q].desc_stop = desc_stop_r[q];
+      o_view[q].bounds_pending = bounds_pending_r[q];
+      o_view[q].desc_base = desc_base_r[q];
+      o_view[q].desc_size = desc_size_r[q];
+      o_view[q].desc_tail = desc_tail_r[q];
+      o_view[q].fetch_ptr = fetch_ptr_r[q];
+      o_view[q].cpl_base = cpl_base_r[q];
+      o_view[q].cpl_size = cpl_size_r[q];
+      o_view[q].cpl_tail = cpl_tail_r[q];
+      o_view[q].wr_ptr = wr_ptr_r[q];
+    end
+  end
+
+  assign o_irq = irq_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic unused_addr;
+  assign unused_addr = ^{i_req.addr[15:10]};
+
+  a_tail_check_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tail_pending_r != '0 || ack_pending_r != '0) |-> !i_req_valid)
+  else $error("%m: register access while a tail write is being checked");
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_check
+    a_fetch_within_posts :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_event[q].fetch_issue |-> fetch_ptr_r[q] != desc_tail_r[q])
+    else $error("%m: queue %0d fetched past its tail", q);
+
+    a_head_behind_fetch :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_event[q].desc_consumed |-> desc_head_r[q] != fetch_ptr_r[q])
+    else $error("%m: queue %0d consumed a descriptor it did not fetch", q);
+
+    a_written_behind_issued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_event[q].wr_ok |-> cpl_head_r[q] != wr_ptr_r[q])
+    else $error("%m: queue %0d wrote a record it did not issue", q);
+
+    a_ring_never_overfull :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        RING_ROOM_W'(wr_ptr_r[q] - cpl_tail_r[q]) <= ring_entries(
+        cpl_size_r[q]
+    ))
+    else $error("%m: queue %0d completion ring holds more than its size", q);
+
+    a_no_fetch_while_stopped :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_event[q].fetch_issue |-> enable_r[q] && !aborting_r[q] && !halted_r[q]
+                                   && !desc_stop_r[q])
+    else $error("%m: queue %0d fetched while stopped", q);
+  end
+`endif
+
+endmodule
