@@ -15,6 +15,7 @@ BUILDS += hnl_dma:rtl/dma/hnl_dma.f
 BUILDS += hnl_front_end:rtl/fe/hnl_fe.f
 BUILDS += hnl_encoder:rtl/enc/hnl_enc.f
 BUILDS += hnl_core:rtl/hnl_core.f
+BUILDS += hnl_scpcc_top:rtl/hnl_scpcc_top.f
 
 # Builds for make synth, full size and outside CI
 SYNTH_BUILDS ?= $(BUILDS)

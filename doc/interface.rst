@@ -366,7 +366,9 @@ only while the queue is disabled and has no job in flight, otherwise SLVERR.
 
 Setting ENABLE starts fetching from ``Q_DESC_HEAD``. It also clears HALTED, the halt
 cause, ABORT_DONE and ``Q_DROPPED``. Clearing ENABLE stops fetching. Jobs already
-fetched run on and complete normally.
+fetched run on and complete normally. A ``Q_CTRL`` write is answered SLVERR with no
+effect while the queue is aborting, or while it is halted and still has records in
+flight.
 
 Normal operation
 ----------------
@@ -451,6 +453,7 @@ A descriptor is 64 bytes, little-endian.
      - ``HARQ_LEN``
      - Length of each HARQ buffer in bytes
 
+A descriptor that cannot be read gets a record with tag 0 and operation 0.
 Buffers may start at any byte address. Address bits above bit 39 must be 0.
 Let K_0 and K_1 be the kept parity bits of a column for the two components, N the
 parity steps of a column, and C the CRC length. A job needs:
@@ -631,7 +634,11 @@ Descriptor read error
 Completion write error
   The queue halts with cause 2. The record is not counted in ``Q_CPL_HEAD``. Pending
   and later records of the queue are dropped and counted in ``Q_DROPPED``. Jobs still
-  running stop at their next call boundary.
+  running stop at their next call boundary as for an abort.
+
+Bad descriptor
+  A descriptor whose operation is neither encode nor decode, or whose L is 0, is not
+  dispatched. Its record says ``BAD_DESCRIPTOR`` in ring order, and the queue goes on.
 
 Requests that meet
 ------------------
@@ -654,8 +661,8 @@ Requests that meet
    * - Abort while a completion record of the queue is being written
      - The write completes and counts. Records after it are ``ABORTED`` records.
    * - Abort while a descriptor fetch of the queue is in flight
-     - The fetched descriptor becomes a job that completes as ``ABORTED`` with no
-       blocks. The descriptors after it are discarded.
+     - The descriptor being fetched is discarded with the unfetched ones and counted in
+       ``Q_ABORT_COUNT``, and ``Q_ABORT_FIRST`` names it.
    * - Two writes to one register
      - AXI4-Lite writes are taken one at a time in arrival order, and the later
        value stands.
