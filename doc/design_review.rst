@@ -31,8 +31,9 @@ that covers it. A test that is not written yet says so.
        per exchange, and the no-change stop almost never fires.
      - Early termination target
      - Only the lower call writes the decision and raises the change flag.
-     - Model test ``test_disagreeing_votes_stop_no_change`` (``make test-model``);
-       top-level case not written yet
+     - Model test ``test_disagreeing_votes_stop_on_no_change`` (``make test-model``);
+       per-block call counts with early termination in ``make test-core``; top-level
+       case not written yet
    * - R3
      - Counting payload bits only, 8 × 384 bits × 425 MHz / 656 cycles gives
        1.990 Gb/s, and the window shift cost a store read.
@@ -53,7 +54,8 @@ that covers it. A test that is not written yet says so.
        later, which then takes a mixture of two permutations.
      - Data corruption
      - One arbiter per profile slot orders copies and commits.
-     - ``make test-ctrl`` (commit racing copies); top-level case not written yet
+     - ``make test-ctrl`` (commits racing about 1,000 copies, no copy mixing two
+       profiles); top-level case not written yet
    * - R6
      - With CRC length 0 every block "passes" after one sweep. Commit also accepted
        T = 16 with a 32-bit CRC.
@@ -99,7 +101,8 @@ that covers it. A test that is not written yet says so.
        an assertion flags it. E1 and E2 sit in separate memories (upper calls read E2
        and write E1, lower calls the reverse), buffers start on word boundaries, and
        the decisions moved to a register decision store.
-     - ``make test-ram`` (X on a same-word read); assertions in every core test
+     - ``make test TESTS=ram_sim`` (X on a same-word read); the same-word assertion of
+       the RAM wrapper in every ``make test-core`` scenario
    * - R12
      - A descriptor read error halted the queue and dropped the records of healthy jobs
        fetched before it, or freed an entry while its job ran.
@@ -113,7 +116,7 @@ that covers it. A test that is not written yet says so.
        completion-buffer entry, so a high-priority queue could not fetch.
      - Priority inversion
      - Each queue may hold at most 20 of the 32 entries, so the others can always fetch.
-     - ``make test-ctrl`` (not written yet)
+     - ``make test-ctrl`` (per-queue cap)
    * - R14
      - After an abort, descriptors posted but not fetched had no defined fate.
      - Writes into freed memory
@@ -132,4 +135,5 @@ that covers it. A test that is not written yet says so.
        counts LLRs twice.
      - Wrong decisions under a good status
      - Separate HARQ input and output addresses. The input is never written.
-     - ``make test-fe`` (separate addresses); top-level retry case not written yet
+     - ``make test-fe`` (combine and store with separate input and output buffers);
+       top-level retry case not written yet
