@@ -210,7 +210,7 @@ module hnl_ram_1r1w #(
 
   // Assertions
 `ifndef SYNTHESIS
-  // Enables are checked from the second clock edge on, because the first edge
+  // Checks start at the second clock edge, because the first edge
   // samples control registers before a synchronous reset has loaded them.
   bit clock_started;
 
@@ -223,19 +223,19 @@ module hnl_ram_1r1w #(
   else $error("%m: read or write enable is X");
 
   a_rd_addr_known :
-  assert property (@(posedge i_clk) i_rd_en |-> !$isunknown(i_rd_addr))
+  assert property (@(posedge i_clk) clock_started && i_rd_en |-> !$isunknown(i_rd_addr))
   else $error("%m: read address is X");
 
   a_wr_known :
-  assert property (@(posedge i_clk) i_wr_en |-> !$isunknown({i_wr_addr, i_wr_mask}))
+  assert property (@(posedge i_clk) clock_started && i_wr_en |-> !$isunknown({i_wr_addr, i_wr_mask}))
   else $error("%m: write address or mask is X");
 
   a_rd_addr_range :
-  assert property (@(posedge i_clk) i_rd_en |-> int'(i_rd_addr) < DEPTH)
+  assert property (@(posedge i_clk) clock_started && i_rd_en |-> int'(i_rd_addr) < DEPTH)
   else $error("%m: read address %0d is past depth %0d", i_rd_addr, DEPTH);
 
   a_wr_addr_range :
-  assert property (@(posedge i_clk) i_wr_en |-> int'(i_wr_addr) < DEPTH)
+  assert property (@(posedge i_clk) clock_started && i_wr_en |-> int'(i_wr_addr) < DEPTH)
   else $error("%m: write address %0d is past depth %0d", i_wr_addr, DEPTH);
 
   a_no_read_of_written_word :

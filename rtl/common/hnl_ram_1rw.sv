@@ -251,7 +251,7 @@ module hnl_ram_1rw #(
 
   // Assertions
 `ifndef SYNTHESIS
-  // The enable is checked from the second clock edge on, because the first
+  // Checks start at the second clock edge, because the first
   // edge samples control registers before a synchronous reset has loaded them.
   bit clock_started;
 
@@ -264,11 +264,11 @@ module hnl_ram_1rw #(
   else $error("%m: enable is X");
 
   a_access_known :
-  assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}))
+  assert property (@(posedge i_clk) clock_started && i_en |-> !$isunknown({i_we, i_addr}))
   else $error("%m: write enable or address is X");
 
   a_addr_range :
-  assert property (@(posedge i_clk) i_en |-> int'(i_addr) < DEPTH)
+  assert property (@(posedge i_clk) clock_started && i_en |-> int'(i_addr) < DEPTH)
   else $error("%m: address %0d is past depth %0d", i_addr, DEPTH);
 `endif
 
