@@ -284,11 +284,12 @@ module hnl_core
       load_turn_r  <= 1'b0;
       issue_turn_r <= 1'b0;
     end else begin
-      if (o_fe_ctx_valid && i_fe_ctx_ready) begin
-        ctx_turn_r <= !ctx_pick;
+      // A waiting request keeps the turn, so a second one never replaces it
+      if (o_fe_ctx_valid) begin
+        ctx_turn_r <= i_fe_ctx_ready ? !ctx_pick : ctx_pick;
       end
-      if (o_load_req_valid && i_load_req_ready) begin
-        load_turn_r <= !load_pick;
+      if (o_load_req_valid) begin
+        load_turn_r <= i_load_req_ready ? !load_pick : load_pick;
       end
       if (issue) begin
         issue_turn_r <= !issue_pick;
