@@ -70,6 +70,19 @@ module hnl_scpcc_top
   localparam int RD_FE_HARQ = int'(RD_CLIENT_FE_HARQ);
   localparam int RD_ENC_INPUT = int'(RD_CLIENT_ENC_INPUT);
 
+  // Handshake outputs before the reset gate
+  logic                  axil_awready;
+  logic                  axil_wready;
+  logic                  axil_bvalid;
+  logic                  axil_arready;
+  logic                  axil_rvalid;
+  logic                  axi_awvalid;
+  logic                  axi_wvalid;
+  logic                  axi_bready;
+  logic                  axi_arvalid;
+  logic                  axi_rready;
+  logic [NUM_QUEUES-1:0] irq;
+
   // Register bus
   logic         prof_req_valid;
   logic         jm_req_valid;
@@ -179,21 +192,21 @@ module hnl_scpcc_top
       .i_s_axil_awaddr (i_s_axil_awaddr),
       .i_s_axil_awprot (i_s_axil_awprot),
       .i_s_axil_awvalid(i_s_axil_awvalid),
-      .o_s_axil_awready(o_s_axil_awready),
+      .o_s_axil_awready(axil_awready),
       .i_s_axil_wdata  (i_s_axil_wdata),
       .i_s_axil_wstrb  (i_s_axil_wstrb),
       .i_s_axil_wvalid (i_s_axil_wvalid),
-      .o_s_axil_wready (o_s_axil_wready),
+      .o_s_axil_wready (axil_wready),
       .o_s_axil_bresp  (o_s_axil_bresp),
-      .o_s_axil_bvalid (o_s_axil_bvalid),
+      .o_s_axil_bvalid (axil_bvalid),
       .i_s_axil_bready (i_s_axil_bready),
       .i_s_axil_araddr (i_s_axil_araddr),
       .i_s_axil_arprot (i_s_axil_arprot),
       .i_s_axil_arvalid(i_s_axil_arvalid),
-      .o_s_axil_arready(o_s_axil_arready),
+      .o_s_axil_arready(axil_arready),
       .o_s_axil_rdata  (o_s_axil_rdata),
       .o_s_axil_rresp  (o_s_axil_rresp),
-      .o_s_axil_rvalid (o_s_axil_rvalid),
+      .o_s_axil_rvalid (axil_rvalid),
       .i_s_axil_rready (i_s_axil_rready),
       .o_prof_req_valid(prof_req_valid),
       .o_jm_req_valid  (jm_req_valid),
@@ -204,7 +217,7 @@ module hnl_scpcc_top
       .i_busy          (jm_busy),
       .i_encoder_busy  (jm_enc_busy),
       .i_core_awake    (core_awake | core_waking),
-      .i_irq           (o_irq),
+      .i_irq           (irq),
       .i_slot_busy     (slot_busy)
   );
 
@@ -267,7 +280,7 @@ module hnl_scpcc_top
       .i_core_awake        (core_awake),
       .i_core_waking       (core_waking),
       .o_wake              (core_wake),
-      .o_irq               (o_irq),
+      .o_irq               (irq),
       .o_busy              (jm_busy),
       .o_enc_busy          (jm_enc_busy),
       .o_slot_busy         (slot_busy)
@@ -322,30 +335,30 @@ module hnl_scpcc_top
       .o_m_axi_awlen    (o_m_axi_awlen),
       .o_m_axi_awsize   (o_m_axi_awsize),
       .o_m_axi_awburst  (o_m_axi_awburst),
-      .o_m_axi_awvalid  (o_m_axi_awvalid),
+      .o_m_axi_awvalid  (axi_awvalid),
       .i_m_axi_awready  (i_m_axi_awready),
       .o_m_axi_wdata    (o_m_axi_wdata),
       .o_m_axi_wstrb    (o_m_axi_wstrb),
       .o_m_axi_wlast    (o_m_axi_wlast),
-      .o_m_axi_wvalid   (o_m_axi_wvalid),
+      .o_m_axi_wvalid   (axi_wvalid),
       .i_m_axi_wready   (i_m_axi_wready),
       .i_m_axi_bid      (i_m_axi_bid),
       .i_m_axi_bresp    (i_m_axi_bresp),
       .i_m_axi_bvalid   (i_m_axi_bvalid),
-      .o_m_axi_bready   (o_m_axi_bready),
+      .o_m_axi_bready   (axi_bready),
       .o_m_axi_arid     (o_m_axi_arid),
       .o_m_axi_araddr   (o_m_axi_araddr),
       .o_m_axi_arlen    (o_m_axi_arlen),
       .o_m_axi_arsize   (o_m_axi_arsize),
       .o_m_axi_arburst  (o_m_axi_arburst),
-      .o_m_axi_arvalid  (o_m_axi_arvalid),
+      .o_m_axi_arvalid  (axi_arvalid),
       .i_m_axi_arready  (i_m_axi_arready),
       .i_m_axi_rid      (i_m_axi_rid),
       .i_m_axi_rdata    (i_m_axi_rdata),
       .i_m_axi_rresp    (i_m_axi_rresp),
       .i_m_axi_rlast    (i_m_axi_rlast),
       .i_m_axi_rvalid   (i_m_axi_rvalid),
-      .o_m_axi_rready   (o_m_axi_rready),
+      .o_m_axi_rready   (axi_rready),
       .o_idle           (dma_idle)
   );
 
@@ -478,6 +491,21 @@ module hnl_scpcc_top
         .i_out_resp       (blk_resp[core])
     );
   end
+
+  // Hold every handshake and interrupt low while reset is asserted. The units reset
+  // synchronously, so without this gate the first cycle of a reset would still show
+  // their old outputs.
+  assign o_s_axil_awready = axil_awready && i_rst_n;
+  assign o_s_axil_wready = axil_wready && i_rst_n;
+  assign o_s_axil_bvalid = axil_bvalid && i_rst_n;
+  assign o_s_axil_arready = axil_arready && i_rst_n;
+  assign o_s_axil_rvalid = axil_rvalid && i_rst_n;
+  assign o_m_axi_awvalid = axi_awvalid && i_rst_n;
+  assign o_m_axi_wvalid = axi_wvalid && i_rst_n;
+  assign o_m_axi_bready = axi_bready && i_rst_n;
+  assign o_m_axi_arvalid = axi_arvalid && i_rst_n;
+  assign o_m_axi_rready = axi_rready && i_rst_n;
+  assign o_irq = irq & {NUM_QUEUES{i_rst_n}};
 
   // Assertions
   a_reset_quiet :
