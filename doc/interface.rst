@@ -91,8 +91,8 @@ Global registers
    * - 0x0008
      - ``CTRL``
      - RW
-     - [0] ENABLE (0): dispatch runs only while set. Clearing it stops new dispatch;
-       running jobs finish.
+     - [0] ENABLE (0): descriptor fetch and dispatch run only while set. Clearing it
+       stops both; running jobs finish.
    * - 0x000C
      - ``STATUS``
      - RO
@@ -364,8 +364,10 @@ descriptors pending, or a ``Q_CPL_TAIL`` write that would acknowledge records no
 written, is answered SLVERR and has no effect. Base and size registers can be written
 only while the queue is disabled and has no job in flight, otherwise SLVERR.
 
-Setting ENABLE starts fetching from ``Q_DESC_HEAD``. It also clears HALTED, the halt
-cause, ABORT_DONE and ``Q_DROPPED``. Clearing ENABLE stops fetching. Jobs already
+A ``Q_CTRL`` write with ENABLE = 1 while the queue is disabled enables it and starts
+fetching from ``Q_DESC_HEAD``. It also clears HALTED, the halt cause, ABORT_DONE and
+``Q_DROPPED``. A write with ENABLE = 1 while the queue is enabled changes only the other
+fields. A halt and an abort clear ENABLE. Clearing ENABLE stops fetching. Jobs already
 fetched run on and complete normally. A ``Q_CTRL`` write is answered SLVERR with no
 effect while the queue is aborting, or while it is halted and still has records in
 flight.
@@ -632,8 +634,9 @@ Descriptor read error
   failed entry.
 
 Completion write error
-  The queue halts with cause 2. The record is not counted in ``Q_CPL_HEAD``. Pending
-  and later records of the queue are dropped and counted in ``Q_DROPPED``. Jobs still
+  The queue halts with cause 2. The record is not counted in ``Q_CPL_HEAD``. It and
+  every pending and later record of the queue are dropped and counted in
+  ``Q_DROPPED``. Jobs still
   running stop at their next call boundary as for an abort.
 
 Bad descriptor
