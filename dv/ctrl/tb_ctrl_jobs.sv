@@ -350,6 +350,7 @@ module tb_ctrl_jobs;
   logic desc_rdata_valid_q = 1'b0;
   hnl_dma_rdata_t desc_rdata_q;
   int read_beat = 0;
+  int unsigned desc_reads = 0;
 
   assign desc_req_ready = desc_req_ready_q;
   assign desc_rdata_valid = desc_rdata_valid_q;
@@ -365,6 +366,7 @@ module tb_ctrl_jobs;
       // Take a request
       if (desc_req_valid && desc_req_ready_q) begin
         if (desc_req.bytes != XFER_LEN_W'(DESC_BYTES)) fail("descriptor read is not 64 bytes");
+        desc_reads++;
         read_queue.push_back('{addr: desc_req.addr,
                              due: cycle + $urandom_range(desc_latency_min, desc_latency_max)});
       end
@@ -1037,6 +1039,8 @@ module tb_ctrl_jobs;
     // Nothing moves until the global enable is set
     repeat (200) @(posedge clk);
     if (q_dispatches[0] != 0 || q_records[0] != 0) fail("jobs ran with CTRL.ENABLE low");
+    if (desc_reads != 0) fail($sformatf("%0d descriptors read with CTRL.ENABLE low", desc_reads));
+    for (int q = 0; q < NUM_QUEUES; q++) check_q(q, Q_DESC_HEAD, 32'h0);
     u_axil.write_check(REG_CTRL, 32'h1);
     for (int q = 0; q < NUM_QUEUES; q++) wait_ok(q, q_tail[q], "basic");
     wait_idle("basic");
@@ -1405,9 +1409,172 @@ module tb_ctrl_jobs;
       wait_ok(3, q_ok[3] + ((q_tail[3] - head) & 16'hFFFF), "after completion error");
       acknowledge(3);
       check_q(3, Q_DESC_HEAD, q_tail[3] & 16'hFFFF);
-      check_q(3, Q_DROPPED, value);
+      check_q(3, Q_DROPPED, 32'h0);
     end
     write_q(3, Q_CTRL, 32'h1);
+  endtask
+
+  // Three jobs, the second record's write fails, then disable and enable
+  task automatic test_cpl_error_enable();
+    logic [AXI_ADDR_W-1:0] bad_addr;
+    logic [31:0] head;
+    int unsigned good_before;
+    $display("test: enabling after a failed completion write (cycle %0d)", cycle);
+    setup_queue(0, 4, 4, 1'b0, 1'b1);
+    good_before = q_ok[0];
+    bad_addr = q_cpl_base[0] + AXI_ADDR_W'(32 * ((q_write_index[0] + 1) % 16));
+    cpl_error_at[bad_addr] = 1'b1;
+    post(0, OP_DECODE, 40);
+    post(0, OP_DECODE, 60);
+    post(0, OP_DECODE, 3000);
+    doorbell(0);
+
+    // Halted with cause 2 and ENABLE cleared
+    wait_status(0, Q_STATUS_HALTED_BIT, 1'b1, "enable after completion error");
+    if (unit_free_q == '1) fail("enable after completion error: no job left in flight");
+    check_q(0, Q_STATUS, 32'h0000_0212);
+    check_q(0, Q_CTRL, 32'h8);
+
+    // Refused while records are in flight, with no effect
+    write_q(0, Q_CTRL, 32'hB, AXI_RESP_SLVERR);
+    check_q(0, Q_CTRL, 32'h8);
+    wait_idle("enable after completion error");
+    repeat (20) @(posedge clk);
+    if (q_ok[0] != good_before + 1) begin
+      fail($sformatf(
+           "enable after completion error: %0d records written, expected 1", q_ok[0] - good_before
+           ));
+    end
+    check_q(0, Q_DROPPED, 32'd2);
+    check_q(0, Q_STATUS, 32'h0000_0212);
+
+    // ENABLE = 0 clears nothing, ENABLE = 1 clears the halt and the count
+    write_q(0, Q_CTRL, 32'h8);
+    check_q(0, Q_STATUS, 32'h0000_0212);
+    check_q(0, Q_DROPPED, 32'd2);
+    cpl_error_at.delete(bad_addr);
+    read_q(0, Q_DESC_HEAD, head);
+    write_q(0, Q_CTRL, 32'h9);
+    check_q(0, Q_STATUS, 32'h1);
+    check_q(0, Q_DROPPED, 32'h0);
+    check_q(0, Q_CTRL, 32'h9);
+    if (irq[0]) fail("enable after completion error: interrupt still high");
+
+    // The queue runs again from the next descriptor. Enabling cleared
+    // Q_DROPPED, so the two dropped records join the discarded count.
+    q_discarded[0] += 2;
+    q_failed[0] = 0;
+    q_next_record[0] = head;
+    q_write_index[0] = q_ok[0];
+    acknowledge(0);
+    post(0, OP_DECODE, 40);
+    doorbell(0);
+    wait_ok(0, q_ok[0] + 1, "after enabling");
+    wait_idle("after enabling");
+    acknowledge(0);
+    check_accounts(0, "enable after completion error");
+    write_q(0, Q_CTRL, 32'h1);
+  endtask
+
+  // Abort that also sets IRQ_ENABLE: the line rises with ABORT_DONE
+  task automatic test_abort_irq();
+    logic [31:0] value;
+    int unsigned dispatches_before;
+    int unsigned first;
+    $display("test: abort with the interrupt enabled (cycle %0d)", cycle);
+    setup_queue(2, 5, 5, 1'b0, 1'b0);
+    auto_ack[2] = 1'b1;
+    for (int n = 0; n < 6; n++) post(2, OP_DECODE, 3000);
+    dispatches_before = q_dispatches[2];
+    doorbell(2);
+    while (q_dispatches[2] < dispatches_before + 3) @(posedge clk);
+    q_aborting[2] = 1'b1;
+    write_q(2, Q_CTRL, 32'hC);
+    check_q(2, Q_CTRL, 32'hC);
+    write_q(2, Q_CTRL, 32'h1, AXI_RESP_SLVERR);
+    check_q(2, Q_CTRL, 32'hC);
+    wait_status(2, Q_STATUS_ABORT_DONE_BIT, 1'b1, "abort with interrupt");
+    wait_idle("abort with interrupt");
+    auto_ack[2] = 1'b0;
+    acknowledge(2);
+    repeat (4) @(posedge clk);
+    check_q(2, Q_STATUS, 32'h18);
+    check_q(2, Q_CTRL, 32'h8);
+    check_q(2, Q_DROPPED, 32'h0);
+    u_axil.read_check(REG_IRQ_STATUS, 32'h4, 32'h4);
+    if (!irq[2]) fail("abort with interrupt: line low after ABORT_DONE");
+    read_q(2, Q_ABORT_FIRST, value);
+    first = value;
+    q_discarded[2] += (q_tail[2] - first) & 16'hFFFF;
+    check_accounts(2, "abort with interrupt");
+    q_next_record[2] = q_tail[2];
+    q_aborting[2] = 1'b0;
+
+    // Enabling clears ABORT_DONE and the line
+    write_q(2, Q_CTRL, 32'h9);
+    check_q(2, Q_STATUS, 32'h1);
+    if (irq[2]) fail("abort with interrupt: line high after enabling");
+    write_q(2, Q_CTRL, 32'h1);
+  endtask
+
+  // Clearing CTRL.ENABLE stops fetch and dispatch, and running jobs finish
+  task automatic test_global_enable();
+    logic [31:0] head_before;
+    logic [31:0] rung_head;
+    int unsigned reads_before;
+    int unsigned dispatches_start;
+    int unsigned dispatches_before;
+    int unsigned ok_start;
+    int unsigned rung_ok;
+    $display("test: global enable stops fetch and dispatch (cycle %0d)", cycle);
+    setup_queue(1, 5, 5, 1'b0, 1'b0);
+    auto_ack[1] = 1'b1;
+    for (int n = 0; n < 20; n++) post(1, OP_DECODE, 400);
+    dispatches_start = q_dispatches[1];
+    ok_start = q_ok[1];
+    doorbell(1);
+    while (q_dispatches[1] < dispatches_start + 2) @(posedge clk);
+    u_axil.write_check(REG_CTRL, 32'h0);
+
+    // Let reads already granted return, then nothing more may move
+    repeat (200) @(posedge clk);
+    reads_before = desc_reads;
+    dispatches_before = q_dispatches[1];
+    read_q(1, Q_DESC_HEAD, head_before);
+    if (head_before == (q_tail[1] & 16'hFFFF)) fail("global enable: every descriptor was fetched");
+
+    // A queue with empty staging rung while low is not fetched either
+    read_q(0, Q_DESC_HEAD, rung_head);
+    rung_ok = q_ok[0];
+    for (int n = 0; n < 4; n++) post(0, OP_DECODE, 40);
+    doorbell(0);
+    repeat (2000) @(posedge clk);
+    if (desc_reads != reads_before) begin
+      fail($sformatf(
+           "global enable: %0d descriptors read with CTRL.ENABLE low", desc_reads - reads_before));
+    end
+    if (q_dispatches[1] != dispatches_before) fail("global enable: job dispatched while low");
+    check_q(1, Q_DESC_HEAD, head_before);
+    check_q(0, Q_DESC_HEAD, rung_head);
+    if (unit_free_q != '1) fail("global enable: running jobs did not finish");
+    if (q_ok[1] - ok_start != q_dispatches[1] - dispatches_start) begin
+      fail($sformatf(
+           "global enable: %0d records for %0d jobs run",
+           q_ok[1] - ok_start,
+           q_dispatches[1] - dispatches_start
+           ));
+    end
+
+    // Set it again: the rest runs
+    u_axil.write_check(REG_CTRL, 32'h1);
+    wait_ok(1, q_tail[1], "global enable");
+    wait_ok(0, rung_ok + 4, "global enable");
+    wait_idle("global enable");
+    acknowledge(1);
+    acknowledge(0);
+    check_accounts(1, "global enable");
+    check_accounts(0, "global enable");
+    auto_ack[1] = 1'b0;
   endtask
 
   // Interrupts by count and by timeout
@@ -1457,7 +1624,7 @@ module tb_ctrl_jobs;
     wait_ok(0, q_ok[0] + 1, "interrupt disabled");
     repeat (400) @(posedge clk);
     if (irq[0]) fail("interrupt raised with IRQ_ENABLE low");
-    check_q(0, Q_STATUS, 32'h11, 32'h1F);
+    check_q(0, Q_STATUS, 32'h01, 32'h1F);
     acknowledge(0);
   endtask
 
@@ -1591,6 +1758,9 @@ module tb_ctrl_jobs;
     test_abort();
     test_desc_error();
     test_cpl_error();
+    test_cpl_error_enable();
+    test_abort_irq();
+    test_global_enable();
     test_interrupts();
     test_power();
     test_reset();

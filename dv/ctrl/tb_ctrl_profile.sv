@@ -887,6 +887,18 @@ module tb_ctrl_profile;
         perm[200] = perm[swap];
         if (change == 6) perm[13] = perm[12];
       end
+      // Entry 50 trades places with one of group 9 on another bank, so the
+      // permutation stays a bijection and groups 3 and 9 each repeat a bank
+      7: begin
+        for (int p = 144; p < 160; p++) begin
+          if (perm[p] % 16 != perm[50] % 16) begin
+            swap = perm[p];
+            perm[p] = perm[50];
+            perm[50] = swap;
+            break;
+          end
+        end
+      end
       default: ;
     endcase
   endfunction
@@ -1004,10 +1016,10 @@ module tb_ctrl_profile;
     add_case("repeat in generator 3", p, 0, COMMIT_ERR_TAP_REPEAT, 3);
     add_case("entry equal to T", base, 1, COMMIT_ERR_PERM_RANGE, 37);
     add_case("entry 1023", base, 2, COMMIT_ERR_PERM_RANGE, 399);
-    add_case("two lanes on one bank", base, 3, COMMIT_ERR_PERM_BANK, 50);
+    add_case("two lanes on one bank", base, 3, COMMIT_ERR_PERM_BANK, 48);
     add_case("range before bank", base, 4, COMMIT_ERR_PERM_RANGE, 300);
     add_case("repeated entry", base, 5, COMMIT_ERR_PERM_BIJECTION, 200);
-    add_case("bank before bijection", base, 6, COMMIT_ERR_PERM_BANK, 13);
+    add_case("bank before bijection", base, 6, COMMIT_ERR_PERM_BANK, 0);
     p = base;
     p.scale = 5'd3;
     p.iv = 3'd7;
@@ -1029,6 +1041,16 @@ module tb_ctrl_profile;
         commit_version(5, p, good, version);
       end
     end
+
+    // Swap across groups, checked on the whole status word
+    perm = good;
+    change_perm(7, perm);
+    commit_refused("swap across groups 3 and 9", 1, base, perm, COMMIT_ERR_PERM_BANK, 48);
+    u_axil.read_check(REG_COMMIT_STATUS,
+                      (32'd48 << COMMIT_DETAIL_LSB)
+                      | (32'd1 << COMMIT_SLOT_STATUS_LSB)
+                      | (32'(COMMIT_ERR_PERM_BANK) << COMMIT_ERROR_LSB)
+                      | (32'd1 << COMMIT_DONE_BIT));
 
     copy_and_check(9, 5, "after refused commits");
   endtask

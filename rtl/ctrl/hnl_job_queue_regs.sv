@@ -90,6 +90,7 @@ module hnl_job_queue_regs
       Q_CTRL: begin
         read_value[Q_CTRL_ENABLE_BIT] = enable_r[bus_queue];
         read_value[Q_CTRL_HIGH_PRIORITY_BIT] = high_r[bus_queue];
+        read_value[Q_CTRL_ABORT_BIT] = aborting_r[bus_queue];
         read_value[Q_CTRL_IRQ_ENABLE_BIT] = irq_enable_r[bus_queue];
         write_refused = ctrl_locked[bus_queue];
       end
@@ -98,7 +99,7 @@ module hnl_job_queue_regs
         read_value[Q_STATUS_HALTED_BIT] = halted_r[bus_queue];
         read_value[Q_STATUS_ABORTING_BIT] = aborting_r[bus_queue];
         read_value[Q_STATUS_ABORT_DONE_BIT] = abort_done_r[bus_queue];
-        read_value[Q_STATUS_IRQ_BIT] = irq_raw[bus_queue];
+        read_value[Q_STATUS_IRQ_BIT] = irq_r[bus_queue];
         read_value[Q_STATUS_CAUSE_LSB+:4] = cause_r[bus_queue];
         write_refused = 1'b1;
       end
@@ -322,11 +323,16 @@ module hnl_job_queue_regs
           cpl_tail_r[q] <= ack_value_r[q];
         end
 
-        // Enabling an idle queue clears its error state and resynchronizes
-        if (enable_rise && i_idle[q]) begin
+        // Clear the error state on enabling
+        if (enable_rise) begin
           halted_r[q] <= 1'b0;
           cause_r[q] <= Q_CAUSE_NONE;
           abort_done_r[q] <= 1'b0;
+        end
+
+        // Restart the ring pointers of an idle queue. With jobs still in
+        // flight the queue was only disabled, and its pointers stay valid.
+        if (enable_rise && i_idle[q]) begin
           desc_stop_r[q] <= 1'b0;
           fetch_ptr_r[q] <= desc_head_r[q];
           wr_ptr_r[q] <= cpl_head_r[q];
@@ -357,6 +363,12 @@ module hnl_job_queue_regs
         drop_rsp_r[q] <= i_event[q].drop_rsp;
         if (drop_pop_r[q] || drop_rsp_r[q]) begin
           dropped_r[q] <= dropped_r[q] + COUNT_W'(drop_pop_r[q]) + COUNT_W'(drop_rsp_r[q]);
+        end
+
+        // A drop counted in the enabling cycle happened before the write, so
+        // the clear overrides it
+        if (enable_rise) begin
+          dropped_r[q] <= '0;
         end
 
         // Halt the queue on an error
@@ -399,7 +411,7 @@ module hnl_job_queue_regs
       count_hit = (irq_count_r[q] != '0) && (unacked[q] >= irq_count_r[q]);
       timeout_hit = (irq_timeout_r[q] != '0) && (unacked[q] != '0)
           && (irq_timer_r[q] >= irq_timeout_r[q]);
-      irq_raw[q] = count_hit || timeout_hit || halted_r[q];
+      irq_raw[q] = count_hit || timeout_hit || halted_r[q] || abort_done_r[q];
     end
 
     always_comb begin
@@ -455,6 +467,11 @@ module hnl_job_queue_regs
         cpl_size_r[q]
     ))
     else $error("%m: queue %0d completion ring holds more than its size", q);
+
+    a_stopped_queue_disabled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (halted_r[q] || aborting_r[q] || abort_done_r[q]) |-> !enable_r[q])
+    else $error("%m: queue %0d enabled while halted or aborted", q);
 
     a_no_fetch_while_stopped :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

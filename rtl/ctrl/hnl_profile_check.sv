@@ -40,14 +40,14 @@ module hnl_profile_check
   logic                                    scan_s1_valid_r;
   logic [  PERM_ROW_W-1:0]                 scan_s1_row_r;
   logic [       LANES-1:0]                 scan_s1_range_fail_r;
-  logic [       LANES-1:0]                 scan_s1_bank_fail_r;
+  logic                                    scan_s1_bank_clash_r;
   logic [       LANES-1:0][     BANKS-1:0] scan_s1_onehot_r;
   logic [       BANKS-1:0][PERM_ROW_W-1:0] scan_s1_bank_row_r;
   logic [       BANKS-1:0][ PERM_ROWS-1:0] seen_r;
   logic                                    range_found_r;
   logic [PERM_INDEX_W-1:0]                 range_pos_r;
   logic                                    bank_found_r;
-  logic [PERM_INDEX_W-1:0]                 bank_pos_r;
+  logic [  PERM_ROW_W-1:0]                 bank_row_r;
   logic                                    bijection_found_r;
   logic [PERM_INDEX_W-1:0]                 bijection_pos_r;
 
@@ -247,14 +247,14 @@ module hnl_profile_check
       scan_s1_valid_r <= 1'b0;
       scan_s1_row_r <= '0;
       scan_s1_range_fail_r <= '0;
-      scan_s1_bank_fail_r <= '0;
+      scan_s1_bank_clash_r <= 1'b0;
       scan_s1_onehot_r <= '0;
       scan_s1_bank_row_r <= '0;
       seen_r <= '0;
       range_found_r <= 1'b0;
       range_pos_r <= '0;
       bank_found_r <= 1'b0;
-      bank_pos_r <= '0;
+      bank_row_r <= '0;
       bijection_found_r <= 1'b0;
       bijection_pos_r <= '0;
     end else begin
@@ -271,7 +271,7 @@ module hnl_profile_check
       if (i_group_valid) begin
         scan_s1_row_r <= i_group_row;
         scan_s1_range_fail_r <= lane_range_fail;
-        scan_s1_bank_fail_r <= lane_bank_fail;
+        scan_s1_bank_clash_r <= lane_bank_fail != '0;
         scan_s1_onehot_r <= lane_onehot;
         scan_s1_bank_row_r <= bank_row;
       end
@@ -287,9 +287,9 @@ module hnl_profile_check
           range_found_r <= 1'b1;
           range_pos_r   <= {scan_s1_row_r, lowest_lane(scan_s1_range_fail_r)};
         end
-        if (!bank_found_r && scan_s1_bank_fail_r != '0) begin
+        if (!bank_found_r && scan_s1_bank_clash_r) begin
           bank_found_r <= 1'b1;
-          bank_pos_r   <= {scan_s1_row_r, lowest_lane(scan_s1_bank_fail_r)};
+          bank_row_r   <= scan_s1_row_r;
         end
         if (!bijection_found_r && lane_duplicate != '0) begin
           bijection_found_r <= 1'b1;
@@ -310,8 +310,9 @@ module hnl_profile_check
       o_perm_error  = COMMIT_ERR_PERM_RANGE;
       o_perm_detail = COMMIT_DETAIL_W'(range_pos_r);
     end else if (bank_found_r) begin
+      // First position of the clashing group
       o_perm_error  = COMMIT_ERR_PERM_BANK;
-      o_perm_detail = COMMIT_DETAIL_W'(bank_pos_r);
+      o_perm_detail = COMMIT_DETAIL_W'({bank_row_r, LANE_W'(0)});
     end else if (bijection_found_r) begin
       o_perm_error  = COMMIT_ERR_PERM_BIJECTION;
       o_perm_detail = COMMIT_DETAIL_W'(bijection_pos_r);
