@@ -395,7 +395,8 @@ class JobExpect:
     blocks written). Otherwise the record code is one of codes; with the full outcome
     allowed (JOB_OK in codes) the job may also have run to the end exactly. A job that
     stopped has written blocks 0..n-1 exactly, with blocks_min <= n <= blocks_max,
-    block n possibly in part and nothing after it.
+    block n possibly in part and nothing after it. A job with variants ran whole with
+    one of the profiles that a racing commit left, and matches that variant exactly.
     """
     queue: int
     ring_idx: int
@@ -414,10 +415,17 @@ class JobExpect:
     stream: Region = None
     harq: Region = None
     per_call: int = 0
+    variants: list = dataclasses.field(default_factory=list)
 
     def regions(self):
         regions = list(self.payload) + list(self.status)
         regions += [region for region in (self.stream, self.harq) if region is not None]
+        spans = {(region.addr, len(region.expected)) for region in regions}
+        for _, variant in self.variants:
+            for region in variant.regions():
+                if (region.addr, len(region.expected)) not in spans:
+                    spans.add((region.addr, len(region.expected)))
+                    regions.append(region)
         return regions
 
     def to_json(self):
@@ -430,6 +438,8 @@ class JobExpect:
             "op": self.op, "payload": [region(r) for r in self.payload], "status": [region(r) for r in self.status],
             "block_calls": list(self.block_calls), "block_crc_pass": list(self.block_crc_pass),
             "stream": region(self.stream), "harq": region(self.harq), "per_call": self.per_call,
+            "variants": [{"label": label, "record": variant.record.to_bytes().hex(),
+                          "regions": [region(r) for r in variant.regions()]} for label, variant in self.variants],
         }
 
 
@@ -511,6 +521,7 @@ class JobModel:
         self.uncertain = set()
         self.last_served = {True: NUM_QUEUES - 1, False: NUM_QUEUES - 1}
         self.timer_expired = [False] * NUM_QUEUES
+        self.race = None
 
     # -- register port -------------------------------------------------------
 
@@ -521,6 +532,8 @@ class JobModel:
             return SLVERR
         if addr == REG_CTRL:
             self.ctrl_enable = bool(apply_strobe(int(self.ctrl_enable), value, strobe) & 1)
+            for q in range(NUM_QUEUES):
+                self._fetch(q)
             return OKAY
         if addr in SHADOW_MASKS or addr in (REG_SH_PERM_INDEX, REG_SH_PERM_DATA, REG_COMMIT):
             return self._write_profile(addr, value, strobe)
@@ -615,6 +628,8 @@ class JobModel:
     def _write_queue(self, q, offset, value, strobe):
         queue = self.queues[q]
         if offset == Q_CTRL:
+            if queue.aborting or (queue.halted and queue.inflight):
+                return SLVERR
             old = self._read_queue(q, Q_CTRL)[0]
             new = apply_strobe(old, value, strobe)
             queue.high = bool(new & Q_CTRL_HIGH)
@@ -622,7 +637,7 @@ class JobModel:
             if new & Q_CTRL_ABORT and value & Q_CTRL_ABORT and strobe & 1:
                 self._abort(q)
             elif new & Q_CTRL_ENABLE:
-                if not queue.enable or queue.halted or queue.abort_done:
+                if not queue.enable:
                     queue.halted = False
                     queue.cause = CAUSE_NONE
                     queue.abort_done = False
@@ -754,8 +769,9 @@ class JobModel:
     def _fetch(self, q):
         """Fetch descriptors while the rules let the queue take them."""
         queue = self.queues[q]
-        while (queue.enable and not queue.halted and not queue.aborting and queue.desc_head != queue.desc_tail
-               and not any(job.desc_error for job in queue.inflight) and self._room(q)):
+        while (self.ctrl_enable and queue.enable and not queue.halted and not queue.aborting
+               and queue.desc_head != queue.desc_tail and not any(job.desc_error for job in queue.inflight)
+               and self._room(q)):
             index = queue.desc_head
             addr = queue.desc_base + (index & ((1 << queue.desc_size) - 1)) * DESC_BYTES
             job = Job(q, index)
@@ -782,6 +798,19 @@ class JobModel:
         queue.abort_count = (queue.desc_tail - queue.desc_head) & INDEX_MASK
         queue.desc_head = queue.desc_tail
 
+    def race_commit(self):
+        """Declare that the commit just written meets jobs of its slot being dispatched.
+
+        The commit ends at once. Until the next settle() ends, every job on the slot
+        may have started with the old or the new profile, so it gets both variants.
+        """
+        if not self.commit_busy:
+            raise ValueError("no commit is waiting to race")
+        slot, old = self.commit_slot, self.profiles[self.commit_slot]
+        self._finish_commit()
+        if self.commit_error == 0:
+            self.race = (slot, old)
+
     def settle(self):
         """Run commits, fetches and jobs until nothing is left to do."""
         if self.commit_busy:
@@ -799,6 +828,7 @@ class JobModel:
             if queue.aborting and not queue.inflight:
                 queue.aborting = False
                 queue.abort_done = True
+        self.race = None
 
     def _next_queue(self):
         """Queue whose oldest job goes next: high class first, round robin within a class."""
@@ -819,16 +849,20 @@ class JobModel:
         queue = self.queues[q]
         queue.inflight.pop(0)
         record_addr = queue.cpl_base + ((queue.cpl_head & ((1 << queue.cpl_size) - 1)) * CPL_BYTES)
-        expect = self._run_job(job, record_addr)
+        if self.race is not None and job.descriptor is not None and job.descriptor.profile == self.race[0]:
+            expect = self._run_raced(job, record_addr)
+        else:
+            expect = self._run_job(job, record_addr)
         halted_now = False
 
         # Completion write
         if queue.halted:
             expect.record_written = False
+            queue.dropped += 1
         elif self.memory.write_fault(record_addr, CPL_BYTES) is not None:
             expect.record_written = False
-            queue.halted = True
-            queue.cause = CAUSE_CPL_WRITE_ERROR
+            self._halt(queue, CAUSE_CPL_WRITE_ERROR)
+            queue.dropped += 1
             halted_now = True
         else:
             if expect.exact:
@@ -837,11 +871,10 @@ class JobModel:
                 self._unsure(record_addr, CPL_BYTES)
             queue.cpl_head = (queue.cpl_head + 1) & INDEX_MASK
             if job.desc_error:
-                queue.halted = True
-                queue.cause = CAUSE_DESC_ERROR
+                self._halt(queue, CAUSE_DESC_ERROR)
         self.expects.append(expect)
 
-        # Jobs behind a failed record are dropped, and may have stopped early
+        # The failed record and every record behind it are dropped, and those jobs may have stopped early
         if halted_now:
             for later in queue.inflight:
                 later.started = True
@@ -851,7 +884,36 @@ class JobModel:
                 queue.dropped += 1
             queue.inflight.clear()
 
+    @staticmethod
+    def _halt(queue, cause):
+        queue.halted = True
+        queue.cause = cause
+        queue.enable = False
+
     # -- one job --------------------------------------------------------------
+
+    def _run_raced(self, job, record_addr):
+        """Run a job under the profile before and after a racing commit, each on its own memory."""
+        slot, old = self.race
+        new = self.profiles[slot]
+        memory, uncertain = self.memory, self.uncertain
+        variants = []
+        for label, profile in (("old", old), ("new", new)):
+            self.memory, self.uncertain = memory.copy(), set()
+            self.profiles[slot] = profile
+            variant = self._run_job(job, record_addr)
+            if not variant.exact:
+                raise ValueError("a job that meets a commit must run whole under either profile")
+            variants.append((label, variant))
+        self.memory, self.uncertain = memory, uncertain
+        self.profiles[slot] = new
+
+        first = variants[0][1]
+        expect = dataclasses.replace(first, exact=False, codes=tuple(sorted({v.record.code for _, v in variants})),
+                                     payload=[], status=[], stream=None, harq=None, variants=variants)
+        for region in expect.regions():
+            self._unsure(region.addr, len(region.expected))
+        return expect
 
     def _run_job(self, job, record_addr, dropped=False):
         q = job.queue

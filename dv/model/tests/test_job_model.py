@@ -6,7 +6,7 @@ import pytest
 from hnlmodel import job_model as jm
 from hnlmodel.channel import Channel, front_end
 from hnlmodel.decoder import decode
-from hnlmodel.encoder import encode, pack_bits
+from hnlmodel.encoder import encode, pack_bits, unpack_bits
 from hnlmodel.profile import default_profile
 
 DESC_RING = 0x10_0000_0000
@@ -285,6 +285,43 @@ def test_harq_store_and_combine(bench):
         stored.tolist()
 
 
+def test_harq_sum_saturates_symmetrically(bench):
+    profile = default_profile()
+    sizes = jm.chain_sizes(profile, 1)
+    bench.queue(0)
+    llr = np.full(sizes["decode_in"], -128, np.int8)
+    llr[1::4], llr[2::4], llr[3::4] = 127, -100, 5
+    descriptor, _ = bench.decode_job(profile, 1, llr=llr)
+    stored = np.full(sizes["harq"], -128, np.int8)
+    stored[1::2] = 127
+    descriptor.harq_combine = descriptor.harq_store = True
+    descriptor.harq_in_addr = bench.alloc(sizes["harq"])
+    descriptor.harq_out_addr = bench.alloc(sizes["harq"])
+    descriptor.harq_len = sizes["harq"]
+    bench.memory.write(descriptor.harq_in_addr, stored.tobytes())
+    bench.post(0, [descriptor])
+    bench.model.settle()
+    written = np.frombuffer(bench.memory.read(descriptor.harq_out_addr, sizes["harq"]), np.int8).astype(int)
+    assert written.min() == -127 and written.max() == 127
+    assert written[0] == -127 and written[2] == -127 and written[3] == 127
+
+
+@pytest.mark.parametrize("crc_len, reason", [(16, jm.pkg.BLK_STOP_CRC), (0, jm.pkg.BLK_STOP_NO_CHANGE)])
+def test_stop_reason_on_the_last_sweep(bench, crc_len, reason):
+    profile = default_profile(crc_len=crc_len, min_sweeps=4)
+    assert bench.commit(1, profile) & 0xFF00 == 0
+    bench.queue(0)
+    payload = bench.rng.integers(0, 2, (2, profile.payload_bits), dtype=np.uint8)
+    llr = np.where(encode(profile, payload).bits == 1, -40, 40)
+    descriptor, _ = bench.decode_job(profile, 2, slot=1, early=True, llr=llr)
+    bench.post(0, [descriptor])
+    bench.model.settle()
+    words = bench.memory.read(descriptor.status_addr, 8)
+    for t in range(2):
+        fields = jm.pkg.status_fields(int.from_bytes(words[4 * t:4 * t + 4], "little"))
+        assert fields["stop"] == reason and fields["sweeps"] == profile.ih
+
+
 def test_job_errors(bench):
     profile = default_profile()
     sizes = jm.chain_sizes(profile, 2)
@@ -407,14 +444,68 @@ def test_abort_with_unfetched_descriptors(bench):
 
 def test_abort_before_dispatch(bench):
     profile = default_profile()
-    bench.model.write(jm.REG_CTRL, 0)
     bench.queue(0, irq_count=0)
     bench.post(0, [bench.encode_job(profile, 2, tag=i)[0] for i in range(2)])
+    bench.model.write(jm.REG_CTRL, 0)
     bench.model.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT)
     bench.model.settle()
     assert [bench.record(0, i).code for i in range(2)] == [jm.JOB_ABORTED] * 2
     assert all(expect.exact and expect.record.blocks == 0 for expect in bench.model.expects)
     assert bench.reg(0, jm.Q_ABORT_COUNT) == 0
+
+
+def test_block_disable_stops_fetch(bench):
+    profile = default_profile()
+    bench.model.write(jm.REG_CTRL, 0)
+    bench.queue(0, irq_count=0)
+    bench.post(0, [bench.encode_job(profile, 1, tag=i)[0] for i in range(3)])
+    bench.model.settle()
+    assert bench.reg(0, jm.Q_DESC_HEAD) == 0 and bench.model.read(jm.REG_STATUS)[0] == 0
+
+    # An abort discards the descriptors that were never fetched
+    bench.model.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT)
+    bench.model.settle()
+    assert (bench.reg(0, jm.Q_ABORT_FIRST), bench.reg(0, jm.Q_ABORT_COUNT), bench.reg(0, jm.Q_DESC_HEAD)) == (0, 3, 3)
+    assert bench.reg(0, jm.Q_CPL_HEAD) == 0 and not bench.model.expects
+
+    # Enabling the block fetches again
+    bench.model.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ENABLE)
+    bench.post(0, [bench.encode_job(profile, 1, tag=9)[0]])
+    assert bench.reg(0, jm.Q_DESC_HEAD) == 3
+    bench.model.write(jm.REG_CTRL, 1)
+    assert bench.reg(0, jm.Q_DESC_HEAD) == 4
+    bench.model.settle()
+    assert bench.record(0, 0).tag == 9 and bench.record(0, 0).ring_idx == 3
+
+
+def test_queue_control_while_aborting_or_halted(bench):
+    profile = default_profile()
+    bench.queue(0, irq_count=0)
+    bench.post(0, [bench.decode_job(profile, 2, tag=i)[0] for i in range(2)])
+    ctrl = jm.queue_reg(0, jm.Q_CTRL)
+    assert bench.model.write(ctrl, jm.Q_CTRL_ABORT) == jm.OKAY
+    for value in (jm.Q_CTRL_ENABLE, 0, jm.Q_CTRL_IRQ_ENABLE, jm.Q_CTRL_ABORT):
+        assert bench.model.write(ctrl, value) == jm.SLVERR
+    assert bench.reg(0, jm.Q_CTRL) == jm.Q_CTRL_ABORT
+    bench.model.settle()
+    assert bench.reg(0, jm.Q_STATUS) == jm.Q_STATUS_ABORT_DONE
+    assert bench.model.write(ctrl, jm.Q_CTRL_IRQ_ENABLE) == jm.OKAY
+    assert bench.reg(0, jm.Q_STATUS) == jm.Q_STATUS_ABORT_DONE | jm.Q_STATUS_IRQ
+
+    # A halted queue with records in flight refuses the write
+    queue = bench.model.queues[0]
+    queue.halted, queue.cause, queue.dropped = True, jm.CAUSE_CPL_WRITE_ERROR, 3
+    queue.inflight.append(jm.Job(0, 9))
+    assert bench.model.write(ctrl, jm.Q_CTRL_ENABLE) == jm.SLVERR
+    queue.inflight.clear()
+    assert bench.model.write(ctrl, jm.Q_CTRL_ENABLE | jm.Q_CTRL_HIGH) == jm.OKAY
+    assert bench.reg(0, jm.Q_STATUS) == jm.Q_STATUS_ENABLED
+    assert bench.reg(0, jm.Q_DROPPED) == 0
+    assert bench.reg(0, jm.Q_CTRL) == jm.Q_CTRL_ENABLE | jm.Q_CTRL_HIGH
+
+    # A write with ENABLE while enabled changes only the other fields
+    assert bench.model.write(ctrl, jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE) == jm.OKAY
+    assert bench.reg(0, jm.Q_CTRL) == jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE
 
 
 def test_descriptor_error_behind_jobs(bench):
@@ -429,8 +520,8 @@ def test_descriptor_error_behind_jobs(bench):
     assert [bench.record(0, i).code for i in range(3)] == [jm.JOB_OK, jm.JOB_OK, jm.JOB_DESC_ERROR]
     assert bench.record(0, 2).tag == 0 and bench.record(0, 2).ring_idx == 2
     assert bench.reg(0, jm.Q_DESC_HEAD) == 3 and bench.reg(0, jm.Q_CPL_HEAD) == 3
-    assert bench.reg(0, jm.Q_STATUS) == (jm.Q_STATUS_ENABLED | jm.Q_STATUS_HALTED | jm.Q_STATUS_IRQ
-                                         | jm.CAUSE_DESC_ERROR << 8)
+    assert bench.reg(0, jm.Q_STATUS) == jm.Q_STATUS_HALTED | jm.Q_STATUS_IRQ | jm.CAUSE_DESC_ERROR << 8
+    assert bench.reg(0, jm.Q_CTRL) == jm.Q_CTRL_IRQ_ENABLE
     assert bench.reg(0, jm.Q_DROPPED) == 0
     bench.memory.clear_errors()
     bench.model.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE)
@@ -446,13 +537,22 @@ def test_failed_completion_write(bench):
     jobs = [bench.decode_job(profile, 1, tag=i, ebn0=4.0)[0] for i in range(4)]
     bench.post(0, jobs)
     bench.model.settle()
-    assert bench.reg(0, jm.Q_CPL_HEAD) == 1 and bench.reg(0, jm.Q_DROPPED) == 2
-    assert bench.reg(0, jm.Q_STATUS) >> 8 == jm.CAUSE_CPL_WRITE_ERROR
+    assert bench.reg(0, jm.Q_CPL_HEAD) == 1 and bench.reg(0, jm.Q_DROPPED) == 3
+    assert bench.reg(0, jm.Q_STATUS) == (jm.Q_STATUS_HALTED | jm.Q_STATUS_IRQ
+                                         | jm.CAUSE_CPL_WRITE_ERROR << jm.Q_STATUS_CAUSE_LSB)
     assert bench.model.irq_level(0)
     written = [expect.record_written for expect in bench.model.expects]
     assert written == [True, False, False, False]
     assert bench.model.expects[1].exact and not bench.model.expects[2].exact
     assert bench.memory.read(queue.cpl_base + jm.CPL_BYTES, jm.CPL_BYTES) == b"\x00" * jm.CPL_BYTES
+
+    # Enabling again clears the halt and the count, and fetching resumes after the dropped entries
+    bench.memory.clear_errors()
+    assert bench.model.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ENABLE) == jm.OKAY
+    assert bench.reg(0, jm.Q_STATUS) == jm.Q_STATUS_ENABLED and bench.reg(0, jm.Q_DROPPED) == 0
+    bench.post(0, [bench.encode_job(profile, 1, tag=50)[0]])
+    bench.model.settle()
+    assert bench.record(0, 1).ring_idx == 4 and bench.record(0, 1).tag == 50
 
 
 def test_bus_errors(bench):
@@ -477,10 +577,10 @@ def test_bus_errors(bench):
 
 def test_busy_and_reset(bench):
     profile = default_profile()
-    bench.model.write(jm.REG_CTRL, 0)
     bench.queue(0)
     descriptor, _ = bench.encode_job(profile, 1)
     bench.post(0, [descriptor])
+    bench.model.write(jm.REG_CTRL, 0)
     bench.model.settle()
     assert bench.model.read(jm.REG_STATUS)[0] & 1 == 1
     data = bench.memory.read(descriptor.in_addr, 16)
@@ -488,6 +588,36 @@ def test_busy_and_reset(bench):
     assert bench.model.read(jm.REG_STATUS)[0] == 0
     assert bench.model.read(jm.REG_PROFILE_VALID)[0] == 0
     assert bench.memory.read(descriptor.in_addr, 16) == data
+
+
+def test_commit_racing_dispatch(bench):
+    profile = default_profile()
+    groups = np.asarray(profile.perm).reshape(-1, 16)
+    shuffled = groups[np.random.default_rng(8).permutation(len(groups))]
+    other = profile.replace(perm=tuple(int(entry) for entry in shuffled.reshape(-1)))
+    assert not jm.validate(other)
+    bench.queue(0, irq_count=0)
+    jobs = [bench.decode_job(profile, 1, tag=1)[0], bench.encode_job(profile, 2, tag=2)[0]]
+    bench.post(0, jobs)
+    for addr, value in jm.profile_writes(other):
+        bench.model.write(addr, value)
+    bench.model.write(jm.REG_COMMIT, 0)
+    bench.model.race_commit()
+    assert bench.model.profiles[0] == other
+    bench.model.settle()
+    for expect, descriptor in zip(bench.model.expects, jobs):
+        assert not expect.exact and [label for label, _ in expect.variants] == ["old", "new"]
+        old, new = (variant for _, variant in expect.variants)
+        assert old.exact and new.exact and old.regions() != new.regions()
+        assert all(bench.memory.read(r.addr, len(r.original)) == r.original for r in expect.regions())
+    payload = unpack_bits(np.frombuffer(bench.memory.read(jobs[1].in_addr, 96), np.uint8).reshape(2, 48), 384)
+    stream = pack_bits(encode(other, payload).bits).tobytes()
+    assert bench.model.expects[1].variants[1][1].stream.expected == stream
+
+    # Later jobs take the new profile alone
+    bench.post(0, [bench.encode_job(profile, 1, tag=3)[0]])
+    bench.model.settle()
+    assert bench.model.expects[-1].exact and not bench.model.expects[-1].variants
 
 
 def test_descriptor_and_record_bytes():
