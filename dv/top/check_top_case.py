@@ -1,0 +1,399 @@
+#!/usr/bin/env python3
+"""Judge what a top-level run recorded: bounded job outcomes, ordering and timing"""
+
+import argparse
+import json
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+
+from hnlmodel import job_model as jm  # noqa: E402
+
+# Cycles an interrupt may take to follow the event that raises it
+IRQ_SLACK = 16
+
+
+class Observed:
+    def __init__(self, path):
+        self.events = []
+        self.strobed = []
+        self.dumps = {}
+        self.marks = {}
+        self.end = None
+        with open(path) as handle:
+            for line in handle:
+                words = line.split()
+                if not words:
+                    continue
+                kind = words[0]
+                if kind in ("AR", "AW"):
+                    self.events.append((kind, int(words[1]), int(words[2]), int(words[3], 16), int(words[4]), 0))
+                elif kind == "R":
+                    self.events.append((kind, int(words[1]), int(words[2]), int(words[3], 16), int(words[4]),
+                                        int(words[5])))
+                elif kind == "B":
+                    self.events.append((kind, int(words[1]), int(words[2]), int(words[3], 16), int(words[4]),
+                                        int(words[5])))
+                    self.strobed.append((int(words[1]), int(words[5]), int(words[6], 16), int(words[7], 16) + 1))
+                elif kind == "IRQ":
+                    self.events.append((kind, int(words[1]), int(words[2]), 0, 0, int(words[3])))
+                elif kind == "MEM":
+                    tag, addr, data = words[2], int(words[3], 16), bytes.fromhex(words[5]) if len(words) > 5 else b""
+                    memory = self.dumps.setdefault(tag, {})
+                    for offset, value in enumerate(data):
+                        memory[addr + offset] = value
+                elif kind == "MARK":
+                    self.marks[" ".join(words[2:])] = int(words[1])
+                elif kind == "END":
+                    self.end = int(words[1])
+                elif kind != "REG":
+                    raise ValueError(f"unparsed line: {line.strip()}")
+
+    def of(self, kind):
+        return [event for event in self.events if event[0] == kind]
+
+    def irq_rises(self, line):
+        return [cycle for kind, cycle, q, _, _, level in self.events if kind == "IRQ" and q == line and level == 1]
+
+
+def overlaps(addr, beats, lo, count):
+    return addr < lo + count and lo < addr + 32 * beats
+
+
+class Checker:
+    def __init__(self, observed, jobs):
+        self.observed = observed
+        self.jobs = jobs
+        self.labels = {}
+        self.passed = 0
+        self.failed = 0
+
+    def result(self, name, ok, detail=""):
+        if ok:
+            self.passed += 1
+            print(f"check {name}: pass{(' (' + detail + ')') if detail else ''}")
+        else:
+            self.failed += 1
+            print(f"check {name}: FAIL {detail}")
+
+    # -- bounded job outcomes -------------------------------------------------
+
+    def job(self, job):
+        name = f"job{job['index']} queue {job['queue']} entry {job['ring_idx']}"
+        dump = self.observed.dumps.get(f"job{job['index']}")
+        if dump is None:
+            self.result(name, False, "no dump of the job's memory was recorded")
+            return
+        if job["variants"]:
+            self.variant_job(name, job, dump)
+            return
+        problems = []
+
+        def bytes_of(region):
+            count = len(region["expected"]) // 2
+            try:
+                return bytes(dump[region["addr"] + i] for i in range(count))
+            except KeyError:
+                problems.append(f"region at {region['addr']:#x} not dumped")
+                return None
+
+        def state(region):
+            data = bytes_of(region)
+            if data is None:
+                return "missing"
+            expected, original = bytes.fromhex(region["expected"]), bytes.fromhex(region["original"])
+            if data == expected:
+                return "written"
+            if data == original:
+                return "untouched"
+            if all(b in (e, o) for b, e, o in zip(data, expected, original)):
+                return "partial"
+            return "wrong"
+
+        expected_record = jm.Record.from_bytes(bytes.fromhex(job["record"]))
+        record = None
+        if job["record_written"]:
+            data = bytes([dump.get(job["record_addr"] + i, -1) & 0xFF for i in range(jm.CPL_BYTES)])
+            record = jm.Record.from_bytes(data)
+            if int.from_bytes(data[0x18:0x20], "little") != 0:
+                problems.append("reserved record words are not 0")
+            for field in ("ring_idx", "tag", "op"):
+                if getattr(record, field) != getattr(expected_record, field):
+                    problems.append(f"record {field} {getattr(record, field):#x}, expected "
+                                    f"{getattr(expected_record, field):#x}")
+            if record.code not in job["codes"]:
+                problems.append(f"record status {record.code}, allowed {job['codes']}")
+
+        decode = job["op"] == jm.OP_DECODE
+        payloads, statuses = job["payload"], job["status"]
+        if record is not None and record.code == jm.JOB_OK:
+            # The whole job ran: everything exact
+            if record != expected_record:
+                problems.append(f"record {record}, expected {expected_record}")
+            for region in payloads + statuses + [job["stream"], job["harq"]]:
+                if region is not None and state(region) != "written":
+                    problems.append(f"region at {region['addr']:#x} is {state(region)}, expected written")
+        elif decode:
+            states = [(state(p), state(s)) for p, s in zip(payloads, statuses)]
+            if record is not None:
+                done = record.blocks
+            else:
+                done = next((t for t, pair in enumerate(states) if pair != ("written", "written")), len(states))
+            aborted = record is not None and record.code == jm.JOB_ABORTED
+            if not job["blocks_min"] <= done <= job["blocks_max"]:
+                problems.append(f"{done} blocks, allowed {job['blocks_min']}..{job['blocks_max']}")
+            for t, (payload, status) in enumerate(states):
+                if t < done:
+                    ok = payload == status == "written"
+                elif t == done:
+                    ok = payload in ("written", "untouched", "partial") and (
+                        status == "untouched" or (not aborted and status == "written"))
+                else:
+                    ok = payload == status == "untouched"
+                if not ok:
+                    problems.append(f"block {t}: payload {payload}, status {status} with {done} blocks done")
+            if record is not None:
+                calls = job["block_calls"]
+                passes = sum(job["block_crc_pass"][:done])
+                if record.crc_passes != passes:
+                    problems.append(f"{record.crc_passes} CRC passes, expected {passes}")
+                # A block is written while the next window runs, so a stop can fall one window later
+                low, high = sum(calls[:done]), sum(calls[:done + 2])
+                if not low <= record.calls <= high:
+                    problems.append(f"{record.calls} calls, allowed {low}..{high}")
+                if record.mem_accesses != record.calls * job["per_call"]:
+                    problems.append(f"{record.mem_accesses} memory accesses for {record.calls} calls")
+            if job["harq"] is not None and state(job["harq"]) == "wrong":
+                problems.append("HARQ output holds bytes that are neither expected nor original")
+        else:
+            stream = job["stream"]
+            data = bytes_of(stream) if stream is not None else None
+            if data is not None:
+                expected, original = bytes.fromhex(stream["expected"]), bytes.fromhex(stream["original"])
+                wrong = [i for i, (b, e, o) in enumerate(zip(data, expected, original)) if b not in (e, o)]
+
+                # The byte where a stopped stream ends may hold its first bits, padded with zeros
+                prefix = next((i for i, (b, e) in enumerate(zip(data, expected)) if b != e), len(data))
+                if wrong == [prefix] and data[prefix] & ~expected[prefix] == 0:
+                    wrong = []
+                if wrong:
+                    problems.append(f"encoder output bytes {wrong[:4]} are neither expected nor original")
+            if record is not None:
+                if not job["blocks_min"] <= record.blocks <= job["blocks_max"]:
+                    problems.append(f"{record.blocks} blocks, allowed {job['blocks_min']}..{job['blocks_max']}")
+                if (record.crc_passes, record.calls, record.mem_accesses) != (0, 0, 0):
+                    problems.append("an encode record counts CRC passes, calls or memory accesses")
+        outcome = "record dropped" if record is None else f"status {record.code}, {record.blocks} blocks"
+        self.result(name, not problems, "; ".join(problems) if problems else outcome)
+
+    def variant_job(self, name, job, dump):
+        """A job that met a commit: its record and every byte it wrote match one variant."""
+        def dumped(addr, count):
+            try:
+                return bytes(dump[addr + i] for i in range(count))
+            except KeyError:
+                return None
+
+        record = dumped(job["record_addr"], jm.CPL_BYTES) if job["record_written"] else None
+        matched = set()
+        misses = []
+        for variant in job["variants"]:
+            differ = 0 if record is None or record == bytes.fromhex(variant["record"]) else jm.CPL_BYTES
+            for region in variant["regions"]:
+                expected = bytes.fromhex(region["expected"])
+                data = dumped(region["addr"], len(expected))
+                if data is None:
+                    differ += len(expected)
+                else:
+                    differ += sum(1 for seen, wanted in zip(data, expected) if seen != wanted)
+            if differ == 0:
+                matched.add(variant["label"])
+            else:
+                misses.append(f"{differ} bytes differ from the {variant['label']} profile's outcome")
+        self.labels[job["index"]] = matched
+        if matched:
+            self.result(name, True, f"ran with the {' or '.join(sorted(matched))} profile")
+        else:
+            code = jm.Record.from_bytes(record).code if record is not None else "none"
+            self.result(name, False, f"record status {code}; " + "; ".join(misses))
+
+    # -- ordering and timing ---------------------------------------------------
+
+    def commit_race(self, check):
+        """Jobs of one queue start in ring order, so the profiles they took follow the commits."""
+        order = check["labels"]
+        counts = {label: 0 for label in order}
+        problems = []
+        for queue in sorted({job["queue"] for job in self.jobs if job["variants"]}):
+            epoch = 0
+            seen = []
+            for job in sorted((j for j in self.jobs if j["variants"] and j["queue"] == queue),
+                              key=lambda j: j["index"]):
+                labels = self.labels.get(job["index"], set())
+                if not labels:
+                    problems.append(f"queue {queue} entry {job['ring_idx']} matches no profile")
+                    break
+                while epoch < len(order) and order[epoch] not in labels:
+                    epoch += 1
+                if epoch == len(order):
+                    problems.append(f"queue {queue} took profiles {' '.join(seen + [min(labels)])} in ring order")
+                    break
+                seen.append(order[epoch])
+                if len(labels) == 1:
+                    counts[order[epoch]] += 1
+        if not problems and min(counts.values()) == 0:
+            problems.append("the commit met no dispatch, so one profile was never taken")
+        tally = ", ".join(f"{count} {label}" for label, count in counts.items())
+        self.result("profile commit racing dispatch", not problems, "; ".join(problems + [tally]))
+
+
+    def written(self, base, count):
+        """(cycle, first, end) of each successful write burst that wrote bytes of [base, base+count)."""
+        return [(cycle, max(lo, base), min(hi, base + count)) for cycle, resp, lo, hi in self.observed.strobed
+                if resp == 0 and lo < base + count and base < hi]
+
+    def record_slots(self, base, entries):
+        """Ring slots written, in write-response order, with the response cycle."""
+        slots = []
+        for cycle, first, end in self.written(base, entries * jm.CPL_BYTES):
+            for slot_addr in range(first - (first - base) % jm.CPL_BYTES, end, jm.CPL_BYTES):
+                slots.append(((slot_addr - base) // jm.CPL_BYTES, cycle))
+        return slots
+
+    def record_order(self, check):
+        slots = [slot for slot, _ in self.record_slots(check["base"], check["entries"])]
+        expected = [i % check["entries"] for i in range(len(slots))]
+        self.result(f"record order, queue {check['queue']}", slots == expected,
+                    f"{len(slots)} records" if slots == expected else f"slots {slots}")
+
+    def irq_count(self, check):
+        slots = self.record_slots(check["base"], check["entries"])
+        rises = self.observed.irq_rises(check["queue"])
+        name = f"interrupt by count, queue {check['queue']}"
+        if len(slots) < check["count"] or not rises:
+            self.result(name, False, f"{len(slots)} records and {len(rises)} rises")
+            return
+        cause = slots[check["count"] - 1][1]
+        delay = rises[0] - cause
+        self.result(name, 0 <= delay <= IRQ_SLACK, f"rose {delay} cycles after record {check['count']}")
+
+    def irq_timeout(self, check):
+        slots = self.record_slots(check["base"], check["entries"])
+        rises = self.observed.irq_rises(check["queue"])
+        name = f"interrupt by timeout, queue {check['queue']}"
+        if not slots or not rises:
+            self.result(name, False, f"{len(slots)} records and {len(rises)} rises")
+            return
+        delay = rises[0] - slots[0][1]
+        ok = check["timeout"] <= delay <= check["timeout"] + IRQ_SLACK
+        self.result(name, ok, f"rose {delay} cycles after the first record, timeout {check['timeout']}")
+
+    def first_read(self, addr, count):
+        cycles = [cycle for _, cycle, _, a, beats, _ in self.observed.of("AR") if overlaps(a, beats, addr, count)]
+        return min(cycles) if cycles else None
+
+    def priority(self, check):
+        started = []
+        for job in check["jobs"]:
+            cycle = self.first_read(job["addr"], job["bytes"])
+            if cycle is None:
+                self.result("encoder dispatch by priority", False, f"no read of the input at {job['addr']:#x}")
+                return
+            started.append((cycle, job["queue"], job["high"], job["addr"]))
+        started.sort()
+        order = [queue for _, queue, _, _ in started]
+        classes = [high for _, _, high, _ in started]
+        by_class = classes == sorted(classes, reverse=True)
+        in_ring = all([a for _, q, _, a in started if q == queue] ==
+                      [job["addr"] for job in check["jobs"] if job["queue"] == queue] for queue in set(order))
+        self.result("encoder dispatch by priority", by_class and in_ring, f"queue order {order}")
+
+    def not_blocked(self, check):
+        start = self.first_read(check["decode"]["addr"], check["decode"]["bytes"])
+        writes = [cycle for _, cycle, _, a, beats, _ in self.observed.of("AW")
+                  for region in check["encoder"] if overlaps(a, beats, region["addr"], region["bytes"])]
+        ok = start is not None and writes and start < max(writes)
+        self.result("decode not blocked by a waiting encode", bool(ok),
+                    f"decode input read at {start}, last high-class encoder write at {max(writes) if writes else None}")
+
+    def throughput(self, check):
+        per_job = []
+        for job in check["status"]:
+            cycles = []
+            for cycle, first, end in self.written(job["addr"], 4 * job["blocks"]):
+                cycles += [cycle] * (-(-(end - first) // 4))
+            per_job.append(sorted(cycles))
+        if any(len(cycles) != job["blocks"] for cycles, job in zip(per_job, check["status"])):
+            self.result("throughput", False, "not every block status write was seen")
+            return
+        start = self.observed.marks.get("start")
+        if start is None:
+            self.result("throughput", False, "the start mark was not recorded")
+            return
+        clock_ghz = check["clock_mhz"] / 1e3
+
+        # Each job holds one slot. Every slot is busy from the last job's first block to the
+        # first job's last block, and each slot's rate is taken between its own blocks there.
+        steady_from = max(cycles[0] for cycles in per_job)
+        steady_to = min(cycles[-1] for cycles in per_job)
+        slot_rates = []
+        steady_blocks = 0
+        for cycles in per_job:
+            inside = [cycle for cycle in cycles if steady_from <= cycle <= steady_to]
+            if len(inside) < 2 or inside[-1] == inside[0]:
+                self.result("throughput", False, f"a slot wrote {len(inside)} blocks while all "
+                            f"{len(per_job)} slots were busy, too few for a rate")
+                return
+            slot_rates.append((len(inside) - 1) / (inside[-1] - inside[0]))
+            steady_blocks += len(inside)
+        blocks_per_cycle = sum(slot_rates)
+        steady_t = blocks_per_cycle * check["t_len"] * clock_ghz
+        steady_payload = blocks_per_cycle * check["payload_bits"] * clock_ghz
+
+        total = sum(len(cycles) for cycles in per_job)
+        span = max(cycles[-1] for cycles in per_job) - start
+        whole_t = total * check["t_len"] / span * clock_ghz
+        whole_payload = total * check["payload_bits"] / span * clock_ghz
+        print(f"throughput: steady state, all {len(per_job)} slots busy from cycle {steady_from} to {steady_to}: "
+              f"{steady_blocks} blocks, {1 / blocks_per_cycle * len(per_job):.0f} cycles per block per slot")
+        print(f"throughput: steady state {steady_t:.3f} Gb/s of T bits, {steady_payload:.3f} Gb/s of payload bits "
+              f"at {check['clock_mhz']:.0f} MHz (criterion)")
+        print(f"throughput: whole run, first doorbell to last status write with fill and drain, {total} blocks in "
+              f"{span} cycles: {whole_t:.3f} Gb/s of T bits, {whole_payload:.3f} Gb/s of payload bits (not judged)")
+        self.result("throughput", steady_t >= check["target_gbps"],
+                    f"steady state {steady_t:.3f} Gb/s of T bits against the {check['target_gbps']} Gb/s target")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case_dir")
+    parser.add_argument("--observed", help="record of the run (default: observed.txt in the case folder)")
+    args = parser.parse_args()
+    with open(os.path.join(args.case_dir, "expect.json")) as handle:
+        expect = json.load(handle)
+    observed_path = args.observed or os.path.join(args.case_dir, "observed.txt")
+    if not os.path.exists(observed_path):
+        print(f"check_top_case: {observed_path} is missing")
+        print("0 passed, 1 failed")
+        return 1
+    try:
+        observed = Observed(observed_path)
+    except (ValueError, IndexError) as error:
+        print(f"check_top_case: cannot read {observed_path}: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    checker = Checker(observed, expect["jobs"])
+    if observed.end is None:
+        checker.result("run", False, "the run did not reach its end")
+    for job in expect["jobs"]:
+        checker.job(job)
+    for check in expect["checks"]:
+        getattr(checker, check["type"])(check)
+    print(f"check_top_case: {expect['case']}: {checker.passed} passed, {checker.failed} failed")
+    return 0 if checker.failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

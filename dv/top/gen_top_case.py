@@ -1,0 +1,1189 @@
+#!/usr/bin/env python3
+"""Generate top-level test cases: stimulus script, memory images and expected results"""
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+
+from hnlmodel import job_model as jm  # noqa: E402
+from hnlmodel.channel import Channel, front_end, seed_of  # noqa: E402
+from hnlmodel.constants import BLK_STOP_CRC, BLK_STOP_NO_CHANGE  # noqa: E402
+from hnlmodel.decoder import decode  # noqa: E402
+from hnlmodel.encoder import encode  # noqa: E402
+from hnlmodel.profile import ChainLayout, default_profile  # noqa: E402
+
+FILL = 0xC3
+GUARD = 64
+HEAP_BASE = 0x12_3400_0000
+RING_BASE = 0x80_0000_0000
+
+# Cycles the harness waits for a settle before it fails the case
+SETTLE_TIMEOUT = 400_000
+
+STATUS_ENCODER_BUSY = 1 << 1
+
+
+class Case:
+    """One test case, kept in step with the job model as its script is written."""
+
+    def __init__(self, name, cores=8):
+        self.name = name
+        self.model = jm.JobModel(cores)
+        self.memory = self.model.memory
+        self.lines = []
+        self.images = []
+        self.pending_image = []
+        self.watch = []
+        self.dont_care = []
+        self.checks = []
+        self.heap = HEAP_BASE
+        self.ring_heap = RING_BASE
+        self.tails = [0] * jm.NUM_QUEUES
+        self.rng = np.random.default_rng(seed_of(name))
+        self.dumped = 0
+
+    # -- script and images ------------------------------------------------
+
+    def emit(self, line):
+        self._flush()
+        self.lines.append(line)
+
+    def echo(self, text):
+        self.emit(f"ECHO {text}")
+
+    def _flush(self):
+        if not self.pending_image:
+            return
+        name = f"image{len(self.images)}.mem"
+        self.images.append((name, self.pending_image))
+        self.pending_image = []
+        self.lines.append(f"LOAD {name}")
+
+    def load(self, addr, data):
+        """Place bytes in memory before the next script step."""
+        data = bytes(data)
+        self.memory.write(addr, data)
+        for position in range(0, len(data), 32):
+            self.pending_image.append((addr + position, data[position:position + 32]))
+
+    def fill(self, addr, count, value=FILL):
+        self.load(addr, bytes([value]) * count)
+
+    def alloc(self, count, align=1, skew=0):
+        """Heap buffer of count bytes with a guard after it, filled and watched."""
+        addr = -(-self.heap // align) * align + skew
+        self.heap = addr + count + GUARD + 192
+        self.fill(addr, count + GUARD)
+        self.watch.append((addr, count + GUARD))
+        return addr
+
+    def allow(self, addr, count):
+        if count > 0:
+            self.emit(f"ALLOW {addr:x} {addr + count:x}")
+
+    # -- register access in step with the model ----------------------------
+
+    def write(self, addr, value, strobe=0xF):
+        response = self.model.write(addr, value, strobe)
+        if strobe == 0xF:
+            self.emit(f"W {addr:x} {value & 0xFFFFFFFF:x} {response:x}")
+        else:
+            self.emit(f"WS {addr:x} {value & 0xFFFFFFFF:x} {strobe:x} {response:x}")
+        return response
+
+    def check(self, addr, mask=0xFFFFFFFF):
+        value, response = self.model.read(addr)
+        self.emit(f"R {addr:x} {value & mask:x} {mask:x} {response:x}")
+        return value
+
+    def poll(self, addr, value, mask, timeout=SETTLE_TIMEOUT):
+        self.emit(f"POLL {addr:x} {value & mask:x} {mask:x} {timeout:x}")
+
+    def settle(self, timeout=SETTLE_TIMEOUT):
+        """Let the model finish its work and make the harness wait until the block has too."""
+        self.model.settle()
+        for q, queue in enumerate(self.model.queues):
+            self.poll(jm.queue_reg(q, jm.Q_CPL_HEAD), queue.cpl_head, 0xFFFF, timeout)
+            self.poll(jm.queue_reg(q, jm.Q_DESC_HEAD), queue.desc_head, 0xFFFF, timeout)
+            status = self.model.read(jm.queue_reg(q, jm.Q_STATUS))[0]
+            self.poll(jm.queue_reg(q, jm.Q_STATUS), status, jm.Q_STATUS_ABORTING | jm.Q_STATUS_HALTED, timeout)
+        self.poll(jm.REG_STATUS, self.model.read(jm.REG_STATUS)[0], 1, timeout)
+        self.poll(jm.REG_COMMIT_STATUS, 0, jm.COMMIT_STATUS_BUSY, timeout)
+        self._dump_bounded()
+
+    def _dump_bounded(self):
+        """Have the harness record what each job with a bounded outcome left, before rings wrap."""
+        for index in range(self.dumped, len(self.model.expects)):
+            expect = self.model.expects[index]
+            if expect.exact:
+                continue
+            for region in expect.regions():
+                self.emit(f"DUMP_MEM {region.addr:x} {len(region.expected):x} job{index}")
+            if expect.record_written:
+                self.emit(f"DUMP_MEM {expect.record_addr:x} {jm.CPL_BYTES:x} job{index}")
+        self.dumped = len(self.model.expects)
+
+    def wait(self, cycles):
+        self.emit(f"WAIT {cycles:x}")
+
+    def mark(self, tag):
+        self.emit(f"MARK {tag}")
+
+    # -- profiles and queues -----------------------------------------------
+
+    def load_profile(self, slot, profile, check=True):
+        for addr, value in jm.profile_writes(profile):
+            self.write(addr, value)
+        self.write(jm.REG_COMMIT, slot)
+        self.settle()
+        if check:
+            self.check(jm.REG_COMMIT_STATUS)
+            self.check(jm.REG_PROFILE_VALID)
+
+    def setup_queue(self, q, desc_log2=4, cpl_log2=4, high=False, irq_count=1, irq_timeout=0, irq=True):
+        desc_base = self.ring_heap
+        cpl_base = desc_base + (jm.DESC_BYTES << desc_log2) + 0x1000
+        self.ring_heap = cpl_base + (jm.CPL_BYTES << cpl_log2) + 0x1000
+        self.fill(desc_base, jm.DESC_BYTES << desc_log2, 0x5A)
+        self.fill(cpl_base, (jm.CPL_BYTES << cpl_log2) + GUARD)
+        self.watch.append((cpl_base, (jm.CPL_BYTES << cpl_log2) + GUARD))
+        self.allow(cpl_base, jm.CPL_BYTES << cpl_log2)
+        base = jm.queue_reg(q, 0)
+        self.write(base + jm.Q_DESC_BASE_LO, desc_base & 0xFFFFFFFF)
+        self.write(base + jm.Q_DESC_BASE_HI, desc_base >> 32)
+        self.write(base + jm.Q_DESC_SIZE, desc_log2)
+        self.write(base + jm.Q_CPL_BASE_LO, cpl_base & 0xFFFFFFFF)
+        self.write(base + jm.Q_CPL_BASE_HI, cpl_base >> 32)
+        self.write(base + jm.Q_CPL_SIZE, cpl_log2)
+        self.write(base + jm.Q_IRQ_COUNT, irq_count)
+        self.write(base + jm.Q_IRQ_TIMEOUT, irq_timeout)
+        self.write(base + jm.Q_CTRL, jm.Q_CTRL_ENABLE | (jm.Q_CTRL_HIGH if high else 0)
+                   | (jm.Q_CTRL_IRQ_ENABLE if irq else 0))
+        for offset in (jm.Q_DESC_BASE_LO, jm.Q_DESC_BASE_HI, jm.Q_CPL_BASE_LO, jm.Q_CPL_SIZE, jm.Q_CTRL):
+            self.check(base + offset)
+        self.tails[q] = self.model.queues[q].desc_tail
+        return cpl_base
+
+    def post(self, q, descriptors, doorbell=True):
+        queue = self.model.queues[q]
+        for descriptor in descriptors:
+            index = self.tails[q]
+            addr = queue.desc_base + (index & ((1 << queue.desc_size) - 1)) * jm.DESC_BYTES
+            self.load(addr, descriptor.to_bytes())
+            self.tails[q] = (index + 1) & jm.INDEX_MASK
+        if doorbell:
+            self.write(jm.queue_reg(q, jm.Q_DESC_TAIL), self.tails[q])
+
+    def ack(self, q, count=None):
+        queue = self.model.queues[q]
+        tail = queue.cpl_head if count is None else (queue.cpl_tail + count) & jm.INDEX_MASK
+        self.write(jm.queue_reg(q, jm.Q_CPL_TAIL), tail)
+
+    # -- jobs ------------------------------------------------------------------
+
+    def payload(self, profile, length):
+        return self.rng.integers(0, 2, (length, profile.payload_bits), dtype=np.uint8)
+
+    def encode_job(self, profile, slot, length, tag, skew=3, outputs=True, **lengths):
+        sizes = jm.chain_sizes(profile, length)
+        data = np.packbits(self.payload(profile, length), axis=-1, bitorder="little").tobytes()
+        in_addr = self.alloc(sizes["encode_in"], 64, skew)
+        self.load(in_addr, data)
+        out_addr = self.alloc(sizes["encode_out"], 64, (skew * 7) % 32)
+        descriptor = jm.Descriptor(op=jm.OP_ENCODE, profile=slot, chain_length=length, tag=tag, in_addr=in_addr,
+                                   out_addr=out_addr, in_len=lengths.get("in_len", sizes["encode_in"]),
+                                   out_len=lengths.get("out_len", sizes["encode_out"]))
+        if outputs:
+            self.allow(out_addr, descriptor.out_len)
+        return descriptor
+
+    def decode_job(self, profile, slot, length, tag, ebn0=3.5, early=False, skew=0, llr=None, outputs=True,
+                   payload=None, **lengths):
+        sizes = jm.chain_sizes(profile, length)
+        if llr is None:
+            payload = self.payload(profile, length) if payload is None else payload
+            codeword = encode(profile, payload)
+            llr = Channel(ebn0, codeword.layout.rate).transmit(codeword.bits, f"{self.name}-{tag}")
+        llr = np.asarray(llr, np.int8)
+        assert llr.size == sizes["decode_in"]
+        in_addr = self.alloc(llr.size, 64, skew)
+        self.load(in_addr, llr.tobytes())
+        out_addr = self.alloc(sizes["decode_out"], 64, (skew * 5) % 32)
+        status_addr = self.alloc(sizes["decode_status"], 64, (skew * 4) % 32)
+        descriptor = jm.Descriptor(op=jm.OP_DECODE, profile=slot, chain_length=length, early=early, tag=tag,
+                                   in_addr=in_addr, out_addr=out_addr, status_addr=status_addr,
+                                   in_len=lengths.get("in_len", sizes["decode_in"]),
+                                   out_len=lengths.get("out_len", sizes["decode_out"]),
+                                   status_len=lengths.get("status_len", sizes["decode_status"]))
+        if outputs:
+            self.allow(out_addr, descriptor.out_len)
+            self.allow(status_addr, descriptor.status_len)
+        return descriptor
+
+    def noiseless_llr(self, profile, payload):
+        """LLR bytes of a noiseless transmission, with random magnitudes past the saturation."""
+        bits = encode(profile, payload).bits
+        magnitude = self.rng.integers(6, 60, bits.size)
+        return np.where(bits == 1, -magnitude, magnitude).astype(np.int8)
+
+    # -- interrupts ------------------------------------------------------------
+
+    def irq_expect(self, q, timer_expired=None):
+        level = self.model.irq_level(q, timer_expired)
+        self.emit(f"IRQ_EXPECT {q:x} {int(level):x}")
+
+    def irq_wait(self, q, level, timeout=20000):
+        self.emit(f"WAIT_IRQ {q:x} {int(level):x} {timeout:x}")
+
+    def irq_allow(self, q, allow):
+        self.emit(f"IRQ_ALLOW {q:x} {int(allow):x}")
+
+    # -- output files ------------------------------------------------------
+
+    def write_files(self, out_dir, watchdog):
+        self._flush()
+        os.makedirs(out_dir, exist_ok=True)
+        for name, chunks in self.images:
+            with open(os.path.join(out_dir, name), "w") as image:
+                for addr, data in chunks:
+                    image.write(f"{addr:x} {len(data):x} {data[::-1].hex()}\n")
+
+        # Bytes with a bounded outcome are judged by the checker, not compared
+        uncertain = set(self.model.uncertain)
+        for addr, count in self.dont_care:
+            uncertain.update(range(addr, addr + count))
+
+        script = [f"WATCHDOG {watchdog:x}"] + self.lines
+        script.append("COMPARE expect.mem")
+        script.append("END")
+        with open(os.path.join(out_dir, "script.txt"), "w") as handle:
+            handle.write("\n".join(script) + "\n")
+
+        with open(os.path.join(out_dir, "expect.mem"), "w") as handle:
+            for addr, count in self.watch:
+                data = self.memory.read(addr, count)
+                for position in range(0, count, 32):
+                    chunk = data[position:position + 32]
+                    mask = sum(1 << i for i in range(len(chunk)) if addr + position + i not in uncertain)
+                    if mask:
+                        handle.write(f"{addr + position:x} {len(chunk):x} {mask:x} {chunk[::-1].hex()}\n")
+
+        expect = {
+            "case": self.name,
+            "jobs": [dict(e.to_json(), index=i) for i, e in enumerate(self.model.expects) if not e.exact],
+            "checks": self.checks,
+        }
+        with open(os.path.join(out_dir, "expect.json"), "w") as handle:
+            json.dump(expect, handle, indent=1)
+
+
+# ---------------------------------------------------------------------------
+# Common steps
+# ---------------------------------------------------------------------------
+
+def bring_up(case, latency=(20, 120), stall=15, axil_delay=2):
+    case.emit(f"LATENCY {latency[0]:x} {latency[1]:x}")
+    case.emit(f"STALL {stall:x}")
+    case.emit("REORDER 1")
+    case.emit(f"AXIL_DELAY {axil_delay:x}")
+    case.echo("identity and configuration")
+    for addr in (jm.REG_ID, jm.REG_CONFIG, jm.REG_CTRL, jm.REG_STATUS, jm.REG_PROFILE_VALID, jm.REG_COMMIT_STATUS):
+        case.check(addr)
+    case.write(jm.REG_CTRL, 1)
+    case.check(jm.REG_CTRL)
+
+
+def record_checks(case, q, cpl_base, cpl_log2):
+    case.checks.append({"type": "record_order", "queue": q, "base": cpl_base, "entries": 1 << cpl_log2})
+
+
+# ---------------------------------------------------------------------------
+# Cases
+# ---------------------------------------------------------------------------
+
+def case_encode_default(case):
+    profile = default_profile()
+    bring_up(case)
+    case.echo("load the default profile")
+    case.load_profile(0, profile)
+    for addr in (jm.REG_SH_CODE, jm.REG_SH_BLOCK, jm.REG_SH_SCHED, jm.REG_SH_TAPS_BASE, jm.REG_SH_TAPS_BASE + 8):
+        case.check(addr)
+    cpl_base = case.setup_queue(0, irq_count=1)
+    record_checks(case, 0, cpl_base, 4)
+    case.checks.append({"type": "irq_count", "queue": 0, "base": cpl_base, "entries": 16, "count": 1})
+
+    case.echo("encode a chain of five blocks")
+    job = case.encode_job(profile, 0, 5, tag=0xE0C0DE01, skew=3)
+    case.post(0, [job])
+    case.settle()
+    case.irq_wait(0, 1)
+    case.irq_expect(0)
+    case.check(jm.REG_IRQ_STATUS)
+    case.check(jm.queue_reg(0, jm.Q_STATUS))
+    case.check(jm.queue_reg(0, jm.Q_CPL_HEAD))
+
+    case.echo("acknowledge the record")
+    case.ack(0)
+    case.irq_wait(0, 0, 200)
+    case.check(jm.queue_reg(0, jm.Q_STATUS))
+
+    case.echo("encode one block at the smallest alignment")
+    job = case.encode_job(profile, 0, 1, tag=0xE0C0DE02, skew=31)
+    case.post(0, [job])
+    case.settle()
+    case.irq_wait(0, 1)
+    case.ack(0)
+    case.irq_wait(0, 0, 200)
+    case.check(jm.REG_STATUS)
+    return 200_000
+
+
+def case_decode_default(case):
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(0, irq_count=3)
+    record_checks(case, 0, cpl_base, 4)
+    case.checks.append({"type": "irq_count", "queue": 0, "base": cpl_base, "entries": 16, "count": 3})
+    case.irq_allow(0, 0)
+
+    case.echo("three decode jobs: fixed schedule, early termination, clean channel")
+    jobs = [case.decode_job(profile, 0, 4, tag=0xDEC00001, ebn0=3.5, early=False, skew=0),
+            case.decode_job(profile, 0, 4, tag=0xDEC00002, ebn0=3.5, early=True, skew=7),
+            case.decode_job(profile, 0, 3, tag=0xDEC00003, ebn0=4.0, early=True, skew=13)]
+    case.post(0, jobs[:2])
+    case.settle()
+    case.irq_expect(0)
+    case.irq_allow(0, 1)
+    case.post(0, jobs[2:])
+    case.settle()
+    case.irq_wait(0, 1)
+    case.check(jm.queue_reg(0, jm.Q_STATUS))
+    case.check(jm.REG_IRQ_STATUS)
+
+    case.echo("acknowledge one record: two pending stay below the count")
+    case.ack(0, 1)
+    case.irq_wait(0, 0, 200)
+    case.irq_expect(0)
+    case.ack(0)
+    case.check(jm.REG_STATUS)
+    case.check(jm.REG_SLOT_BUSY)
+    return 400_000
+
+
+def case_two_queues(case):
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+
+    case.echo("queues 0 and 2 low, queue 1 high; queue 1 interrupts by timeout")
+    base0 = case.setup_queue(0, desc_log2=2, cpl_log2=3, irq_count=2)
+    base1 = case.setup_queue(1, desc_log2=3, cpl_log2=3, high=True, irq_count=0, irq_timeout=600)
+    base2 = case.setup_queue(2, desc_log2=2, cpl_log2=2, irq_count=1)
+    base3 = case.setup_queue(3, desc_log2=2, cpl_log2=2, irq_count=0, irq=False)
+    for q, base, log2 in ((0, base0, 3), (1, base1, 3), (2, base2, 2), (3, base3, 2)):
+        record_checks(case, q, base, log2)
+    case.checks.append({"type": "irq_timeout", "queue": 1, "base": base1, "entries": 8, "timeout": 600})
+
+    case.echo("a job posted while the block is disabled is not fetched")
+    case.write(jm.REG_CTRL, 0)
+    blocker = case.encode_job(profile, 0, 40, tag=0x3A00)
+    case.post(3, [blocker])
+    case.wait(2000)
+    case.check(jm.queue_reg(3, jm.Q_DESC_HEAD))
+    case.check(jm.REG_STATUS)
+
+    case.echo("enable the block and let the long encode job hold the encoder")
+    case.write(jm.REG_CTRL, 1)
+    case.poll(jm.REG_STATUS, STATUS_ENCODER_BUSY, STATUS_ENCODER_BUSY, 20000)
+
+    # Encoder jobs of both classes are fetched while the encoder is held
+    low = [case.encode_job(profile, 0, 6, tag=0x0A00 + i, skew=i) for i in range(2)]
+    high = [case.encode_job(profile, 0, 6, tag=0x1A00 + i, skew=i + 5) for i in range(3)]
+    late = case.decode_job(profile, 0, 2, tag=0x0D00, ebn0=3.5, skew=9)
+    side = case.decode_job(profile, 0, 3, tag=0x2D00, ebn0=3.5, early=True, skew=11)
+    case.post(0, low + [late])
+    case.post(1, high)
+    case.post(2, [side])
+    case.checks.append({
+        "type": "priority",
+        "jobs": [{"queue": 0, "high": False, "addr": d.in_addr, "bytes": d.in_len} for d in low]
+        + [{"queue": 1, "high": True, "addr": d.in_addr, "bytes": d.in_len} for d in high],
+    })
+    case.checks.append({
+        "type": "not_blocked", "decode": {"addr": side.in_addr, "bytes": side.in_len},
+        "encoder": [{"addr": d.out_addr, "bytes": d.out_len} for d in high],
+    })
+    case.settle()
+    case.wait(700)
+    case.model.expire_timers()
+    for q in range(3):
+        case.irq_expect(q)
+        case.check(jm.queue_reg(q, jm.Q_CPL_HEAD))
+
+    case.echo("acknowledge and wrap the rings")
+    for q in range(3):
+        case.ack(q)
+    case.wait(50)
+    for q in range(3):
+        case.irq_expect(q)
+    more0 = [case.encode_job(profile, 0, 2, tag=0x0B00 + i, skew=i) for i in range(3)]
+    more2 = [case.decode_job(profile, 0, 2, tag=0x2E00 + i, ebn0=4.0, early=True, skew=i) for i in range(3)]
+    case.post(0, more0)
+    case.post(2, more2[:1])
+    case.settle()
+    case.ack(2)
+    case.post(2, more2[1:])
+    case.settle()
+    case.wait(700)
+    case.model.expire_timers()
+    for q in range(3):
+        case.irq_expect(q)
+        case.check(jm.queue_reg(q, jm.Q_DESC_HEAD))
+        case.check(jm.queue_reg(q, jm.Q_CPL_HEAD))
+    return 600_000
+
+
+def case_noiseless(case):
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(0, irq_count=2)
+    record_checks(case, 0, cpl_base, 4)
+
+    case.echo("noiseless chains decode unchanged, with and without early termination")
+    payloads = [case.payload(profile, 4) for _ in range(2)]
+    jobs = []
+    for index, early in enumerate((True, False)):
+        llr = case.noiseless_llr(profile, payloads[index])
+        jobs.append(case.decode_job(profile, 0, 4, tag=0x0C1EA000 + index, early=early, llr=llr, skew=index))
+    case.post(0, jobs)
+    case.settle()
+
+    # The model must agree with the source itself
+    for expect, payload in zip(case.model.expects[-2:], payloads):
+        decoded = b"".join(region.expected for region in expect.payload)
+        assert decoded == np.packbits(payload, axis=-1, bitorder="little").tobytes(), "model changed a clean chain"
+    first = case.model.expects[-2]
+    assert all(int.from_bytes(r.expected, "little") >> 2 & 3 == jm.pkg.BLK_STOP_CRC for r in first.status)
+    case.irq_wait(0, 1)
+    case.ack(0)
+    return 300_000
+
+
+def mutate_profile(profile, code):
+    """A profile whose commit fails with exactly this code."""
+    p = profile
+    perm = list(p.perm)
+    if code == 1:
+        return p.replace(k=5)
+    if code == 2:
+        return p.replace(m=0)
+    if code == 3:
+        return p.replace(j=5)
+    if code == 4:
+        return p.replace(msc=3)
+    if code == 5:
+        return p.replace(w=1)
+    if code == 6:
+        return p.replace(t_len=408, perm=tuple(range(408)))
+    if code == 7:
+        return p.replace(w=5, t_len=832)
+    if code == 8:
+        return p.replace(msc=2, t_len=32, crc_len=16)
+    if code == 9:
+        return p.replace(iv=0)
+    if code == 10:
+        return p.replace(ih=9, min_sweeps=1)
+    if code == 11:
+        return p.replace(min_sweeps=5)
+    if code == 12:
+        return p.replace(punct_period=33)
+    if code == 13:
+        return p.replace(t_len=32, crc_len=32)
+    if code == 14:
+        return p.replace(m=12)
+    if code == 15:
+        return p.replace(taps=((0, 3, 3, 12), (0, 2, 7, 13)))
+    if code == 16:
+        perm[37] = p.t_len + 5
+        return p.replace(perm=tuple(perm))
+    if code == 17:
+        a = 16 * 3 + 2
+        b = next(i for i in range(16 * 9, 16 * 10) if perm[i] % 16 != perm[a] % 16)
+        perm[a], perm[b] = perm[b], perm[a]
+        return p.replace(perm=tuple(perm))
+    if code == 18:
+        a = 16 * 20 + 4
+        b = next(i for i in range(16 * 5, 16 * 6) if perm[i] % 16 == perm[a] % 16)
+        perm[a] = perm[b]
+        return p.replace(perm=tuple(perm))
+    raise ValueError(code)
+
+
+def case_commit_errors(case):
+    profile = default_profile()
+    bring_up(case)
+    case.echo("commit the default profile to slots 0 and 1")
+    case.load_profile(0, profile)
+    case.write(jm.REG_COMMIT, 1)
+    case.settle()
+    case.check(jm.REG_COMMIT_STATUS)
+    case.check(jm.REG_PROFILE_VALID)
+
+    for code in range(1, 19):
+        bad = mutate_profile(profile, code)
+        case.echo(f"commit error {code}")
+        for addr, value in jm.profile_writes(bad):
+            case.write(addr, value)
+        case.write(jm.REG_COMMIT, 1)
+        case.settle()
+        status = case.check(jm.REG_COMMIT_STATUS)
+        assert status >> 8 & 0xFF == code, (code, status)
+        case.check(jm.REG_PROFILE_VALID)
+
+    case.echo("the rejected commits left slot 1 unchanged")
+    cpl_base = case.setup_queue(0, irq_count=1)
+    record_checks(case, 0, cpl_base, 4)
+    job = case.decode_job(profile, 1, 2, tag=0x5107, ebn0=3.5, early=True)
+    case.post(0, [job])
+    case.settle()
+    case.ack(0)
+
+    case.echo("shadow lock while a long commit runs")
+    long_profile = profile.replace(t_len=1024, w=4)
+    for addr, value in jm.profile_writes(long_profile):
+        case.write(addr, value)
+    case.emit("AXIL_DELAY 0")
+    case.write(jm.REG_COMMIT, 2)
+    case.check(jm.REG_COMMIT_STATUS, jm.COMMIT_STATUS_BUSY | jm.COMMIT_STATUS_DONE)
+    case.write(jm.REG_SH_CODE, 0x01020304)
+    case.write(jm.REG_SH_PERM_DATA, 7)
+    case.write(jm.REG_COMMIT, 3)
+    case.settle()
+    case.emit("AXIL_DELAY 2")
+    case.check(jm.REG_COMMIT_STATUS)
+    case.check(jm.REG_SH_CODE)
+    case.check(jm.REG_SH_PERM_INDEX)
+    case.check(jm.REG_PROFILE_VALID)
+
+    case.echo("permutation window, strobes and unmapped addresses")
+    case.write(jm.REG_SH_PERM_INDEX, 5)
+    case.check(jm.REG_SH_PERM_DATA)
+    case.check(jm.REG_SH_PERM_INDEX)
+    case.write(jm.REG_SH_SCHED, 0xFFFFFFFF, strobe=0x2)
+    case.check(jm.REG_SH_SCHED)
+    for addr in (jm.REG_ID, jm.REG_CONFIG, jm.REG_PROFILE_VALID, jm.REG_COMMIT_STATUS, 0x001C, 0x0148, 0x0200,
+                 jm.queue_reg(0, jm.Q_CPL_HEAD), jm.queue_reg(0, 0x1C), 0x1400, 0x2000):
+        case.write(addr, 0x12345678)
+    for addr in (jm.REG_COMMIT, 0x001C, 0x015C, 0x1400, jm.queue_reg(3, 0x48)):
+        case.check(addr)
+
+    case.echo("a job on the committed long profile")
+    job = case.encode_job(long_profile, 2, 2, tag=0x5108)
+    case.post(0, [job])
+    case.settle()
+    return 600_000
+
+
+def case_job_errors(case):
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+    sizes = jm.chain_sizes(profile, 3)
+
+    case.echo("empty profile, short buffers and bad descriptors")
+    cpl0 = case.setup_queue(0, irq_count=1)
+    record_checks(case, 0, cpl0, 4)
+    jobs = [
+        case.decode_job(profile, 6, 3, tag=0xE1, outputs=False),
+        case.decode_job(profile, 0, 3, tag=0xE2, outputs=False, out_len=sizes["decode_out"] - 1),
+        case.decode_job(profile, 0, 3, tag=0xE3, outputs=False, status_len=4 * 3 - 1),
+        case.encode_job(profile, 0, 3, tag=0xE4, outputs=False, in_len=sizes["encode_in"] - 1),
+        case.encode_job(profile, 0, 3, tag=0xE5, outputs=False, out_len=sizes["encode_out"] - 1),
+        jm.Descriptor(op=3, profile=0, chain_length=2, tag=0xE6),
+        jm.Descriptor(op=jm.OP_DECODE, profile=0, chain_length=0, tag=0xE7),
+        case.decode_job(profile, 0, 2, tag=0xE8, ebn0=4.0),
+    ]
+    case.post(0, jobs)
+    case.settle()
+    case.ack(0)
+
+    case.echo("bus errors on a decode input, a status write and an encode input")
+    cpl1 = case.setup_queue(1, irq_count=1)
+    record_checks(case, 1, cpl1, 4)
+    read_bad = case.decode_job(profile, 0, 5, tag=0xB1, ebn0=3.5)
+    offsets = jm.transmission_offsets(profile, 5)
+    lo = read_bad.in_addr + offsets[4] + 100
+    case.emit(f"RDERR {lo:x} {lo + 8:x} 2")
+    case.memory.add_read_error(lo, lo + 8)
+    write_bad = case.decode_job(profile, 0, 4, tag=0xB2, ebn0=3.5)
+    lo = write_bad.status_addr + 4 * 2
+    case.emit(f"WRERR {lo:x} {lo + 4:x} 2")
+    case.memory.add_write_error(lo, lo + 4)
+    encode_bad = case.encode_job(profile, 0, 4, tag=0xB3)
+    lo = encode_bad.in_addr + 2 * (profile.payload_bits // 8) + 5
+    case.emit(f"RDERR {lo:x} {lo + 1:x} 3")
+    case.memory.add_read_error(lo, lo + 1)
+    after = case.decode_job(profile, 0, 2, tag=0xB4, ebn0=4.0, early=True)
+    case.post(1, [read_bad, write_bad, encode_bad, after])
+    case.settle()
+    case.ack(1)
+
+    case.echo("descriptor read error behind two jobs")
+    cpl2 = case.setup_queue(2, desc_log2=3, irq_count=0)
+    record_checks(case, 2, cpl2, 4)
+    good = [case.decode_job(profile, 0, 2, tag=0xD1, ebn0=4.0), case.encode_job(profile, 0, 2, tag=0xD2)]
+    case.post(2, good + [jm.Descriptor(op=jm.OP_ENCODE, profile=0, chain_length=1, tag=0xD3)], doorbell=False)
+    lo = case.model.queues[2].desc_base + 2 * jm.DESC_BYTES + 16
+    case.emit(f"RDERR {lo:x} {lo + 4:x} 2")
+    case.memory.add_read_error(lo, lo + 4)
+    case.write(jm.queue_reg(2, jm.Q_DESC_TAIL), case.tails[2])
+    case.settle()
+    case.irq_wait(2, 1)
+    for offset in (jm.Q_CTRL, jm.Q_STATUS, jm.Q_DESC_HEAD, jm.Q_CPL_HEAD, jm.Q_DROPPED):
+        case.check(jm.queue_reg(2, offset))
+
+    case.echo("failed completion write halts the queue and drops the records behind it")
+    cpl3 = case.setup_queue(3, irq_count=1)
+    lo = cpl3 + jm.CPL_BYTES
+    case.emit(f"WRERR {lo:x} {lo + jm.CPL_BYTES:x} 2")
+    case.memory.add_write_error(lo, lo + jm.CPL_BYTES)
+    jobs = [case.decode_job(profile, 0, 1, tag=0xC1, ebn0=4.0), case.decode_job(profile, 0, 2, tag=0xC2, ebn0=4.0),
+            case.decode_job(profile, 0, 3, tag=0xC3, ebn0=4.0)]
+    case.post(3, jobs)
+    case.settle()
+    case.irq_wait(3, 1)
+    for offset in (jm.Q_CTRL, jm.Q_STATUS, jm.Q_DESC_HEAD, jm.Q_CPL_HEAD, jm.Q_DROPPED):
+        case.check(jm.queue_reg(3, offset))
+
+    case.echo("re-enable the halted queues with one write each and run one job each")
+    case.emit("CLEAR_ERR")
+    case.memory.clear_errors()
+    for q in (2, 3):
+        case.write(jm.queue_reg(q, jm.Q_CTRL), jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE)
+        case.irq_wait(q, case.model.irq_level(q), 200)
+        case.check(jm.queue_reg(q, jm.Q_CTRL))
+        case.check(jm.queue_reg(q, jm.Q_STATUS))
+        case.check(jm.queue_reg(q, jm.Q_DROPPED))
+        case.ack(q)
+        case.post(q, [case.encode_job(profile, 0, 1, tag=0xF0 + q)])
+    case.settle()
+    for q in (2, 3):
+        case.check(jm.queue_reg(q, jm.Q_CPL_HEAD))
+    return 800_000
+
+
+def case_abort(case):
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+
+    case.echo("six jobs, room for four records, then abort")
+    cpl_base = case.setup_queue(0, desc_log2=3, cpl_log2=2, irq_count=0)
+    record_checks(case, 0, cpl_base, 2)
+    jobs = [case.decode_job(profile, 0, 3, tag=0xAB00 + i, ebn0=3.5, skew=i) for i in range(6)]
+    case.post(0, jobs)
+    case.poll(jm.queue_reg(0, jm.Q_DESC_HEAD), 4, 0xFFFF)
+    case.wait(1500)
+
+    # Each record of the abort waits at least the memory's shortest latency, so a
+    # write that follows the abort at once finds the queue still aborting
+    case.emit("AXIL_DELAY 0")
+    case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
+    assert case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE) == jm.SLVERR
+    case.emit("AXIL_DELAY 2")
+    case.settle()
+    case.irq_wait(0, 1)
+    for offset in (jm.Q_CTRL, jm.Q_STATUS, jm.Q_DESC_HEAD, jm.Q_CPL_HEAD, jm.Q_ABORT_FIRST, jm.Q_ABORT_COUNT):
+        case.check(jm.queue_reg(0, offset))
+
+    case.echo("enable again and run a job from the next entry")
+    case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE)
+    case.irq_wait(0, 0, 200)
+    case.check(jm.queue_reg(0, jm.Q_STATUS))
+    case.ack(0)
+    case.post(0, [case.decode_job(profile, 0, 2, tag=0xAB10, ebn0=4.0, early=True)])
+    case.settle()
+
+    case.echo("abort fetched jobs that wait for the encoder behind a long job of queue 1")
+    case.ack(0)
+    case.setup_queue(1, irq_count=0)
+    case.post(1, [case.encode_job(profile, 0, 80, tag=0xAB30)])
+    case.wait(300)
+    case.post(0, [case.encode_job(profile, 0, 2, tag=0xAB20), case.encode_job(profile, 0, 2, tag=0xAB21)])
+    case.poll(jm.queue_reg(0, jm.Q_DESC_HEAD), case.tails[0], 0xFFFF)
+    case.model.hold(0)
+    case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
+    case.settle()
+    for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
+        case.check(jm.queue_reg(0, offset))
+    return 500_000
+
+
+def case_reset_traffic(case):
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(0, irq_count=1)
+    case.dont_care.append((cpl_base, 16 * jm.CPL_BYTES))
+    jobs = [case.decode_job(profile, 0, 3, tag=0x3E00 + i, ebn0=3.5, skew=i) for i in range(3)]
+    jobs.append(case.encode_job(profile, 0, 8, tag=0x3E10))
+    for d in jobs:
+        if d.op == jm.OP_DECODE:
+            case.dont_care += [(d.out_addr, d.out_len), (d.status_addr, d.status_len)]
+        else:
+            case.dont_care.append((d.out_addr, d.out_len))
+    case.post(0, jobs)
+
+    case.echo("reset in mid traffic, then read ID in the first cycle")
+    case.wait(2500)
+    case.emit("RESET 10 1")
+    case.model.reset()
+    case.emit("CLEAR_ALLOW")
+    for addr in (jm.REG_CTRL, jm.REG_STATUS, jm.REG_CORE_AWAKE, jm.REG_IRQ_STATUS, jm.REG_SLOT_BUSY,
+                 jm.REG_PROFILE_VALID, jm.REG_COMMIT_STATUS, jm.REG_SH_CODE, jm.REG_SH_PERM_INDEX):
+        case.check(addr)
+    for offset in (jm.Q_CTRL, jm.Q_STATUS, jm.Q_DESC_BASE_LO, jm.Q_DESC_TAIL, jm.Q_DESC_HEAD, jm.Q_CPL_HEAD,
+                   jm.Q_CPL_TAIL, jm.Q_DROPPED):
+        case.check(jm.queue_reg(0, offset))
+
+    case.echo("reset again, then write a register in the first cycle")
+    case.emit(f"RESET 3 2 {jm.queue_reg(1, jm.Q_IRQ_COUNT):x} 2a")
+    case.model.reset()
+    case.model.write(jm.queue_reg(1, jm.Q_IRQ_COUNT), 0x2A)
+
+    case.echo("run a job from the reset state")
+    case.write(jm.REG_CTRL, 1)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(1, irq_count=1)
+    record_checks(case, 1, cpl_base, 4)
+    job = case.decode_job(profile, 0, 3, tag=0x3E20, ebn0=3.5, early=True)
+    case.post(1, [job])
+    case.settle()
+    case.irq_wait(1, 1)
+    return 400_000
+
+
+def case_harq_punctured(case):
+    """A punctured profile, a first transmission stored and a retransmission combined."""
+    profile = default_profile(punct_period=4, punct_mask=(0b1011, 0b0111))
+    bring_up(case)
+    case.load_profile(0, default_profile())
+    case.load_profile(1, profile)
+    cpl_base = case.setup_queue(0, irq_count=1)
+    record_checks(case, 0, cpl_base, 4)
+    length = 3
+    sizes = jm.chain_sizes(profile, length)
+    payload = case.payload(profile, length)
+
+    case.echo("first transmission: decode and store the received LLRs")
+    first = case.decode_job(profile, 1, length, tag=0x4A01, ebn0=2.0, early=True, payload=payload)
+    stored = case.alloc(sizes["harq"], 64, 9)
+    first.harq_store = True
+    first.harq_out_addr = stored
+    first.harq_len = sizes["harq"]
+    case.allow(stored, sizes["harq"])
+    case.post(0, [first])
+    case.settle()
+    case.ack(0)
+
+    case.echo("retransmission: combine with the stored LLRs, beside a job of the default profile")
+    second = case.decode_job(profile, 1, length, tag=0x4A02, ebn0=2.0, early=True, payload=payload, skew=5)
+    combined = case.alloc(sizes["harq"], 64, 17)
+    second.harq_combine = second.harq_store = True
+    second.harq_in_addr = stored
+    second.harq_out_addr = combined
+    second.harq_len = sizes["harq"]
+    case.allow(combined, sizes["harq"])
+    beside = case.decode_job(default_profile(), 0, 3, tag=0x4A03, ebn0=3.5, skew=21)
+    case.post(0, [second, beside])
+    case.settle()
+    case.ack(0)
+    return 300_000
+
+
+def disagreeing_llr(profile, chain_length, position=60, magnitude=20):
+    """LLR bytes of the all-zero chain in which one weak bit per block has every upper check
+    against it, so its upper and lower votes disagree."""
+    layout = ChainLayout(profile, chain_length)
+    systematic = np.full((chain_length, profile.t_len), magnitude, np.int16)
+    parity = np.full((2, layout.columns, profile.geometry.n_par), magnitude, np.int16)
+    stream, step = position % profile.k, position // profile.k
+    assert position < profile.geometry.sub_start[1]
+    for block in range(chain_length):
+        systematic[block, position] = 2
+        for tap in profile.taps[stream][:profile.j]:
+            parity[0, block, step + tap] = -magnitude
+    return layout.join(systematic, parity)[layout.kept].astype(np.int8)
+
+
+def case_votes_no_change(case):
+    """Disagreeing votes stop on the no-change rule; both rules are judged on the last sweep."""
+    no_crc = default_profile(crc_len=0, min_sweeps=1)
+    last_no_crc = default_profile(crc_len=0, min_sweeps=4)
+    last_crc = default_profile(min_sweeps=4)
+    bring_up(case)
+    for slot, profile in enumerate((no_crc, last_no_crc, last_crc)):
+        case.load_profile(slot, profile)
+    cpl_base = case.setup_queue(0, irq_count=1)
+    record_checks(case, 0, cpl_base, 4)
+
+    case.echo("a weak bit per block whose component votes disagree, no CRC")
+    length = 3
+    llr = disagreeing_llr(no_crc, length)
+    decoder_input = front_end(no_crc, length, llr)
+    result = decode(no_crc, decoder_input.systematic, decoder_input.parity, early=True, dump=True)
+    for target in range(length):
+        calls = [r for r in result.records if r.target == target and r.column == target]
+        assert all(r.x_hat[60] == 1 for r in calls if r.component == 0), "upper vote does not flip the weak bit"
+        assert all(r.x_hat[60] == 0 for r in calls if r.component == 1), "lower vote flips the weak bit"
+    assert (result.stop[0] == BLK_STOP_NO_CHANGE).all() and (result.sweeps[0] == 1).all()
+    jobs = [case.decode_job(no_crc, 0, length, tag=0x2A00, early=True, llr=llr),
+            case.decode_job(no_crc, 0, 4, tag=0x2A01, ebn0=3.0, early=True, skew=5)]
+
+    case.echo("rules that fire on the last sweep: no change alone, and both at once")
+    payloads = [case.payload(profile, 2) for profile in (last_no_crc, last_crc)]
+    jobs += [case.decode_job(last_no_crc, 1, 2, tag=0x2A02, early=True, skew=9,
+                             llr=case.noiseless_llr(last_no_crc, payloads[0])),
+             case.decode_job(last_crc, 2, 2, tag=0x2A03, early=True, skew=13,
+                             llr=case.noiseless_llr(last_crc, payloads[1])),
+             case.decode_job(last_crc, 2, 4, tag=0x2A04, ebn0=2.6, early=True, skew=17)]
+    case.post(0, jobs)
+    case.settle()
+    expects = case.model.expects[-len(jobs):]
+    for expect, reason in zip(expects[2:4], (BLK_STOP_NO_CHANGE, BLK_STOP_CRC)):
+        for region in expect.status:
+            word = int.from_bytes(region.expected, "little")
+            assert word >> 2 & 3 == reason and word >> 8 & 0xF == last_crc.ih, hex(word)
+    case.irq_wait(0, 1)
+    case.ack(0)
+    return 300_000
+
+
+def regrouped_permutation(profile, seed):
+    """The profile's permutation with its aligned groups of 16 entries in another order."""
+    groups = np.asarray(profile.perm).reshape(-1, 16)
+    order = np.random.default_rng(seed).permutation(len(groups))
+    return profile.replace(perm=tuple(int(entry) for entry in groups[order].reshape(-1)))
+
+
+def case_commit_race(case):
+    """A commit of a new permutation while jobs of its slot are being dispatched."""
+    profile = default_profile()
+    other = regrouped_permutation(profile, 23)
+    assert not jm.validate(other) and other.perm != profile.perm
+    bring_up(case)
+    case.load_profile(0, profile)
+    case.load_profile(1, profile)
+    bases = [case.setup_queue(q, irq_count=0) for q in range(3)]
+    for q, base in enumerate(bases):
+        record_checks(case, q, base, 4)
+
+    case.echo("load the new permutation into the shadow")
+    for addr, value in jm.profile_writes(other):
+        case.write(addr, value)
+
+    case.echo("decode jobs on two queues and encode jobs on a third, then commit")
+    decodes = [case.decode_job(profile, 0, 2, tag=0x5000 + i, ebn0=3.5, skew=i) for i in range(12)]
+    later = [case.decode_job(profile, 1 if i % 5 == 2 else 0, 2, tag=0x5100 + i, ebn0=3.5, skew=i + 3)
+             for i in range(10)]
+    encodes = [case.encode_job(profile, 0, 3, tag=0x5200 + i, skew=i) for i in range(12)]
+    case.post(0, decodes)
+    case.post(2, encodes)
+    case.post(1, later)
+    case.wait(1200)
+    case.emit("AXIL_DELAY 0")
+    case.write(jm.REG_COMMIT, 0)
+    case.model.race_commit()
+    case.emit("AXIL_DELAY 2")
+    case.settle()
+    case.check(jm.REG_COMMIT_STATUS)
+    case.checks.append({"type": "commit_race", "labels": ["old", "new"]})
+
+    case.echo("a job after the commit runs with the new permutation")
+    for q in range(3):
+        case.ack(q)
+    case.post(0, [case.encode_job(profile, 0, 2, tag=0x5300)])
+    case.settle()
+    return 600_000
+
+
+def case_desc_error_inflight(case):
+    """A descriptor read error while jobs of its own and another queue run."""
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+    cpl0 = case.setup_queue(0, irq_count=0)
+    cpl1 = case.setup_queue(1, irq_count=0)
+    record_checks(case, 0, cpl0, 4)
+    record_checks(case, 1, cpl1, 4)
+
+    case.echo("jobs ahead of a descriptor whose second beat fails, and jobs behind it")
+    sizes = jm.chain_sizes(profile, 2)
+    victim = case.alloc(2048)
+    ahead = [case.decode_job(profile, 0, 4, tag=0x7E00 + i, ebn0=3.5, skew=i) for i in range(3)]
+    ahead.append(case.encode_job(profile, 0, 4, tag=0x7E03))
+    source = case.alloc(sizes["decode_in"])
+    case.load(source, case.rng.integers(-31, 32, sizes["decode_in"]).astype(np.int8).tobytes())
+    failing = jm.Descriptor(op=jm.OP_DECODE, profile=0, chain_length=2, tag=0x7EEE, in_addr=source,
+                            out_addr=victim, status_addr=victim + 1024, in_len=sizes["decode_in"],
+                            out_len=sizes["decode_out"], status_len=sizes["decode_status"])
+    behind = [case.decode_job(profile, 0, 2, tag=0x7E10, ebn0=4.0, outputs=False),
+              case.encode_job(profile, 0, 2, tag=0x7E11, outputs=False)]
+    others = [case.decode_job(profile, 0, 4, tag=0x7F00 + i, ebn0=3.5, skew=i + 7) for i in range(3)]
+    case.post(0, ahead + [failing] + behind, doorbell=False)
+    queue = case.model.queues[0]
+    lo = queue.desc_base + len(ahead) * jm.DESC_BYTES + 0x30
+    case.emit(f"RDERR {lo:x} {lo + 4:x} 2")
+    case.memory.add_read_error(lo, lo + 4)
+    case.write(jm.queue_reg(0, jm.Q_DESC_TAIL), case.tails[0])
+    case.post(1, others)
+    case.settle()
+    case.irq_wait(0, 1)
+    for offset in (jm.Q_CTRL, jm.Q_STATUS, jm.Q_DESC_HEAD, jm.Q_CPL_HEAD, jm.Q_DROPPED):
+        case.check(jm.queue_reg(0, offset))
+    case.check(jm.queue_reg(1, jm.Q_STATUS))
+    case.check(jm.queue_reg(1, jm.Q_CPL_HEAD))
+
+    case.echo("enable the halted queue: the jobs behind the failed entry run")
+    case.emit("CLEAR_ERR")
+    case.memory.clear_errors()
+    for descriptor in behind:
+        case.allow(descriptor.out_addr, descriptor.out_len)
+        if descriptor.op == jm.OP_DECODE:
+            case.allow(descriptor.status_addr, descriptor.status_len)
+    case.ack(0)
+    case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE)
+    case.check(jm.queue_reg(0, jm.Q_STATUS))
+    case.settle()
+    case.check(jm.queue_reg(0, jm.Q_CPL_HEAD))
+    return 400_000
+
+
+def strong_llr(case, profile, payload, ebn0, tag, lowest=-128):
+    """Channel bytes with a fifth of them pushed to the ends of the byte range."""
+    bits = encode(profile, payload).bits
+    llr = Channel(ebn0, ChainLayout(profile, len(payload)).rate).transmit(bits, f"{case.name}-{tag}")
+    llr = llr.astype(np.int16)
+    strong = case.rng.random(llr.size) < 0.2
+    magnitude = case.rng.integers(100, 129, llr.size)
+    llr[strong] = np.where(bits[strong] == 1, np.maximum(-magnitude[strong], lowest),
+                           np.minimum(magnitude[strong], 127))
+    return llr.astype(np.int8)
+
+
+def harq_case(case, profile, length):
+    bring_up(case)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(0, irq_count=1)
+    record_checks(case, 0, cpl_base, 4)
+    return jm.chain_sizes(profile, length), case.payload(profile, length)
+
+
+def case_harq_saturation(case):
+    """Sums of received and stored bytes saturate to -127..127 at both ends."""
+    profile = default_profile(punct_period=4, punct_mask=(0b1011, 0b0111))
+    length = 2
+    sizes, payload = harq_case(case, profile, length)
+
+    case.echo("combine with a stored buffer that holds -128 and 127")
+    held = case.rng.integers(-128, 128, sizes["harq"]).astype(np.int8)
+    held[::7], held[3::7] = -128, 127
+    combine = case.decode_job(profile, 0, length, tag=0x6B02, early=True, skew=7,
+                              llr=strong_llr(case, profile, payload, 2.0, 2))
+    combine.harq_combine = combine.harq_store = True
+    combine.harq_in_addr = case.alloc(sizes["harq"], 64, 11)
+    case.load(combine.harq_in_addr, held.tobytes())
+    combine.harq_out_addr = case.alloc(sizes["harq"], 64, 19)
+    combine.harq_len = sizes["harq"]
+    case.allow(combine.harq_out_addr, sizes["harq"])
+    case.post(0, [combine])
+    case.settle()
+    combined = np.frombuffer(case.model.expects[-1].harq.expected, np.int8)
+    assert -128 not in combined and (combined == -127).any() and (combined == 127).any()
+    case.irq_wait(0, 1)
+    case.ack(0)
+    return 200_000
+
+
+def case_harq_store_raw(case):
+    """Without combining, the store writes the received bytes as they are, -128 included."""
+    profile = default_profile(punct_period=4, punct_mask=(0b1011, 0b0111))
+    length = 2
+    sizes, payload = harq_case(case, profile, length)
+
+    case.echo("store without combining a stream that holds -128")
+    llr = strong_llr(case, profile, payload, 2.0, 1)
+    store = case.decode_job(profile, 0, length, tag=0x6B01, early=True, llr=llr)
+    store.harq_store = True
+    store.harq_out_addr = case.alloc(sizes["harq"], 64, 3)
+    store.harq_len = sizes["harq"]
+    case.allow(store.harq_out_addr, sizes["harq"])
+    case.post(0, [store])
+    case.settle()
+    assert (np.frombuffer(case.model.expects[-1].harq.expected, np.int8) == -128).any()
+    case.irq_wait(0, 1)
+    case.ack(0)
+    return 200_000
+
+
+def case_harq_retry(case):
+    """A combining job fails on a bus error and is retried from the same stored values."""
+    profile = default_profile(punct_period=4, punct_mask=(0b1011, 0b0111))
+    length = 4
+    sizes, payload = harq_case(case, profile, length)
+    cpl_base = case.model.queues[0].cpl_base
+
+    case.echo("first transmission: decode and store")
+    first_llr = strong_llr(case, profile, payload, 1.5, 1, lowest=-127)
+    first = case.decode_job(profile, 0, length, tag=0x6A01, early=True, llr=first_llr)
+    stored = case.alloc(sizes["harq"], 64, 9)
+    first.harq_store = True
+    first.harq_out_addr = stored
+    first.harq_len = sizes["harq"]
+    case.allow(stored, sizes["harq"])
+    case.post(0, [first])
+    case.settle()
+    case.ack(0)
+
+    case.echo("second transmission: combine, with a read error late in its input")
+    case.emit("CLEAR_ALLOW")
+    case.allow(cpl_base, 16 * jm.CPL_BYTES)
+    second_llr = strong_llr(case, profile, payload, 1.5, 2)
+    second = case.decode_job(profile, 0, length, tag=0x6A02, early=True, llr=second_llr, skew=5)
+    combined = case.alloc(sizes["harq"], 64, 17)
+    second.harq_combine = second.harq_store = True
+    second.harq_in_addr = stored
+    second.harq_out_addr = combined
+    second.harq_len = sizes["harq"]
+    case.allow(combined, sizes["harq"])
+    lo = second.in_addr + jm.transmission_offsets(profile, length)[3] + 40
+    case.emit(f"RDERR {lo:x} {lo + 1:x} 2")
+    case.memory.add_read_error(lo, lo + 1)
+    case.post(0, [second])
+    case.settle()
+    case.ack(0)
+    assert case.model.expects[-1].record.code == jm.JOB_BUS_ERROR
+
+    # The sums must reach past both ends of the byte range
+    depunctured = ChainLayout(profile, length).depuncture(second_llr.astype(np.int16))
+    held = np.frombuffer(case.memory.read(stored, sizes["harq"]), np.int8).astype(np.int16)
+    sums = depunctured + held
+    assert (sums < -127).any() and (sums > 127).any() and (second_llr == -128).any()
+
+    case.echo("retry the same descriptor: the stored values are unchanged")
+    case.emit("CLEAR_ERR")
+    case.memory.clear_errors()
+    second.tag = 0x6A03
+    case.post(0, [second])
+    case.settle()
+    expect = case.model.expects[-1]
+    assert expect.exact and expect.record.code == jm.JOB_OK
+    assert -128 not in np.frombuffer(expect.harq.expected, np.int8)
+    case.irq_wait(0, 1)
+    case.ack(0)
+    return 400_000
+
+
+def case_random_init(case):
+    """A short encode and decode from a random start state."""
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(0, irq_count=2)
+    record_checks(case, 0, cpl_base, 4)
+    jobs = [case.encode_job(profile, 0, 2, tag=0x7A00), case.decode_job(profile, 0, 2, tag=0x7A01, ebn0=3.5)]
+    case.post(0, jobs)
+    case.settle()
+    case.irq_wait(0, 1)
+    return 300_000
+
+
+def case_throughput(case, length=12):
+    """Eight cores, every slot busy, early termination off, slow memory."""
+    profile = default_profile()
+    case.emit("LATENCY c8 c8")
+    case.emit("STALL 1e")
+    case.emit("REORDER 1")
+    case.write(jm.REG_CTRL, 1)
+    case.load_profile(0, profile, check=False)
+    slots = jm.NUM_SLOTS * case.model.num_cores
+    per_queue = -(-slots // jm.NUM_QUEUES)
+    jobs = {q: [] for q in range(jm.NUM_QUEUES)}
+    for index in range(slots):
+        q = index % jm.NUM_QUEUES
+        jobs[q].append(case.decode_job(profile, 0, length, tag=0x7000 + index, ebn0=3.5, early=False,
+                                       skew=index % 32))
+    for q in range(jm.NUM_QUEUES):
+        case.setup_queue(q, desc_log2=3, cpl_log2=3, irq_count=per_queue)
+    case.mark("start")
+    for q in range(jm.NUM_QUEUES):
+        case.post(q, jobs[q])
+    case.poll(jm.REG_SLOT_BUSY, (1 << slots) - 1, (1 << slots) - 1, 20_000)
+    case.settle(2_000_000)
+    case.mark("done")
+    case.checks.append({
+        "type": "throughput", "t_len": profile.t_len, "payload_bits": profile.payload_bits, "clock_mhz": 425.0,
+        "target_gbps": 2.0, "status": [{"addr": d.status_addr, "blocks": d.chain_length}
+                                       for q in range(jm.NUM_QUEUES) for d in jobs[q]],
+    })
+    return 3_000_000
+
+
+CASES = {
+    "encode_default": case_encode_default,
+    "decode_default": case_decode_default,
+    "two_queues": case_two_queues,
+    "noiseless": case_noiseless,
+    "commit_errors": case_commit_errors,
+    "job_errors": case_job_errors,
+    "abort": case_abort,
+    "reset_traffic": case_reset_traffic,
+    "harq_punctured": case_harq_punctured,
+    "votes_no_change": case_votes_no_change,
+    "commit_race": case_commit_race,
+    "desc_error_inflight": case_desc_error_inflight,
+    "harq_retry": case_harq_retry,
+    "harq_saturation": case_harq_saturation,
+    "harq_store_raw": case_harq_store_raw,
+    "random_init": case_random_init,
+    "throughput": case_throughput,
+}
+
+
+def generate(name, out_root, cores):
+    case = Case(name, cores)
+    watchdog = CASES[name](case)
+    out_dir = os.path.join(out_root, name)
+    case.write_files(out_dir, watchdog)
+    jobs = len(case.model.expects)
+    loose = sum(1 for expect in case.model.expects if not expect.exact)
+    print(f"gen_top_case: {name}: {len(case.lines)} script lines, {jobs} jobs ({loose} bounded) in {out_dir}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("cases", nargs="*", help="case names (default: all)")
+    parser.add_argument("--out", default="build/top", help="output folder")
+    parser.add_argument("--cores", type=int, default=8)
+    parser.add_argument("--list", action="store_true", help="list the cases")
+    args = parser.parse_args()
+    if args.list:
+        print("\n".join(CASES))
+        return 0
+    for name in args.cases or list(CASES):
+        if name not in CASES:
+            parser.error(f"unknown case {name}")
+        generate(name, args.out, args.cores)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

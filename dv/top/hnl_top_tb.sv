@@ -1,0 +1,511 @@
+// Top-level testbench
+
+module hnl_top_tb;
+  import hnl_pkg::*;
+
+  localparam int DRAIN_CYCLES = 500;
+  localparam longint unsigned WATCHDOG_DEFAULT = 2_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  longint unsigned watchdog_limit = WATCHDOG_DEFAULT;
+  int errors = 0;
+  int observed_fd = 0;
+  string case_dir;
+  string case_name;
+  string observed_path;
+
+  // Clock of 425 MHz, period rounded to 2.352 ns
+  always #1.176 clk = ~clk;
+
+  always @(posedge clk) cycle++;
+
+  // Register port
+  logic [AXIL_ADDR_W-1:0] axil_awaddr;
+  logic [2:0] axil_awprot;
+  logic axil_awvalid;
+  logic axil_awready;
+  logic [AXIL_DATA_W-1:0] axil_wdata;
+  logic [3:0] axil_wstrb;
+  logic axil_wvalid;
+  logic axil_wready;
+  logic [1:0] axil_bresp;
+  logic axil_bvalid;
+  logic axil_bready;
+  logic [AXIL_ADDR_W-1:0] axil_araddr;
+  logic [2:0] axil_arprot;
+  logic axil_arvalid;
+  logic axil_arready;
+  logic [AXIL_DATA_W-1:0] axil_rdata;
+  logic [1:0] axil_rresp;
+  logic axil_rvalid;
+  logic axil_rready;
+
+  // Memory port
+  logic [AXI_ID_W-1:0] axi_awid;
+  logic [AXI_ADDR_W-1:0] axi_awaddr;
+  logic [AXI_LEN_W-1:0] axi_awlen;
+  logic [2:0] axi_awsize;
+  logic [1:0] axi_awburst;
+  logic axi_awvalid;
+  logic axi_awready;
+  logic [AXI_DATA_W-1:0] axi_wdata;
+  logic [AXI_STRB_W-1:0] axi_wstrb;
+  logic axi_wlast;
+  logic axi_wvalid;
+  logic axi_wready;
+  logic [AXI_ID_W-1:0] axi_bid;
+  logic [1:0] axi_bresp;
+  logic axi_bvalid;
+  logic axi_bready;
+  logic [AXI_ID_W-1:0] axi_arid;
+  logic [AXI_ADDR_W-1:0] axi_araddr;
+  logic [AXI_LEN_W-1:0] axi_arlen;
+  logic [2:0] axi_arsize;
+  logic [1:0] axi_arburst;
+  logic axi_arvalid;
+  logic axi_arready;
+  logic [AXI_ID_W-1:0] axi_rid;
+  logic [AXI_DATA_W-1:0] axi_rdata;
+  logic [1:0] axi_rresp;
+  logic axi_rlast;
+  logic axi_rvalid;
+  logic axi_rready;
+
+  logic [NUM_QUEUES-1:0] irq;
+
+  hnl_scpcc_top u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_s_axil_awaddr(axil_awaddr),
+      .i_s_axil_awprot(axil_awprot),
+      .i_s_axil_awvalid(axil_awvalid),
+      .o_s_axil_awready(axil_awready),
+      .i_s_axil_wdata(axil_wdata),
+      .i_s_axil_wstrb(axil_wstrb),
+      .i_s_axil_wvalid(axil_wvalid),
+      .o_s_axil_wready(axil_wready),
+      .o_s_axil_bresp(axil_bresp),
+      .o_s_axil_bvalid(axil_bvalid),
+      .i_s_axil_bready(axil_bready),
+      .i_s_axil_araddr(axil_araddr),
+      .i_s_axil_arprot(axil_arprot),
+      .i_s_axil_arvalid(axil_arvalid),
+      .o_s_axil_arready(axil_arready),
+      .o_s_axil_rdata(axil_rdata),
+      .o_s_axil_rresp(axil_rresp),
+      .o_s_axil_rvalid(axil_rvalid),
+      .i_s_axil_rready(axil_rready),
+      .o_m_axi_awid(axi_awid),
+      .o_m_axi_awaddr(axi_awaddr),
+      .o_m_axi_awlen(axi_awlen),
+      .o_m_axi_awsize(axi_awsize),
+      .o_m_axi_awburst(axi_awburst),
+      .o_m_axi_awvalid(axi_awvalid),
+      .i_m_axi_awready(axi_awready),
+      .o_m_axi_wdata(axi_wdata),
+      .o_m_axi_wstrb(axi_wstrb),
+      .o_m_axi_wlast(axi_wlast),
+      .o_m_axi_wvalid(axi_wvalid),
+      .i_m_axi_wready(axi_wready),
+      .i_m_axi_bid(axi_bid),
+      .i_m_axi_bresp(axi_bresp),
+      .i_m_axi_bvalid(axi_bvalid),
+      .o_m_axi_bready(axi_bready),
+      .o_m_axi_arid(axi_arid),
+      .o_m_axi_araddr(axi_araddr),
+      .o_m_axi_arlen(axi_arlen),
+      .o_m_axi_arsize(axi_arsize),
+      .o_m_axi_arburst(axi_arburst),
+      .o_m_axi_arvalid(axi_arvalid),
+      .i_m_axi_arready(axi_arready),
+      .i_m_axi_rid(axi_rid),
+      .i_m_axi_rdata(axi_rdata),
+      .i_m_axi_rresp(axi_rresp),
+      .i_m_axi_rlast(axi_rlast),
+      .i_m_axi_rvalid(axi_rvalid),
+      .o_m_axi_rready(axi_rready),
+      .o_irq(irq)
+  );
+
+  hnl_axil_master_bfm u_axil (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_awaddr(axil_awaddr),
+      .o_awprot(axil_awprot),
+      .o_awvalid(axil_awvalid),
+      .i_awready(axil_awready),
+      .o_wdata(axil_wdata),
+      .o_wstrb(axil_wstrb),
+      .o_wvalid(axil_wvalid),
+      .i_wready(axil_wready),
+      .i_bresp(axil_bresp),
+      .i_bvalid(axil_bvalid),
+      .o_bready(axil_bready),
+      .o_araddr(axil_araddr),
+      .o_arprot(axil_arprot),
+      .o_arvalid(axil_arvalid),
+      .i_arready(axil_arready),
+      .i_rdata(axil_rdata),
+      .i_rresp(axil_rresp),
+      .i_rvalid(axil_rvalid),
+      .o_rready(axil_rready)
+  );
+
+  hnl_axi_mem_bfm u_mem (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_awid(axi_awid),
+      .i_awaddr(axi_awaddr),
+      .i_awlen(axi_awlen),
+      .i_awsize(axi_awsize),
+      .i_awburst(axi_awburst),
+      .i_awvalid(axi_awvalid),
+      .o_awready(axi_awready),
+      .i_wdata(axi_wdata),
+      .i_wstrb(axi_wstrb),
+      .i_wlast(axi_wlast),
+      .i_wvalid(axi_wvalid),
+      .o_wready(axi_wready),
+      .o_bid(axi_bid),
+      .o_bresp(axi_bresp),
+      .o_bvalid(axi_bvalid),
+      .i_bready(axi_bready),
+      .i_arid(axi_arid),
+      .i_araddr(axi_araddr),
+      .i_arlen(axi_arlen),
+      .i_arsize(axi_arsize),
+      .i_arburst(axi_arburst),
+      .i_arvalid(axi_arvalid),
+      .o_arready(axi_arready),
+      .o_rid(axi_rid),
+      .o_rdata(axi_rdata),
+      .o_rresp(axi_rresp),
+      .o_rlast(axi_rlast),
+      .o_rvalid(axi_rvalid),
+      .i_rready(axi_rready)
+  );
+
+  hnl_irq_monitor #(
+      .LINES(NUM_QUEUES)
+  ) u_irq (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_irq(irq)
+  );
+
+  // Check quiet outputs at every edge that sees the reset, the first one included
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if ({axil_awready, axil_wready, axil_bvalid, axil_arready, axil_rvalid} !== '0) begin
+        $error("tb: register port ready or valid high in reset");
+        errors++;
+      end
+      if ({axi_awvalid, axi_wvalid, axi_bready, axi_arvalid, axi_rready} !== '0) begin
+        $error("tb: memory port ready or valid high in reset");
+        errors++;
+      end
+      if (irq !== '0) begin
+        $error("tb: interrupt high in reset");
+        errors++;
+      end
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) begin
+      $fatal(1, "tb: watchdog expired at cycle %0d in case %s", cycle, case_name);
+    end
+  end
+
+  // Script helpers
+
+  function automatic string rest_of(string line, int words);
+    int position;
+    int seen;
+    position = 0;
+    seen = 0;
+    while (position < line.len() && seen < words) begin
+      while (position < line.len() && line[position] == " ") position++;
+      while (position < line.len() && line[position] != " ") position++;
+      seen++;
+    end
+    while (position < line.len() && line[position] == " ") position++;
+    return line.substr(position, line.len() - 1);
+  endfunction
+
+  // Count words; sscanf's return value differs between simulators at the end of a line
+  function automatic int word_count(string line);
+    int words;
+    bit inside_word;
+    words = 0;
+    inside_word = 1'b0;
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " ") inside_word = 1'b0;
+      else if (!inside_word) begin
+        inside_word = 1'b1;
+        words++;
+      end
+    end
+    return words;
+  endfunction
+
+  function automatic string strip(string line);
+    int last;
+    last = line.len() - 1;
+    while (last >= 0 && (line[last] == "\n" || line[last] == "\015" || line[last] == " ")) last--;
+    return (last < 0) ? "" : line.substr(0, last);
+  endfunction
+
+  task automatic fail(string message);
+    $error("tb: %s", message);
+    errors++;
+  endtask
+
+  // Load an image: lines of address, byte count and bytes (last byte first)
+  task automatic load_image(string path);
+    int fd;
+    string line;
+    longint unsigned addr;
+    int count;
+    logic [AXI_DATA_W-1:0] data;
+    int lines;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", path});
+      return;
+    end
+    lines = 0;
+    while ($fgets(line, fd) > 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if (word_count(strip(line)) != 3) begin
+        fail({"bad image line in ", path});
+        continue;
+      end
+      void'($sscanf(line, "%h %h %h", addr, count, data));
+      for (int b = 0; b < count; b++) u_mem.write_byte(addr + longint'(b), data[8*b+:8]);
+      lines++;
+    end
+    $fclose(fd);
+    $display("tb: loaded %0d lines from %s", lines, path);
+  endtask
+
+  // Compare memory: lines of address, byte count, byte mask and bytes
+  task automatic compare_image(string path);
+    int fd;
+    string line;
+    longint unsigned addr;
+    int count;
+    logic [AXI_STRB_W-1:0] mask;
+    logic [AXI_DATA_W-1:0] data;
+    byte unsigned seen;
+    int mismatches;
+    int bytes;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", path});
+      return;
+    end
+    mismatches = 0;
+    bytes = 0;
+    while ($fgets(line, fd) > 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if (word_count(strip(line)) != 4) begin
+        fail({"bad expected line in ", path});
+        continue;
+      end
+      void'($sscanf(line, "%h %h %h %h", addr, count, mask, data));
+      for (int b = 0; b < count; b++) begin
+        if (!mask[b]) continue;
+        seen = u_mem.read_byte(addr + longint'(b));
+        bytes++;
+        if (seen != data[8*b+:8]) begin
+          if (mismatches < 20)
+            $display("tb: memory %h holds %h, expected %h", addr + longint'(b), seen,
+                     data[8*b+:8]);
+          mismatches++;
+        end
+      end
+    end
+    $fclose(fd);
+    if (mismatches > 0) fail($sformatf("%0d of %0d bytes differ from %s", mismatches, bytes, path));
+    else $display("tb: %0d bytes match %s", bytes, path);
+  endtask
+
+  task automatic dump_memory(longint unsigned addr, int count, string tag);
+    string text;
+    text = "";
+    for (int b = 0; b < count; b++) text = {text, $sformatf("%02h", u_mem.read_byte(addr + longint'(b)))};
+    $fdisplay(observed_fd, "MEM %0d %s %h %0d %s", cycle, tag, addr, count, text);
+  endtask
+
+  task automatic poll(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] value, logic [31:0] mask,
+                      longint unsigned timeout);
+    logic [31:0] data;
+    longint unsigned start;
+    start = cycle;
+    forever begin
+      u_axil.read32(addr, data);
+      if ((data & mask) == (value & mask)) return;
+      if (cycle - start > timeout) begin
+        fail($sformatf("poll of %h timed out after %0d cycles: %h, expected %h mask %h", addr,
+                       timeout, data, value, mask));
+        return;
+      end
+      repeat (8) @(posedge clk);
+    end
+  endtask
+
+  // Reset; mode 1 reads ID and mode 2 writes a register in the first cycle after it.
+  // The access must be taken at the edge after the first one that sees the reset high.
+  task automatic apply_reset(int cycles, int mode, logic [AXIL_ADDR_W-1:0] addr,
+                             logic [31:0] value);
+    logic [31:0] data;
+    int saved_delay;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    u_axil.clear();
+    repeat (cycles) @(posedge clk);
+    saved_delay = u_axil.delay_max;
+    u_axil.set_delay(0);
+    rst_n <= 1'b1;
+    if (mode == 1) begin
+      u_axil.read32(REG_ID, data);
+      if (data !== ID_VALUE) fail($sformatf("ID read in the first cycle after reset gave %h", data));
+      if (u_axil.ar_accepted > u_axil.reset_release + 1)
+        fail($sformatf("read issued at the reset release taken %0d cycles late",
+                       u_axil.ar_accepted - u_axil.reset_release - 1));
+    end else if (mode == 2) begin
+      u_axil.write32(addr, value);
+      if (u_axil.aw_accepted > u_axil.reset_release + 1 || u_axil.w_accepted > u_axil.reset_release + 1)
+        fail($sformatf("write issued at the reset release taken %0d and %0d cycles late",
+                       u_axil.aw_accepted - u_axil.reset_release - 1,
+                       u_axil.w_accepted - u_axil.reset_release - 1));
+      u_axil.read32(addr, data);
+      if (data !== value)
+        fail($sformatf("register %h written in the first cycle after reset reads %h, wrote %h",
+                       addr, data, value));
+    end
+    u_axil.set_delay(saved_delay);
+  endtask
+
+  // Script interpreter
+  task automatic run_script(string path);
+    int fd;
+    string line;
+    string command;
+    longint unsigned a[6];
+    int count;
+    logic [31:0] data;
+    logic [1:0] resp;
+    longint unsigned start;
+    int lines;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail({"cannot open script ", path});
+      return;
+    end
+    lines = 0;
+    while ($fgets(line, fd) > 0) begin
+      line = strip(line);
+      lines++;
+      if (line.len() == 0 || line[0] == "#") continue;
+      foreach (a[i]) a[i] = 0;
+      void'($sscanf(line, "%s %h %h %h %h %h %h", command, a[0], a[1], a[2], a[3], a[4], a[5]));
+      count = word_count(line);
+      case (command)
+        "ECHO": $display("tb: [%0d] %s", cycle, rest_of(line, 1));
+        "WATCHDOG": watchdog_limit = cycle + a[0];
+        "LATENCY": u_mem.set_latency(int'(a[0]), int'(a[1]));
+        "STALL": u_mem.set_stall(int'(a[0]));
+        "REORDER": u_mem.set_reorder(a[0] != 0);
+        "AXIL_DELAY": u_axil.set_delay(int'(a[0]));
+        "ALLOW": u_mem.allow_writes(a[0], a[1]);
+        "CLEAR_ALLOW": u_mem.clear_allowed();
+        "RDERR": u_mem.add_read_error(a[0], a[1], a[2][1:0]);
+        "WRERR": u_mem.add_write_error(a[0], a[1], a[2][1:0]);
+        "CLEAR_ERR": u_mem.clear_errors();
+        "LOAD": load_image({case_dir, "/", rest_of(line, 1)});
+        "COMPARE": compare_image({case_dir, "/", rest_of(line, 1)});
+        "W": u_axil.write32(a[0][AXIL_ADDR_W-1:0], a[1][31:0], (count > 3) ? a[2][1:0] : AXI_RESP_OKAY);
+        "WS": begin
+          u_axil.write_strobe(a[0][AXIL_ADDR_W-1:0], a[1][31:0], a[2][3:0], resp);
+          if (resp !== ((count > 4) ? a[3][1:0] : AXI_RESP_OKAY))
+            fail($sformatf("strobed write to %h answered %b", a[0], resp));
+        end
+        "R": begin
+          u_axil.read32(a[0][AXIL_ADDR_W-1:0], data, (count > 4) ? a[3][1:0] : AXI_RESP_OKAY);
+          if ((data & a[2][31:0]) !== (a[1][31:0] & a[2][31:0]))
+            fail($sformatf("register %h reads %h, expected %h mask %h", a[0], data, a[1], a[2]));
+        end
+        "POLL": poll(a[0][AXIL_ADDR_W-1:0], a[1][31:0], a[2][31:0], a[3]);
+        "WAIT": repeat (int'(a[0])) @(posedge clk);
+        "WAIT_IRQ": begin
+          start = cycle;
+          while (u_irq.level(int'(a[0])) != a[1][0] && cycle - start <= a[2]) @(posedge clk);
+          if (u_irq.level(int'(a[0])) != a[1][0])
+            fail($sformatf("interrupt %0d did not reach level %0d in %0d cycles", a[0], a[1], a[2]));
+        end
+        "IRQ_ALLOW": u_irq.allow(int'(a[0]), a[1] != 0);
+        "IRQ_EXPECT": begin
+          if (u_irq.level(int'(a[0])) != a[1][0])
+            fail($sformatf("interrupt %0d is at %0d, expected %0d", a[0], u_irq.level(int'(a[0])), a[1]));
+        end
+        "IRQ_RISES": begin
+          if (u_irq.rises[int'(a[0])] != int'(a[1]))
+            fail($sformatf("interrupt %0d rose %0d times, expected %0d", a[0], u_irq.rises[int'(a[0])], a[1]));
+        end
+        "IRQ_CLEAR": u_irq.clear_counts();
+        "DUMP_REG": begin
+          u_axil.read(a[0][AXIL_ADDR_W-1:0], data, resp);
+          $fdisplay(observed_fd, "REG %0d %s %h %h %0d", cycle, rest_of(line, 2), a[0], data, resp);
+        end
+        "DUMP_MEM": dump_memory(a[0], int'(a[1]), rest_of(line, 3));
+        "MARK": $fdisplay(observed_fd, "MARK %0d %s", cycle, rest_of(line, 1));
+        "RESET": apply_reset(int'(a[0]), int'(a[1]), a[2][AXIL_ADDR_W-1:0], a[3][31:0]);
+        "END": break;
+        default: fail({"unknown script line: ", line});
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  initial begin
+    int total;
+    if (!$value$plusargs("case_dir=%s", case_dir)) $fatal(1, "tb: +case_dir=DIR is required");
+    if (!$value$plusargs("case=%s", case_name)) case_name = case_dir;
+    if (!$value$plusargs("observed=%s", observed_path)) observed_path = {case_dir, "/observed.txt"};
+    observed_fd = $fopen(observed_path, "w");
+    if (observed_fd == 0) $fatal(1, "tb: cannot write %s", observed_path);
+    u_mem.set_log(observed_fd);
+    u_irq.set_log(observed_fd);
+    $display("tb: case %s", case_name);
+
+    rst_n = 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    run_script({case_dir, "/script.txt"});
+
+    // Drain, then require a quiet memory port
+    repeat (DRAIN_CYCLES) @(posedge clk);
+    if (u_mem.reads_outstanding != 0 || u_mem.writes_outstanding != 0)
+      fail($sformatf("%0d reads and %0d writes still outstanding at the end", u_mem.reads_outstanding,
+                     u_mem.writes_outstanding));
+
+    $fdisplay(observed_fd, "END %0d", cycle);
+    $fclose(observed_fd);
+    $display("tb: %0d read and %0d write bursts, peak outstanding %0d reads and %0d writes",
+             u_mem.read_bursts, u_mem.write_bursts, u_mem.reads_outstanding_peak,
+             u_mem.writes_outstanding_peak);
+    total = errors + u_mem.errors + u_axil.errors + u_irq.errors;
+    if (total != 0) $fatal(1, "tb: case %s failed with %0d errors at cycle %0d", case_name, total, cycle);
+    $display("tb: case %s ended at cycle %0d with no testbench errors", case_name, cycle);
+    $finish;
+  end
+
+endmodule

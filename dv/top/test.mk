@@ -1,0 +1,115 @@
+# Top-level tests
+
+TOP_BUILD := build/top
+TOP_RTL_LIST ?= rtl/hnl_scpcc_top.f
+TOP_TB := -f $(TOP_RTL_LIST) dv/top/hnl_axil_master_bfm.sv dv/top/hnl_axi_mem_bfm.sv \
+	dv/top/hnl_irq_monitor.sv dv/top/hnl_top_tb.sv
+TOP_GEN := python3 dv/top/gen_top_case.py --out $(TOP_BUILD)
+TOP_CHECK := python3 dv/top/check_top_case.py
+TOP_CASES := encode_default decode_default two_queues noiseless commit_errors job_errors abort \
+	reset_traffic harq_punctured votes_no_change commit_race desc_error_inflight harq_retry \
+	harq_saturation
+TOP_RANDOM_STATES := 1 2
+
+# Cases that fail against the design run as tests of their own, top_<case>, so that
+# each can be listed as a known issue without hiding the others
+TOP_SOLO_CASES := harq_store_raw
+
+# The eight-core model is large. Loops of more than four passes stay loops, which
+# cuts the C++ to a third and the build from about five minutes to under two,
+# and the compile runs without optimization. Neither option changes what is simulated.
+TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator
+TOP_VERILATOR := $(TOP_VERILATOR_DIR)/Vhnl_top_tb
+TOP_VERILATOR_FLAGS := --unroll-count 4 -fno-dfg -CFLAGS -O0
+
+TESTS += top top_verilator top_throughput $(TOP_SOLO_CASES:%=top_%)
+top_CMD = $(MAKE) test-top
+top_verilator_CMD = $(MAKE) test-top-verilator
+top_throughput_CMD = $(MAKE) test-throughput
+$(foreach name,$(TOP_SOLO_CASES),$(eval top_$(name)_CMD = $$(MAKE) test-top-case-$(name)))
+
+.PHONY: test-top test-top-verilator test-throughput top-verilator
+
+# $(call top_sim_case,CASE,SEED,RUN,OPTIONS) runs one case in the simulator and checks
+# what it recorded. The checker runs after a failed run too, and either failure counts.
+top_sim_case = ( rm -f $(TOP_BUILD)/$(1)/observed_$(3).txt; \
+	$(call sim_run,$(TOP_TB) $(4),hnl_top_tb,$(2),+case_dir=$(TOP_BUILD)/$(1) +case=$(1) \
+	+observed=$(TOP_BUILD)/$(1)/observed_$(3).txt) > $(TOP_BUILD)/$(1)/$(3).log 2>&1; run=$$?; \
+	$(TOP_CHECK) $(TOP_BUILD)/$(1) --observed $(TOP_BUILD)/$(1)/observed_$(3).txt \
+	>> $(TOP_BUILD)/$(1)/$(3).log 2>&1 && [ $$run -eq 0 ] )
+
+# $(call top_verilator_case,CASE,SEED) does the same in Verilator. The run goes on
+# past an assertion to report more, so any error in the log fails it.
+top_verilator_case = ( rm -f $(TOP_BUILD)/$(1)/observed_verilator.txt; \
+	$(TOP_VERILATOR) +case_dir=$(TOP_BUILD)/$(1) +case=$(1) \
+	+observed=$(TOP_BUILD)/$(1)/observed_verilator.txt +verilator+seed+$(2) +verilator+error+limit+50 \
+	> $(TOP_BUILD)/$(1)/verilator.log 2>&1; run=$$?; \
+	$(TOP_CHECK) $(TOP_BUILD)/$(1) --observed $(TOP_BUILD)/$(1)/observed_verilator.txt \
+	>> $(TOP_BUILD)/$(1)/verilator.log 2>&1 && [ $$run -eq 0 ] && ! grep -q '%Error' $(TOP_BUILD)/$(1)/verilator.log )
+
+# Count a run, and show the end of its log when it fails
+top_tally = if $(1); then passed=$$((passed + 1)); echo "top $(2): pass"; else \
+	failed=$$((failed + 1)); echo "top $(2): FAIL, last lines of $(3):"; \
+	tail -n 15 $(3) | sed 's/^/    /'; fi
+
+test-top:
+	@echo "top: generating cases"
+	@$(TOP_GEN) $(TOP_CASES) random_init
+	@passed=0; failed=0; seed=11; \
+	for name in $(TOP_CASES); do \
+	  echo "top $$name: seed $$seed"; \
+	  $(call top_tally,$(call top_sim_case,$$name,$$seed,sim),$$name,$(TOP_BUILD)/$$name/sim.log); \
+	  seed=$$((seed + 1)); \
+	done; \
+	for state in $(TOP_RANDOM_STATES); do \
+	  echo "top random_init: random start state $$state"; \
+	  if [ -z "$(call sim_random_state,1,hnl_scpcc_top)" ]; then \
+	    failed=$$((failed + 1)); echo "top random_init: FAIL, no sim_random_state recipe"; \
+	  else \
+	    $(call top_tally,$(call top_sim_case,random_init,$$seed,random_$$state,$(call \
+	      sim_random_state,$$state,hnl_scpcc_top)),random_init from state $$state,$(TOP_BUILD)/random_init/random_$$state.log); \
+	  fi; \
+	  seed=$$((seed + 1)); \
+	done; \
+	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# One case on its own in the simulator, for the cases in TOP_SOLO_CASES
+test-top-case-%:
+	@echo "top: generating case $*"
+	@$(TOP_GEN) $*
+	@passed=0; failed=0; \
+	$(call top_tally,$(call top_sim_case,$*,51,sim),$*,$(TOP_BUILD)/$*/sim.log); \
+	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+top-verilator:
+	@mkdir -p $(TOP_VERILATOR_DIR)
+	@echo "top: building the testbench in Verilator"
+	@start=$$(date +%s); \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TOP_VERILATOR_FLAGS) $(TOP_TB) --top-module hnl_top_tb \
+	  -Mdir $(TOP_VERILATOR_DIR) > $(TOP_VERILATOR_DIR)/build.log 2>&1 || \
+	  { tail -n 40 $(TOP_VERILATOR_DIR)/build.log; exit 1; }; \
+	echo "top: Verilator build took $$(( $$(date +%s) - start )) s"
+
+test-top-verilator: top-verilator
+	@echo "top: generating cases"
+	@$(TOP_GEN) $(TOP_CASES)
+	@passed=0; failed=0; seed=31; \
+	for name in $(TOP_CASES); do \
+	  echo "top $$name: Verilator, seed $$seed"; \
+	  $(call top_tally,$(call top_verilator_case,$$name,$$seed),$$name in Verilator,$(TOP_BUILD)/$$name/verilator.log); \
+	  seed=$$((seed + 1)); \
+	done; \
+	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+test-throughput:
+	@echo "top: generating the throughput case"
+	@$(TOP_GEN) throughput
+	@echo "top throughput: eight cores, 200-cycle latency, 30 % ready stalls, early termination off"
+	@passed=0; failed=0; \
+	$(call top_tally,$(call top_sim_case,throughput,5,sim),throughput,$(TOP_BUILD)/throughput/sim.log); \
+	grep '^throughput:' $(TOP_BUILD)/throughput/sim.log || true; \
+	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
