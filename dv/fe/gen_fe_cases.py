@@ -199,7 +199,8 @@ class Case:
 
             received = job["depunctured"][harq_offset:harq_offset + harq_bytes]
             stored = job["stored"][harq_offset:harq_offset + harq_bytes] if job["combine"] else 0
-            combined = np.clip(received + stored, -HARQ_MAX, HARQ_MAX)
+            # Only a sum saturates; without combine the received byte is stored as it came
+            combined = np.clip(received + stored, -HARQ_MAX, HARQ_MAX) if job["combine"] else received
             llr = np.clip(combined, -LLR_MAX, LLR_MAX)
 
             error = self.error_in(job["in_addr"] + in_offset, in_bytes)

@@ -124,7 +124,7 @@ module hnl_fe_datapath
     end
   end
 
-  // Depuncture, add the stored byte, saturate to 8 bits and then to 6
+  // Depuncture, add the stored byte, saturate the sum and then to 6 bits
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       byte_t received;
@@ -134,9 +134,11 @@ module hnl_fe_datapath
       received = s1_group_r.keep[lane] ? byte_t'(s1_in_r[s1_group_r.source[lane]]) : byte_t'(0);
       stored = (s1_group_r.harq_combine && s1_group_r.valid[lane]) ? byte_t'(s1_harq_r[lane]) : byte_t'(0);
       sum = sum_t'(received) + sum_t'(stored);
-      if (sum > HARQ_HIGH) begin
+
+      // Only a sum saturates: without combine the received byte is stored as it came
+      if (s1_group_r.harq_combine && sum > HARQ_HIGH) begin
         clipped = byte_t'(HARQ_HIGH);
-      end else if (sum < HARQ_LOW) begin
+      end else if (s1_group_r.harq_combine && sum < HARQ_LOW) begin
         clipped = byte_t'(HARQ_LOW);
       end else begin
         clipped = byte_t'(sum);
