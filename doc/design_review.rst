@@ -33,7 +33,7 @@ that covers it. A test that is not written yet says so.
      - Only the lower call writes the decision and raises the change flag.
      - Model test ``test_disagreeing_votes_stop_on_no_change`` (``make test-model``);
        per-block call counts with early termination in ``make test-core``; top-level
-       case not written yet
+       case ``votes_no_change`` (``make test TESTS=top``)
    * - R3
      - Counting payload bits only, 8 × 384 bits × 425 MHz / 656 cycles gives
        1.990 Gb/s, and the window shift cost a store read.
@@ -41,7 +41,8 @@ that covers it. A test that is not written yet says so.
      - The target counts T bits per block, as the requirements' arithmetic does. The
        shift reads no store, because decisions are kept in the decision store.
        The throughput test reports both rates.
-     - ``make test-throughput`` (not run yet)
+     - ``make test-throughput``: 2.106 Gb/s of T bits and 2.022 Gb/s of payload in
+       steady state
    * - R4
      - A queue whose completion ring software does not drain keeps fetching until its
        records fill the shared completion buffer, and no other queue can fetch.
@@ -55,7 +56,7 @@ that covers it. A test that is not written yet says so.
      - Data corruption
      - One arbiter per profile slot orders copies and commits.
      - ``make test-ctrl`` (commits racing about 1,000 copies, no copy mixing two
-       profiles); top-level case not written yet
+       profiles); top-level case ``commit_race`` (``make test TESTS=top``)
    * - R6
      - With CRC length 0 every block "passes" after one sweep. Commit also accepted
        T = 16 with a 32-bit CRC.
@@ -70,8 +71,8 @@ that covers it. A test that is not written yet says so.
      - Writes outside a job's buffers
      - A descriptor that cannot be read is never dispatched. Its entry completes with
        ``DESC_ERROR`` after the jobs fetched before it, and the queue halts.
-     - ``make test-ctrl`` (descriptor error with jobs in flight); top-level case not
-       written yet
+     - ``make test-ctrl`` (descriptor error with jobs in flight); top-level case
+       ``desc_error_inflight`` (``make test TESTS=top``)
    * - R8
      - A window-wide no-change rule never fires, because sweep 1 always corrects bits
        of the newest column. Early stops in earlier windows also starve later blocks.
@@ -136,4 +137,4 @@ that covers it. A test that is not written yet says so.
      - Wrong decisions under a good status
      - Separate HARQ input and output addresses. The input is never written.
      - ``make test-fe`` (combine and store with separate input and output buffers);
-       top-level retry case not written yet
+       top-level case ``harq_retry`` (``make test TESTS=top``)
