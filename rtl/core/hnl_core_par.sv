@@ -42,6 +42,10 @@ module hnl_core_par
   logic engine_pop;
   logic fifo_ready;
 
+  // Front-end writes after the register slice
+  logic wr_valid;
+  hnl_par_write_t wr;
+
   logic enable;
   logic [PAR_ADDR_W-1:0] address;
   logic [PAR_WORD_W-1:0] rd_data;
@@ -61,13 +65,28 @@ module hnl_core_par
       .o_data (queue_head)
   );
 
+  // Take front-end writes into a register slice, so that the ready seen by the
+  // front end comes from a flop and not from this memory's arbitration.
+  hnl_sync_fifo #(
+      .DEPTH(PAR_WRITE_SLICE_DEPTH),
+      .WIDTH($bits(hnl_par_write_t))
+  ) u_write_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_wr_valid),
+      .o_ready(o_wr_ready),
+      .i_data (i_wr),
+      .o_valid(wr_valid),
+      .i_ready(!read),
+      .o_data (wr)
+  );
+
   // Read a word whenever the beat FIFO has room, and let writes use the rest
   assign queue_pop = !active_r && queue_valid;
   assign read = active_r && (pending_r < PENDING_W'(PAR_FIFO_DEPTH));
   assign engine_pop = o_par_valid && i_par_ready;
-  assign o_wr_ready = !read;
-  assign enable = (read || i_wr_valid) && i_mem_en;
-  assign address = read ? addr_r : i_wr.addr;
+  assign enable = (read || wr_valid) && i_mem_en;
+  assign address = read ? addr_r : wr.addr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -103,7 +122,7 @@ module hnl_core_par
       .i_en(enable),
       .i_we(!read),
       .i_addr(address),
-      .i_wr_data(i_wr.data),
+      .i_wr_data(wr.data),
       .o_rd_data(rd_data)
   );
 
@@ -142,11 +161,11 @@ module hnl_core_par
 
   a_address_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (read || i_wr_valid) |-> int'(address) < PAR_WORDS_PER_CORE)
+      (read || wr_valid) |-> int'(address) < PAR_WORDS_PER_CORE)
   else $error("%m: parity word %0d past the store", address);
 
   a_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (read || i_wr_valid) |-> i_mem_en)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (read || wr_valid) |-> i_mem_en)
   else $error("%m: access while memories are disabled");
 
 endmodule

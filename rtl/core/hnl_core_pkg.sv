@@ -22,6 +22,7 @@ package hnl_core_pkg;
   // Queues between the call issue, the engine and the write path
   localparam int IN_FIFO_DEPTH = 8;
   localparam int PAR_FIFO_DEPTH = 4;
+  localparam int PAR_WRITE_SLICE_DEPTH = 2;
   localparam int CALL_FIFO_DEPTH = 2;
   localparam int DELAY_DEPTH = 32;
   localparam int WRITE_TAGS = 8;
