@@ -37,12 +37,79 @@ SYNTH_LIBS := \
 	$(SYNTH_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
 	$(foreach cell,$(filter fake%,$(MACRO_CELLS)),$(SYNTH_LIB_DIR)/$(cell).lib)
 
-# $(call synth_run,TOP,FILELIST,OUTPUT_DIR)
-synth_run = mkdir -p $(3) && rm -f $(3)/run.json && \
-	$(SYNTH) --run-record $(3)/run.json tools/synth.tcl $(1) $(2) $(3) syn/constraints.sdc \
-		$(JOBS) $(SYNTH_LIBS) && \
+# Summary checks of each run, set by the caller
+SYNTH_SUMMARY_FLAGS ?=
+
+# The synthesis log goes to the output folder, and the run passes only if its
+# record ends in pass and the summary finds every section and no miss.
+# $(call synth_run,TOP,FILELIST,OUTPUT_DIR[,STAGES_DIR])
+synth_run = mkdir -p $(3) && rm -f $(3)/run.json $(3)/report.txt && \
+	{ $(SYNTH) --run-record $(3)/run.json tools/synth.tcl $(1) $(2) $(3) syn/constraints.sdc \
+		$(JOBS) $(or $(4),-) $(SYNTH_LIBS) > $(3)/synth.log 2>&1 || true; } && \
+	python3 tools/synth_report.py --top $(1) --output-dir $(3) $(SYNTH_SUMMARY_FLAGS)
+
+# Equivalence reference: the RTL as word-level cells, macros and the clock
+# gate cell kept as library cells
+# $(call eq_reference,TOP,FILELIST,OUTPUT_FILE)
+eq_reference = mkdir -p $(dir $(3)) && rm -f $(3).run.json && \
+	$(SYNTH) --run-record $(3).run.json ref --top $(1) -D HNL_ASIC_MACROS -f $(2) \
+		$(foreach lib,$(SYNTH_LIBS),--lib $(lib)) --findings $(3).findings -o $(3) && \
 	python3 -c 'import json, sys; record = json.load(open(sys.argv[1])); \
-	sys.exit(0 if record["end"] == "pass" and record["exit_code"] == 0 else 1)' $(3)/run.json && \
-	python3 -c 'import sys; words = open(sys.argv[1]).read().split(); \
-	slack = float(words[words.index("slack") + 1]); print("worst setup slack", slack, "ps"); \
-	sys.exit(0 if slack >= 0 else 1)' $(3)/worst_slack.rpt
+	sys.exit(0 if record["end"] == "pass" and record["exit_code"] == 0 else 1)' $(3).run.json
+
+# Equivalence of a netlist with the reference; only exit code 0 passes
+EQCHECK := eqcheck
+# $(call eq_run,TOP,REFERENCE,NETLIST,STAGES_DIR,WORK_DIR)
+eq_run = python3 tools/eqcheck_run.py --top $(1) --reference $(2) --netlist $(3) \
+	--stages $(4) --work-dir $(5) --clock i_clk --threads $(JOBS) --eqcheck $(EQCHECK) \
+	$(foreach lib,$(SYNTH_LIBS),--lib $(lib))
+
+# Layout: the stock OpenROAD flow, with laypnr taking openroad's place. The
+# flow's own make must not see this make's flags or job server. A hook at
+# the start of each step has the port clock of the constraints follow the
+# tree's latency, so port budgets count from the clock at the registers; the
+# flow's own switch for this is cleared with the other variables of a step.
+PNR_EXE := $(shell command -v laypnr)
+PNR_HOOK := $(abspath tools/pnr_align_clocks.tcl)
+PNR_HOOK_STEPS := FLOORPLAN GLOBAL_PLACE_SKIP_IO IO_PLACEMENT GLOBAL_PLACE RESIZE \
+	DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FILLCELL \
+	DENSITY_FILL FINAL_REPORT SIGNOFF
+PNR_TOOL_VARIABLES := $(foreach step,$(PNR_HOOK_STEPS),PRE_$(step)_TCL=$(PNR_HOOK)) \
+	PRE_MACRO_PLACE_TCL=$(abspath tools/pnr_macro_halo.tcl)
+# $(call pnr_run,CONFIG,WORK_DIR,TARGETS,VARIABLES)
+pnr_run = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES \
+	make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
+		OPENROAD_EXE=$(PNR_EXE) $(PNR_TOOL_VARIABLES) $(4) $(3)
+
+# Mutant proofs: synthesis whose run record must end in pass, with timing not
+# judged, and equivalence of two netlists of one top. The inputs go one folder
+# below the working folder as real files, and only exit code 0 passes.
+EQ_PAIR_WALL ?= 1800
+EQ_PAIR_strict := --paired
+EQ_PAIR_reset := --mode reset --reset i_rst_n=0 --reset-cycles 1
+# $(call synth_proof_run,TOP,FILELIST,OUTPUT_DIR)
+synth_proof_run = mkdir -p $(3) && rm -f $(3)/run.json && \
+	{ $(SYNTH) --run-record $(3)/run.json tools/synth.tcl $(1) $(2) $(3) syn/constraints.sdc \
+		$(JOBS) - $(SYNTH_LIBS) > $(3)/synth.log 2>&1 || true; } && \
+	python3 -c 'import json, sys; record = json.load(open(sys.argv[1])); print(record["native"]); \
+	sys.exit(0 if record["end"] == "pass" and record["exit_code"] == 0 else 1)' $(3)/run.json
+# $(call synth_boxed_run,TOP,FILELIST,OUTPUT_DIR,MODULES) keeps the modules as
+# black boxes and adds their ports to the netlist, so that a check compares
+# them at their pins
+synth_boxed_run = mkdir -p $(3) && rm -f $(3)/run.json $(3)/ref.run.json && \
+	$(SYNTH) --run-record $(3)/run.json --top $(1) -D HNL_ASIC_MACROS -f $(2) \
+		$(foreach lib,$(SYNTH_LIBS),--lib $(lib)) --sdc syn/constraints.sdc \
+		$(foreach module,$(4),--blackbox $(module)) -o $(3)/body.v > $(3)/synth.log 2>&1 && \
+	$(SYNTH) --run-record $(3)/ref.run.json ref --top $(1) -D HNL_ASIC_MACROS -f $(2) \
+		$(foreach lib,$(SYNTH_LIBS),--lib $(lib)) $(foreach module,$(4),--blackbox $(module)) \
+		-o $(3)/ref.v > $(3)/ref.log 2>&1 && \
+	python3 -c 'import json, sys; records = [json.load(open(path)) for path in sys.argv[1:]]; \
+	print(records[0]["native"]); \
+	sys.exit(0 if all(r["end"] == "pass" and r["exit_code"] == 0 for r in records) else 1)' \
+		$(3)/run.json $(3)/ref.run.json && \
+	cat $(3)/body.v $(3)/ref.v.boxes > $(3)/$(1).v
+# $(call eq_pair_run,TOP,GOLDEN_NETLIST,CANDIDATE_NETLIST,WORK_DIR,strict|reset)
+eq_pair_run = rm -rf $(4) && mkdir -p $(4)/in && cp $(2) $(4)/in/golden.v && cp $(3) $(4)/in/candidate.v && \
+	cd $(4) && $(EQCHECK) in/golden.v in/candidate.v --top $(1) $(EQ_PAIR_$(5)) --clock i_clk \
+		$(foreach lib,$(SYNTH_LIBS),--lib $(lib)) --threads $(JOBS) --wall $(EQ_PAIR_WALL) \
+		--report report.json --log eqcheck.log

@@ -1,9 +1,10 @@
 # Full-size synthesis of one build
 
-# Take the top, file list, output folder, SDC and thread count, then the
-# Liberty files with the standard cells first, because the first sets the units
-lassign $argv top file_list output_dir sdc_file threads
-set libraries [lrange $argv 5 end]
+# Take the top, file list, output folder, SDC, thread count and stages
+# folder ("-" for none), then the Liberty files with the standard cells
+# first, because the first sets the units
+lassign $argv top file_list output_dir sdc_file threads stages_dir
+set libraries [lrange $argv 6 end]
 
 # Expand a file list and the lists it names
 set include_dirs {}
@@ -52,7 +53,12 @@ read_rtl -top $top -define HNL_ASIC_MACROS {*}$include_options {*}$sources
 link_design $top
 read_sdc $sdc_file
 
-synthesize
+# Keep the inner stages only where an equivalence check will read them
+if {$stages_dir eq "-"} {
+  synthesize
+} else {
+  synthesize -stages $stages_dir
+}
 
 # Write the netlist and reports
 write_netlist $output_dir/$top.v
@@ -60,10 +66,19 @@ report_design_area > $output_dir/area.rpt
 report_cell_usage > $output_dir/cells.rpt
 report_memories > $output_dir/memories.rpt
 report_checks -path_count 20 > $output_dir/timing.rpt
+report_estimate -path_count 4 > $output_dir/estimate.rpt
 report_worst_slack -max > $output_dir/worst_slack.rpt
-report_wns > $output_dir/wns.rpt
-report_tns > $output_dir/tns.rpt
+
+# List flops and macros, a line each, for the run summary
+set registers [all_registers -cells -edge_triggered]
+set channel [open $output_dir/instances.txt w]
+foreach cell $registers {
+  puts $channel "flop [get_property $cell ref_name] [get_full_name $cell]"
+}
+foreach cell [get_cells -filter "ref_name =~ fake*"] {
+  puts $channel "macro [get_property $cell ref_name] [get_full_name $cell]"
+}
+close $channel
+
 report_worst_slack -max
-report_wns
-report_tns
 report_design_area
