@@ -11,11 +11,17 @@ set output_delay_min 0
 
 create_clock -name clk -period $clock_period [get_ports i_clk]
 
+# Time the ports against a virtual clock of the same period. The port budgets
+# count from the clock edge at the registers, because the neighbours in the
+# chip sit on the same balanced tree. Against the clock port itself, the
+# minimum delays would ask for the tree's whole latency in hold buffers.
+create_clock -name clk_ports -period $clock_period
+
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_input_delay -max $input_delay_max -clock clk_ports $data_inputs
+set_input_delay -min $input_delay_min -clock clk_ports $data_inputs
+set_output_delay -max $output_delay_max -clock clk_ports [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_ports [all_outputs]
 
 # Port environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -1,0 +1,40 @@
+# Full-size synthesis, outside CI
+
+SYNTH_DIR := build/syn
+
+# File list of each build. Units without a list of their own are read from
+# the top's list.
+SYNTH_TOP := hnl_scpcc_top
+SYNTH_CONTROL_UNITS := hnl_regs hnl_profile_store hnl_job_mgr hnl_power_ctrl
+SYNTH_UNITS := hnl_engine hnl_core hnl_dma hnl_front_end hnl_encoder $(SYNTH_CONTROL_UNITS)
+
+SYNTH_LIST_hnl_scpcc_top := rtl/hnl_scpcc_top.f
+SYNTH_LIST_hnl_core := rtl/hnl_core.f
+SYNTH_LIST_hnl_engine := rtl/engine/hnl_engine.f
+SYNTH_LIST_hnl_dma := rtl/dma/hnl_dma.f
+SYNTH_LIST_hnl_front_end := rtl/fe/hnl_fe.f
+SYNTH_LIST_hnl_encoder := rtl/enc/hnl_enc.f
+$(foreach unit,$(SYNTH_CONTROL_UNITS),$(eval SYNTH_LIST_$(unit) := rtl/hnl_scpcc_top.f))
+
+# Builds to run: top names, or "units" for every unit
+SYNTH_TOPS ?= $(SYNTH_TOP)
+synth_selected = $(patsubst units,$(SYNTH_UNITS),$(SYNTH_TOPS))
+
+# Each core instance must hold the macros that the architecture guide budgets
+SYNTH_SUMMARY_FLAGS := --core-top hnl_core --core-prefix g_core --macros-per-core 53
+
+.PHONY: synth
+
+# Run every selected build, then fail if any run failed
+synth:
+	@failed=""; \
+	$(foreach top,$(synth_selected),$(if $(SYNTH_LIST_$(top)),\
+	echo "synth $(top): started"; \
+	if $(call synth_run,$(top),$(SYNTH_LIST_$(top)),$(SYNTH_DIR)/$(top)); then \
+	  echo "synth $(top): pass (report in $(SYNTH_DIR)/$(top)/report.txt)"; \
+	else \
+	  echo "synth $(top): FAIL (log in $(SYNTH_DIR)/$(top)/synth.log)"; \
+	  failed="$$failed $(top)"; \
+	fi;,\
+	echo "synth $(top): no such build"; failed="$$failed $(top)";)) \
+	if [ -n "$$failed" ]; then echo "synth failed:$$failed"; exit 1; fi
