@@ -759,6 +759,15 @@ module tb_ctrl_profile;
     u_axil.read_check(REG_SH_PUNCT, 32'h0000_003F);
     u_axil.write_check(REG_SH_CRC_POLY, 32'h04C1_1DB7);
     u_axil.read_check(REG_SH_CRC_POLY, 32'h04C1_1DB7);
+
+    // Keep the two keep masks apart, also under a partial write
+    u_axil.write_check(REG_SH_PUNCT_MASK0, 32'hA5C3_0F96);
+    u_axil.write_check(REG_SH_PUNCT_MASK1, 32'h3C5A_E187);
+    u_axil.read_check(REG_SH_PUNCT_MASK0, 32'hA5C3_0F96);
+    u_axil.read_check(REG_SH_PUNCT_MASK1, 32'h3C5A_E187);
+    u_axil.write_check(REG_SH_PUNCT_MASK1, 32'h0000_7E00, AXI_RESP_OKAY, 4'b0010);
+    u_axil.read_check(REG_SH_PUNCT_MASK1, 32'h3C5A_7E87);
+    u_axil.read_check(REG_SH_PUNCT_MASK0, 32'hA5C3_0F96);
     u_axil.write_check(REG_SH_TAPS_BASE + 16'h0C, 32'hFFFF_FFFF);
     u_axil.read_check(REG_SH_TAPS_BASE + 16'h0C, 32'h0000_3F3F);
     u_axil.write_check(REG_SH_TAPS_BASE + 16'h18, 32'hFFFF_FFFF);

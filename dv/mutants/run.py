@@ -307,6 +307,9 @@ def main():
         if status == "survived" and row["id"] in waivers:
             say(f"mutants: {where} survived, waived: {waivers[row['id']]}")
             continue
+        if status == "survived" and row["status"] == "equivalent":
+            say(f"mutants: {where} survived, proved equivalent: {row['note']}")
+            continue
         failures.append(f"{where}: {status}{': ' + detail if detail else ''}")
 
     say(f"mutants: {counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived, "
