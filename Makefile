@@ -17,8 +17,6 @@ BUILDS += hnl_encoder:rtl/enc/hnl_enc.f
 BUILDS += hnl_core:rtl/hnl_core.f
 BUILDS += hnl_scpcc_top:rtl/hnl_scpcc_top.f
 
-# Builds for make synth, full size and outside CI
-SYNTH_BUILDS ?= $(BUILDS)
 
 # Simulation models of the PDK macros. The macro view defines HNL_ASIC_MACROS
 # and reads these, while synthesis takes the macros from their Liberty.
@@ -50,22 +48,31 @@ KNOWN_ISSUES := dv/known_issues.txt
 
 include tools/flow.mk
 include $(sort $(wildcard dv/*/test.mk))
+include dv/model/study.mk syn/synth.mk pnr/pnr.mk
 
 .PHONY: ci lint test elab synth clean help list-tests run-tests FORCE
 
 help:
-	@echo "make ci       lint, elab and test, as CI runs them"
+	@echo "make ci       lint, elab, mutants and test, as CI runs them"
 	@echo "make lint     Verilator and slang on every build, both views"
 	@echo "make elab     synthesis elaboration check on every build, both views"
 	@echo "make test     every test in TESTS (TESTS='a b' for some)"
-	@echo "make synth    full-size synthesis of SYNTH_BUILDS at the slow corner"
+	@echo "make synth    full-size synthesis at the slow corner (SYNTH_TOPS=units for each unit)"
+	@echo "make pnr      layout of one core at both corners, with the equivalence check"
+	@echo "make study-fixed, make study-et: the model studies"
 	@echo "make list-tests, make clean"
 
-# Run all three checks even after a failure, and fail at the end
+# Units whose share of the mutant table runs in CI: each joined when its own tests passed
+MUTANT_UNITS := engine core ctrl dma fe enc
+
+# Run every check even after a failure, and fail at the end. The tests run last, so
+# their closing count is the last line.
 ci:
 	@status=0; \
 	$(MAKE) lint || status=1; \
 	$(MAKE) elab || status=1; \
+	$(MAKE) mutants || status=1; \
+	$(MAKE) mutant-proofs || status=1; \
 	$(MAKE) test || status=1; \
 	exit $$status
 
@@ -115,14 +122,6 @@ elab:
 	  done; \
 	done; \
 	[ $$failed -eq 0 ]
-
-synth:
-	@for build in $(SYNTH_BUILDS); do \
-	  top=$${build%%:*}; list=$${build#*:}; \
-	  echo "synth $$top: started"; \
-	  $(call synth_run,$$top,$$list,$(BUILD_DIR)/synth/$$top); \
-	  echo "synth $$top: netlist and reports in $(BUILD_DIR)/synth/$$top"; \
-	done
 
 list-tests:
 	@for name in $(TESTS); do echo $$name; done
