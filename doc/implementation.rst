@@ -300,14 +300,28 @@ nets, almost all on M4 at those pins. The halo is therefore 10 µm.
      - Target
      - Measured
      - Result
-@PNR_ROWS@
+   * - Layout of ``hnl_core`` at WC and BC
+     - every net routed, no DRC violation, no negative slack
+     - not finished
+     - not run to the end
 
 Equivalence
 ~~~~~~~~~~~
 
-@EQ_TEXT@
+The equivalence check of the routed netlist against the RTL runs at the end of
+``make pnr``. It has not run, because no layout has finished.
 
 What was not run
 ----------------
 
-@NOT_RUN@
+- No layout of ``hnl_core`` has finished at both corners. The first attempt, with
+  a 2 µm macro halo, ended with router DRC violations and unrouted nets, and the
+  run with the 10 µm halo had not finished when this page was written. No
+  post-layout timing, DRC or equivalence figure is claimed.
+- The full-size top and the core miss the macro budget (82 macros per core
+  against 53).
+- The timing report's ideal-clock slack is negative in ``hnl_core``
+  (-276 ps, ``make synth SYNTH_TOPS=hnl_core``, on the slot's length check into
+  ``parity_bytes_r``); the synthesis tool's layout estimate meets the clock.
+- The gate-level simulation of a synthesized netlist from unknown values has not
+  been run.
