@@ -53,7 +53,8 @@ synth_run = mkdir -p $(3) && rm -f $(3)/run.json $(3)/report.txt && \
 # $(call eq_reference,TOP,FILELIST,OUTPUT_FILE)
 eq_reference = mkdir -p $(dir $(3)) && rm -f $(3).run.json && \
 	$(SYNTH) --run-record $(3).run.json ref --top $(1) -D HNL_ASIC_MACROS -f $(2) \
-		$(foreach lib,$(SYNTH_LIBS),--lib $(lib)) --findings $(3).findings -o $(3) && \
+		$(foreach lib,$(SYNTH_LIBS),--lib $(lib)) --findings $(3).findings -o $(3) \
+		> $(3).log 2>&1 && \
 	python3 -c 'import json, sys; record = json.load(open(sys.argv[1])); \
 	sys.exit(0 if record["end"] == "pass" and record["exit_code"] == 0 else 1)' $(3).run.json
 
