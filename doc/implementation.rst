@@ -3,10 +3,10 @@ Implementation
 
 The subsystem is synthesized at full size, with eight cores and every macro,
 at the ASAP7 slow corner (SS, RVT cells) and one 425 MHz clock (2,353 ps).
-Layout runs on one decoder core (``hnl_core``), the largest build that the
-layout flow takes whole on an 8-core machine with 24 GB of memory, at the slow
-(WC) and fast (BC) corners. Each figure on this page names the make target
-that measured it.
+Layout runs on single units at the slow (WC) and fast (BC) corners: the
+threshold engine (``hnl_engine``), which passes, and one decoder core
+(``hnl_core``), which the router does not close yet. Each figure on this page
+names the make target that measured it.
 
 Running the flow
 ----------------
@@ -267,9 +267,11 @@ Layout
 ``make pnr`` hands the synthesized netlist to the stock OpenROAD-flow-scripts
 flow for the asap7 platform through ``SYNTH_NETLIST_FILES``, with
 ``pnr/config.mk`` and the same constraints. The flow's own timing runs at
-WC, and sign-off times the extracted layout at WC and BC. Layout covers one
-core rather than a one-core top, because ``NUM_CORES`` is a constant of
-``hnl_pkg`` and no build of the top with one core exists.
+WC, and sign-off times the extracted layout at WC and BC. Layout covers
+single units rather than a top with one core, because ``NUM_CORES`` is a
+constant of ``hnl_pkg`` and no build of the top with one core exists.
+``hnl_core`` is the default build and ``hnl_engine`` the largest unit without
+macros.
 
 .. list-table:: Settings (``pnr/config.mk``)
    :header-rows: 1
@@ -284,44 +286,95 @@ core rather than a one-core top, because ``NUM_CORES`` is a constant of
    * - Placement density
      - 0.60
    * - Macro halo
-     - 10 µm each side
+     - 10 µm on every side of every macro
    * - Empty GDS cells allowed
      - ``fake.*``
 
-A first layout with a 2 µm halo placed register files 2.4 µm apart with their
-pins facing, and the router ended with 4,709 DRC violations and unrouted
-nets, almost all on M4 at those pins. The halo is therefore 10 µm.
+The halo comes from layouts of ``hnl_core`` that did not route. With a 2 µm
+halo the macro placer put register files 2.4 µm apart, and without the full
+halo on every side 0.3 µm apart, with their pins facing. With 20 µm between
+macros the router still leaves thousands of violations, nearly all on M4 at
+the pins of the ``fakeregfile_128x64`` macros. The macro's own M4 blockage
+stops 0.1 µm short of its edges, and the router runs wires into that strip
+and onto the macro's power stripes. A routing blockage over that strip made
+it worse (16,370 violations, against pin wires beside it), and is not used.
 
-.. list-table:: Layout of ``hnl_core`` (``make pnr``)
+.. list-table:: Layout results (``make pnr``, ``make pnr PNR_TOP=hnl_engine``)
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 34 18 24 24
 
    * - Figure
      - Target
-     - Measured
-     - Result
-   * - Layout of ``hnl_core`` at WC and BC
-     - every net routed, no DRC violation, no negative slack
-     - not finished
-     - not run to the end
+     - ``hnl_engine``
+     - ``hnl_core``
+   * - Instances
+     - none
+     - 167,600
+     - 278,405 before layout
+   * - Cell area (µm²)
+     - none
+     - 21,235
+     - 57,099 before layout
+   * - Die (µm)
+     - none
+     - 284 × 284
+     - 443 × 443
+   * - Unrouted nets
+     - 0
+     - 0
+     - not counted: the router stopped
+   * - Router DRC violations
+     - 0
+     - 0
+     - missed: 4,042
+   * - Setup slack at WC (ps)
+     - ≥ 0
+     - 649
+     - not timed
+   * - Hold slack at WC (ps)
+     - ≥ 0
+     - 42
+     - not timed
+   * - Setup slack at BC (ps)
+     - ≥ 0
+     - 1,055
+     - not timed
+   * - Hold slack at BC (ps)
+     - ≥ 0
+     - 21
+     - not timed
+   * - Routed netlist against the RTL
+     - equivalent
+     - equivalent
+     - not run
+   * - Result
+     - pass
+     - pass
+     - fail
+   * - Run time on 8 cores
+     - none
+     - 23 minutes
+     - 21 minutes to the router's stop
 
 Equivalence
 ~~~~~~~~~~~
 
-The equivalence check of the routed netlist against the RTL runs at the end of
-``make pnr``. It has not run, because no layout has finished.
+``make pnr`` ends with the equivalence check of the routed netlist against the RTL,
+with the stages of its own synthesis run as hints, in mode ``replace`` with
+free registers. The routed ``hnl_engine`` is equivalent to its RTL (``make pnr
+PNR_TOP=hnl_engine``, 3.5 minutes). The synthesized netlist of ``hnl_engine``
+was also proved equal to its RTL without hints. ``hnl_core`` has no routed
+netlist to check, because its extraction stops on 806 shorts left by the
+router.
 
 What was not run
 ----------------
 
-- No layout of ``hnl_core`` has finished at both corners. The first attempt, with
-  a 2 µm macro halo, ended with router DRC violations and unrouted nets, and the
-  run with the 10 µm halo had not finished when this page was written. No
-  post-layout timing, DRC or equivalence figure is claimed.
-- The full-size top and the core miss the macro budget (82 macros per core
-  against 53).
-- The timing report's ideal-clock slack is negative in ``hnl_core``
-  (-276 ps, ``make synth SYNTH_TOPS=hnl_core``, on the slot's length check into
-  ``parity_bytes_r``); the synthesis tool's layout estimate meets the clock.
-- The gate-level simulation of a synthesized netlist from unknown values has not
-  been run.
+- Layout of a top with one core. ``NUM_CORES`` is a constant of ``hnl_pkg``, so
+  the top has no one-core build.
+- Post-layout timing and the equivalence check of ``hnl_core``, whose layout
+  misses on router DRC violations (4,042 at best, ``make pnr``).
+- Equivalence of the full-size netlist, which is too large to prove whole.
+- The full-size top and every core miss the macro budget (82 macros per core
+  against 53, ``make synth``).
+- The gate-level simulation of a synthesized netlist from unknown values.

@@ -18,17 +18,15 @@ export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(LIB_DIR)/$(macro).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-# Keep 10 um around each macro, because two register files that face each
-# other need about 20 um of M5 tracks to turn the 200 pins on each long side.
-# A 2 um halo left 2.4 um channels that the router could not close.
-export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan and placement. Side pins go on M6, over the macros, to keep M4
-# free for the macro pins beside them.
-export IO_PLACER_H = M6
-export IO_PLACER_V = M5
-export CORE_UTILIZATION = 25
+# Keep 10 um around each macro, so that register files whose pins face each
+# other have room to turn the 200 pins on each long side. A 2 um halo left
+# 2.4 um channels.
+export MACRO_PLACE_HALO = 10 10
+
+# Floorplan and placement
+export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60

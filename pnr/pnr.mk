@@ -4,7 +4,7 @@ PNR_DIR := build/pnr
 PNR_SDC := syn/constraints.sdc
 PNR_CORNERS := WC BC
 
-# One core is the largest build that this flow lays out whole
+# One core by default; any build of syn/synth.mk can be named
 PNR_TOP ?= hnl_core
 
 PNR_BUILD = $(PNR_DIR)/$(PNR_TOP)
