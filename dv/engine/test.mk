@@ -7,7 +7,7 @@ ENGINE_BUILD := build/engine
 engine_vectors = python3 dv/engine/gen_vectors.py --out $(ENGINE_BUILD)/$(1)
 engine_cases = +cases=$(ENGINE_BUILD)/$(1)/cases.txt
 
-TESTS += engine engine_poppy
+TESTS += engine engine_sim
 
 # Build the simulation without C++ optimization: the compile takes most of this
 # test's time, and the run itself stays near a second.
@@ -20,13 +20,13 @@ engine_CMD = $(call engine_vectors,vectors_verilator) && \
 	$(ENGINE_BUILD)/verilator/Vtb +verilator+seed+11 +verilator+error+limit+1000 \
 		$(call engine_cases,vectors_verilator)
 
-engine_poppy_CMD = $(call engine_vectors,vectors_poppy) && \
-	$(call sim_run,$(ENGINE_TB) $(call sim_random_state,3,hnl_engine),tb,12,$(call engine_cases,vectors_poppy))
+engine_sim_CMD = $(call engine_vectors,vectors_sim) && \
+	$(call sim_run,$(ENGINE_TB) $(call sim_random_state,3,hnl_engine),tb,12,$(call engine_cases,vectors_sim))
 
-.PHONY: test-engine test-engine-poppy
+.PHONY: test-engine test-engine-sim
 
 test-engine:
 	$(engine_CMD)
 
-test-engine-poppy:
-	$(engine_poppy_CMD)
+test-engine-sim:
+	$(engine_sim_CMD)
