@@ -79,6 +79,11 @@ module hnl_core
   hnl_load_req_t [NUM_SLOTS-1:0] load;
   logic [NUM_SLOTS-1:0] load_ready;
   logic [NUM_SLOTS-1:0] load_done;
+  logic [NUM_SLOTS-1:0] load_error;
+  logic [NUM_SLOTS-1:0] load_arrived;
+  logic [NUM_SLOTS-1:0] load_wait_r;
+  logic [NUM_SLOTS-1:0] load_error_r;
+  logic par_writes_idle;
   logic [NUM_SLOTS-1:0] call_valid;
   hnl_call_t [NUM_SLOTS-1:0] call;
   logic [NUM_SLOTS-1:0] call_grant;
@@ -199,7 +204,7 @@ module hnl_core
         .o_load(load[slot]),
         .i_load_ready(load_ready[slot]),
         .i_load_done(load_done[slot]),
-        .i_load_error(i_load_done_error),
+        .i_load_error(load_error[slot]),
         .o_call_valid(call_valid[slot]),
         .o_call(call[slot]),
         .i_call_grant(call_grant[slot]),
@@ -248,7 +253,23 @@ module hnl_core
         .o_output_bits(output_rd_bits[slot])
     );
 
-    assign load_done[slot] = i_load_done_valid && (i_load_done_slot == 1'(slot));
+    // Hold a load's end until its last parity words have left the write slice, so that
+    // no call reads a parity word that is still on its way into the store.
+    assign load_arrived[slot] = i_load_done_valid && (i_load_done_slot == 1'(slot));
+    assign load_done[slot] = (load_arrived[slot] || load_wait_r[slot]) && par_writes_idle;
+    assign load_error[slot] = load_wait_r[slot] ? load_error_r[slot] : i_load_done_error;
+
+    always_ff @(posedge core_clk) begin
+      if (!i_rst_n) begin
+        load_wait_r[slot]  <= 1'b0;
+        load_error_r[slot] <= 1'b0;
+      end else if (load_done[slot]) begin
+        load_wait_r[slot] <= 1'b0;
+      end else if (load_arrived[slot]) begin
+        load_wait_r[slot]  <= 1'b1;
+        load_error_r[slot] <= i_load_done_error;
+      end
+    end
   end
 
   // Channel hard decisions of loaded rows
@@ -359,7 +380,8 @@ module hnl_core
       .i_par_ready(par_ready),
       .i_wr_valid(i_par_wr_valid),
       .i_wr(i_par_wr),
-      .o_wr_ready(o_par_wr_ready)
+      .o_wr_ready(o_par_wr_ready),
+      .o_wr_idle(par_writes_idle)
   );
 
   // Threshold engine
@@ -495,6 +517,11 @@ module hnl_core
   assert property (@(posedge core_clk) disable iff (!i_rst_n)
       i_sys_wr_valid |-> slot_busy[i_sys_wr.slot])
   else $error("%m: store write for an idle slot");
+
+  a_load_end_once :
+  assert property (@(posedge core_clk) disable iff (!i_rst_n)
+      (load_arrived & load_wait_r) == '0)
+  else $error("%m: a load ended while the previous end still waited");
 
   a_load_done_expected :
   assert property (@(posedge core_clk) disable iff (!i_rst_n)

@@ -21,7 +21,8 @@ module hnl_core_par
     // Front end writes
     input  logic           i_wr_valid,
     input  hnl_par_write_t i_wr,
-    output logic           o_wr_ready
+    output logic           o_wr_ready,
+    output logic           o_wr_idle
 );
 
   localparam int PENDING_W = $clog2(PAR_FIFO_DEPTH + 1);
@@ -85,6 +86,7 @@ module hnl_core_par
   assign queue_pop = !active_r && queue_valid;
   assign read = active_r && (pending_r < PENDING_W'(PAR_FIFO_DEPTH));
   assign engine_pop = o_par_valid && i_par_ready;
+  assign o_wr_idle = !wr_valid && !i_wr_valid;
   assign enable = (read || wr_valid) && i_mem_en;
   assign address = read ? addr_r : wr.addr;
 
