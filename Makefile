@@ -16,6 +16,7 @@ BUILDS += hnl_front_end:rtl/fe/hnl_fe.f
 BUILDS += hnl_encoder:rtl/enc/hnl_enc.f
 BUILDS += hnl_core:rtl/hnl_core.f
 BUILDS += hnl_scpcc_top:rtl/hnl_scpcc_top.f
+BUILDS += hnl_scpcc_top_1core:lint/hnl_scpcc_top_1core.f
 
 
 # Simulation models of the PDK macros. The macro view defines HNL_ASIC_MACROS

@@ -4,7 +4,9 @@ module hnl_scpcc_top
   import hnl_pkg::*;
   import hnl_ctrl_pkg::*;
   import hnl_dma_pkg::*;
-(
+#(
+    parameter int NUM_CORES_P = NUM_CORES
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -64,7 +66,10 @@ module hnl_scpcc_top
     output logic [NUM_QUEUES-1:0] o_irq
 );
 
-  localparam int ENC_COPY_CLIENT = SLOT_UNITS;
+  // Decode slots, then the encoder as the last profile copy client
+  localparam int CORE_SLOTS = NUM_CORES_P * NUM_SLOTS;
+  localparam int COPY_CLIENTS = CORE_SLOTS + 1;
+  localparam int ENC_COPY_CLIENT = CORE_SLOTS;
   localparam int RD_DESC = int'(RD_CLIENT_DESC);
   localparam int RD_FE_INPUT = int'(RD_CLIENT_FE_INPUT);
   localparam int RD_FE_HARQ = int'(RD_CLIENT_FE_HARQ);
@@ -94,16 +99,16 @@ module hnl_scpcc_top
   // Status
   logic                  jm_busy;
   logic                  jm_enc_busy;
-  logic [SLOT_UNITS-1:0] slot_busy;
+  logic [CORE_SLOTS-1:0] slot_busy;
 
   // Profile copies
-  logic           [NUM_COPY_CLIENTS-1:0] copy_req_valid;
-  hnl_copy_req_t  [NUM_COPY_CLIENTS-1:0] copy_req;
-  logic           [NUM_COPY_CLIENTS-1:0] copy_req_ready;
-  logic           [NUM_COPY_CLIENTS-1:0] copy_head_valid;
-  hnl_copy_head_t                        copy_head;
-  logic           [NUM_COPY_CLIENTS-1:0] copy_perm_valid;
-  hnl_copy_perm_t                        copy_perm;
+  logic           [COPY_CLIENTS-1:0] copy_req_valid;
+  hnl_copy_req_t  [COPY_CLIENTS-1:0] copy_req;
+  logic           [COPY_CLIENTS-1:0] copy_req_ready;
+  logic           [COPY_CLIENTS-1:0] copy_head_valid;
+  hnl_copy_head_t                    copy_head;
+  logic           [COPY_CLIENTS-1:0] copy_perm_valid;
+  hnl_copy_perm_t                    copy_perm;
   // The profile store answers PROFILE_VALID itself, and the idle flags serve unit testbenches.
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [    NUM_PROFILES-1:0] profile_valid;
@@ -112,13 +117,13 @@ module hnl_scpcc_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Dispatch and completion
-  logic            [SLOT_UNITS-1:0] slot_free;
-  logic            [SLOT_UNITS-1:0] dispatch_valid;
+  logic            [CORE_SLOTS-1:0] slot_free;
+  logic            [CORE_SLOTS-1:0] dispatch_valid;
   hnl_job_t                         dispatch_job;
-  logic            [SLOT_UNITS-1:0] done_valid;
-  hnl_job_result_t [SLOT_UNITS-1:0] done_result;
-  logic            [SLOT_UNITS-1:0] done_ready;
-  hnl_stop_e       [SLOT_UNITS-1:0] slot_stop;
+  logic            [CORE_SLOTS-1:0] done_valid;
+  hnl_job_result_t [CORE_SLOTS-1:0] done_result;
+  logic            [CORE_SLOTS-1:0] done_ready;
+  hnl_stop_e       [CORE_SLOTS-1:0] slot_stop;
   logic                             enc_free;
   logic                             enc_dispatch_valid;
   logic                             enc_done_valid;
@@ -127,12 +132,12 @@ module hnl_scpcc_top
   hnl_stop_e                        enc_stop;
 
   // Power
-  logic [NUM_CORES-1:0] core_busy;
-  logic [NUM_CORES-1:0] core_wake;
-  logic [NUM_CORES-1:0] core_awake;
-  logic [NUM_CORES-1:0] core_waking;
-  logic [NUM_CORES-1:0] core_clk_en;
-  logic [NUM_CORES-1:0] core_mem_en;
+  logic [NUM_CORES_P-1:0] core_busy;
+  logic [NUM_CORES_P-1:0] core_wake;
+  logic [NUM_CORES_P-1:0] core_awake;
+  logic [NUM_CORES_P-1:0] core_waking;
+  logic [NUM_CORES_P-1:0] core_clk_en;
+  logic [NUM_CORES_P-1:0] core_mem_en;
 
   // Bounds table
   logic                bounds_wr_valid;
@@ -159,34 +164,36 @@ module hnl_scpcc_top
   hnl_dma_wresp_t wr_resp      [NUM_WR_DIRECT];
 
   // Block output, one port per core
-  logic           blk_req_valid [NUM_CORES];
-  logic           blk_req_ready [NUM_CORES];
-  hnl_dma_wreq_t  blk_req       [NUM_CORES];
-  logic           blk_data_valid[NUM_CORES];
-  logic           blk_data_ready[NUM_CORES];
-  hnl_dma_wdata_t blk_data      [NUM_CORES];
-  logic           blk_resp_valid[NUM_CORES];
-  hnl_dma_wresp_t blk_resp      [NUM_CORES];
+  logic           blk_req_valid [NUM_CORES_P];
+  logic           blk_req_ready [NUM_CORES_P];
+  hnl_dma_wreq_t  blk_req       [NUM_CORES_P];
+  logic           blk_data_valid[NUM_CORES_P];
+  logic           blk_data_ready[NUM_CORES_P];
+  hnl_dma_wdata_t blk_data      [NUM_CORES_P];
+  logic           blk_resp_valid[NUM_CORES_P];
+  hnl_dma_wresp_t blk_resp      [NUM_CORES_P];
 
   // Front end, one set of ports per core
-  logic            fe_ctx_valid     [NUM_CORES];
-  logic            fe_ctx_ready     [NUM_CORES];
-  hnl_fe_context_t fe_ctx           [NUM_CORES];
-  logic            [SLOT_ID_W-1:0] fe_ctx_slot[NUM_CORES];
-  logic            load_req_valid   [NUM_CORES];
-  logic            load_req_ready   [NUM_CORES];
-  hnl_load_req_t   load_req         [NUM_CORES];
-  logic            sys_wr_valid     [NUM_CORES];
-  hnl_sys_write_t  sys_wr           [NUM_CORES];
-  logic            par_wr_valid     [NUM_CORES];
-  logic            par_wr_ready     [NUM_CORES];
-  hnl_par_write_t  par_wr           [NUM_CORES];
-  logic            load_done_valid  [NUM_CORES];
-  logic            load_done_slot   [NUM_CORES];
-  logic            load_done_error  [NUM_CORES];
+  logic            fe_ctx_valid     [NUM_CORES_P];
+  logic            fe_ctx_ready     [NUM_CORES_P];
+  hnl_fe_context_t fe_ctx           [NUM_CORES_P];
+  logic            [SLOT_ID_W-1:0] fe_ctx_slot[NUM_CORES_P];
+  logic            load_req_valid   [NUM_CORES_P];
+  logic            load_req_ready   [NUM_CORES_P];
+  hnl_load_req_t   load_req         [NUM_CORES_P];
+  logic            sys_wr_valid     [NUM_CORES_P];
+  hnl_sys_write_t  sys_wr           [NUM_CORES_P];
+  logic            par_wr_valid     [NUM_CORES_P];
+  logic            par_wr_ready     [NUM_CORES_P];
+  hnl_par_write_t  par_wr           [NUM_CORES_P];
+  logic            load_done_valid  [NUM_CORES_P];
+  logic            load_done_slot   [NUM_CORES_P];
+  logic            load_done_error  [NUM_CORES_P];
 
   // Registers
-  hnl_regs u_regs (
+  hnl_regs #(
+      .NUM_CORES_P(NUM_CORES_P)
+  ) u_regs (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_s_axil_awaddr (i_s_axil_awaddr),
@@ -222,7 +229,9 @@ module hnl_scpcc_top
   );
 
   // Profile store
-  hnl_profile_store u_profile_store (
+  hnl_profile_store #(
+      .NUM_CLIENTS(COPY_CLIENTS)
+  ) u_profile_store (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_req_valid      (prof_req_valid),
@@ -239,7 +248,9 @@ module hnl_scpcc_top
   );
 
   // Job manager
-  hnl_job_mgr u_job_mgr (
+  hnl_job_mgr #(
+      .NUM_CORES_P(NUM_CORES_P)
+  ) u_job_mgr (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_req_valid         (jm_req_valid),
@@ -287,7 +298,9 @@ module hnl_scpcc_top
   );
 
   // Power controller
-  hnl_power_ctrl u_power_ctrl (
+  hnl_power_ctrl #(
+      .NUM_CORES_P(NUM_CORES_P)
+  ) u_power_ctrl (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_core_busy  (core_busy),
@@ -300,7 +313,7 @@ module hnl_scpcc_top
 
   // DMA
   hnl_dma #(
-      .NUM_CORES_P(NUM_CORES)
+      .NUM_CORES_P(NUM_CORES_P)
   ) u_dma (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -364,7 +377,7 @@ module hnl_scpcc_top
 
   // Input front end
   hnl_front_end #(
-      .NUM_CORES_P(NUM_CORES)
+      .NUM_CORES_P(NUM_CORES_P)
   ) u_front_end (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -441,7 +454,7 @@ module hnl_scpcc_top
   );
 
   // Decoder cores
-  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+  for (genvar core = 0; core < NUM_CORES_P; core++) begin : g_core
     localparam int FIRST = core * NUM_SLOTS;
 
     hnl_core #(
@@ -508,6 +521,10 @@ module hnl_scpcc_top
   assign o_irq = irq & {NUM_QUEUES{i_rst_n}};
 
   // Assertions
+  if (NUM_CORES_P < 1 || NUM_CORES_P > (1 << SLOT_ID_W) / NUM_SLOTS) begin : g_bad_core_count
+    $error("NUM_CORES_P of %0d is outside 1 to 8, the range of the slot ids", NUM_CORES_P);
+  end
+
   a_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_s_axil_awready && !o_s_axil_wready
       && !o_s_axil_arready && !o_s_axil_bvalid && !o_s_axil_rvalid && !o_m_axi_awvalid

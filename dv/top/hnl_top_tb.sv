@@ -1,7 +1,10 @@
 // Top-level testbench
 
-module hnl_top_tb;
+module hnl_top_tb
   import hnl_pkg::*;
+#(
+    parameter int CORES = NUM_CORES
+);
 
   localparam int DRAIN_CYCLES = 500;
   localparam longint unsigned WATCHDOG_DEFAULT = 2_000_000;
@@ -75,7 +78,9 @@ module hnl_top_tb;
 
   logic [NUM_QUEUES-1:0] irq;
 
-  hnl_scpcc_top u_dut (
+  hnl_scpcc_top #(
+      .NUM_CORES_P(CORES)
+  ) u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_s_axil_awaddr(axil_awaddr),

@@ -3,7 +3,10 @@
 module hnl_job_mgr
   import hnl_pkg::*;
   import hnl_ctrl_pkg::*;
-(
+#(
+    parameter  int NUM_CORES_P = NUM_CORES,
+    localparam int CORE_SLOTS  = NUM_CORES_P * NUM_SLOTS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -38,13 +41,13 @@ module hnl_job_mgr
     output hnl_bounds_t                o_bounds_wr,
 
     // Decoder slots
-    input  logic            [SLOT_UNITS-1:0] i_slot_free,
-    output logic            [SLOT_UNITS-1:0] o_dispatch_valid,
+    input  logic            [CORE_SLOTS-1:0] i_slot_free,
+    output logic            [CORE_SLOTS-1:0] o_dispatch_valid,
     output hnl_job_t                         o_dispatch_job,
-    input  logic            [SLOT_UNITS-1:0] i_done_valid,
-    input  hnl_job_result_t [SLOT_UNITS-1:0] i_done_result,
-    output logic            [SLOT_UNITS-1:0] o_done_ready,
-    output hnl_stop_e       [SLOT_UNITS-1:0] o_slot_stop,
+    input  logic            [CORE_SLOTS-1:0] i_done_valid,
+    input  hnl_job_result_t [CORE_SLOTS-1:0] i_done_result,
+    output logic            [CORE_SLOTS-1:0] o_done_ready,
+    output hnl_stop_e       [CORE_SLOTS-1:0] o_slot_stop,
 
     // Encoder
     input  logic            i_enc_free,
@@ -55,16 +58,25 @@ module hnl_job_mgr
     output hnl_stop_e       o_enc_stop,
 
     // Power controller
-    input  logic [NUM_CORES-1:0] i_core_awake,
-    input  logic [NUM_CORES-1:0] i_core_waking,
-    output logic [NUM_CORES-1:0] o_wake,
+    input  logic [NUM_CORES_P-1:0] i_core_awake,
+    input  logic [NUM_CORES_P-1:0] i_core_waking,
+    output logic [NUM_CORES_P-1:0] o_wake,
 
     // Status
     output logic [NUM_QUEUES-1:0] o_irq,
     output logic                  o_busy,
     output logic                  o_enc_busy,
-    output logic [SLOT_UNITS-1:0] o_slot_busy
+    output logic [CORE_SLOTS-1:0] o_slot_busy
 );
+
+  // Decode slots come first, then the encoder
+  localparam int UNITS = CORE_SLOTS + 1;
+  localparam int ENCODER_UNIT = CORE_SLOTS;
+
+  // Index widths of this build
+  localparam int CORE_INDEX_W = (NUM_CORES_P > 1) ? $clog2(NUM_CORES_P) : 1;
+  localparam int SLOT_INDEX_W = $clog2(CORE_SLOTS);
+  localparam int UNIT_INDEX_W = $clog2(UNITS);
 
   // Completion buffer entries
   hnl_entry_state_e   [ CPL_ENTRIES-1:0]                   ent_state_r;
@@ -88,12 +100,16 @@ module hnl_job_mgr
   logic               [  NUM_QUEUES-1:0]                   idle;
 
   // Units: decoder slots and the encoder
-  logic               [   NUM_UNITS-1:0]                   unit_busy_r;
-  logic               [   NUM_UNITS-1:0][    JOB_ID_W-1:0] unit_job_r;
-  logic               [   NUM_UNITS-1:0]                   unit_free;
-  logic               [   NUM_UNITS-1:0]                   done_valid;
-  hnl_job_result_t    [   NUM_UNITS-1:0]                   done_result;
-  logic               [   NUM_UNITS-1:0]                   done_grant;
+  logic               [       UNITS-1:0]                   unit_busy_r;
+  logic               [       UNITS-1:0][    JOB_ID_W-1:0] unit_job_r;
+  logic               [       UNITS-1:0]                   unit_free;
+  logic               [       UNITS-1:0]                   done_valid;
+  hnl_job_result_t    [       UNITS-1:0]                   done_result;
+  logic               [       UNITS-1:0]                   done_grant;
+  // Units past the encoder never ask, so the top of the full-size pick is unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               [   NUM_UNITS-1:0]                   done_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic               [      UNIT_W-1:0]                   done_unit;
   logic               [      UNIT_W-1:0]                   done_last_r;
   logic                                                    done_take;
@@ -102,7 +118,7 @@ module hnl_job_mgr
   logic                                                    done_store_r;
   logic               [    JOB_ID_W-1:0]                   done_job_r;
   hnl_job_result_t                                         done_report_r;
-  logic               [   NUM_UNITS-1:0]                   unit_stop;
+  logic               [       UNITS-1:0]                   unit_stop;
 
   // Dispatch sequence
   hnl_dispatch_seq_e                                       seq_r;
@@ -110,7 +126,7 @@ module hnl_job_mgr
   hnl_job_t                                                seq_job_r;
   logic               [     QUEUE_W-1:0]                   dispatch_last_high_r;
   logic               [     QUEUE_W-1:0]                   dispatch_last_low_r;
-  logic               [   NUM_CORES-1:0]                   wake_r;
+  logic               [ NUM_CORES_P-1:0]                   wake_r;
 
   // Queue registers and the paths
   hnl_queue_view_t    [  NUM_QUEUES-1:0]                   view;
@@ -150,8 +166,8 @@ module hnl_job_mgr
   logic               [CPL_COUNTS_W-1:0]                   counts_rd_data;
 
   // Dispatch decisions
-  logic               [  SLOT_UNITS-1:0]                   awake_slots;
-  logic               [  SLOT_UNITS-1:0]                   awake_free;
+  logic               [  CORE_SLOTS-1:0]                   awake_slots;
+  logic               [  CORE_SLOTS-1:0]                   awake_free;
   logic                                                    decode_ready;
   logic               [      UNIT_W-1:0]                   decode_unit;
   logic                                                    encode_ready;
@@ -166,8 +182,8 @@ module hnl_job_mgr
   logic                                                    run_start;
   logic               [      UNIT_W-1:0]                   run_unit;
   logic               [    JOB_ID_W-1:0]                   seq_job_nxt_entry;
-  logic               [   NUM_CORES-1:0]                   run_wake;
-  logic               [   NUM_CORES-1:0]                   wake_target;
+  logic               [ NUM_CORES_P-1:0]                   run_wake;
+  logic               [ NUM_CORES_P-1:0]                   wake_target;
   logic                                                    bounds_queue_valid;
   logic               [     QUEUE_W-1:0]                   bounds_queue;
 
@@ -416,26 +432,26 @@ module hnl_job_mgr
   // Dispatch
   // ---------------------------------------------------------------------------
 
-  function automatic logic [CORE_ID_W-1:0] core_of(logic [UNIT_W-1:0] unit);
-    return CORE_ID_W'(unit >> 1);
+  function automatic logic [CORE_INDEX_W-1:0] core_of(logic [UNIT_W-1:0] unit);
+    return CORE_INDEX_W'(unit >> 1);
   endfunction
 
   assign unit_free = {i_enc_free, i_slot_free} & ~unit_busy_r;
 
   always_comb begin
-    for (int s = 0; s < SLOT_UNITS; s++) begin
+    for (int s = 0; s < CORE_SLOTS; s++) begin
       awake_slots[s] = i_core_awake[s/NUM_SLOTS];
     end
   end
 
-  assign awake_free   = unit_free[SLOT_UNITS-1:0] & awake_slots;
+  assign awake_free   = unit_free[CORE_SLOTS-1:0] & awake_slots;
   assign decode_ready = awake_free != '0;
-  assign encode_ready = unit_free[ENC_UNIT];
+  assign encode_ready = unit_free[ENCODER_UNIT];
 
   // Lowest free slot on an awake core
   always_comb begin
     decode_unit = '0;
-    for (int s = SLOT_UNITS - 1; s >= 0; s--) begin
+    for (int s = CORE_SLOTS - 1; s >= 0; s--) begin
       if (awake_free[s]) begin
         decode_unit = UNIT_W'(s);
       end
@@ -463,7 +479,7 @@ module hnl_job_mgr
   ) : '0;
   assign run_start = run_pick != '0;
   assign run_queue = queue_index(run_pick);
-  assign run_unit = (stage_job[run_queue].op == OP_DECODE) ? decode_unit : UNIT_W'(ENC_UNIT);
+  assign run_unit = (stage_job[run_queue].op == OP_DECODE) ? decode_unit : UNIT_W'(ENCODER_UNIT);
 
   assign seq_job_nxt_entry = stage_job[run_queue].job_id;
 
@@ -487,7 +503,7 @@ module hnl_job_mgr
     logic found;
     wake_target = '0;
     found = 1'b0;
-    for (int c = 0; c < NUM_CORES; c++) begin
+    for (int c = 0; c < NUM_CORES_P; c++) begin
       if (!found && !i_core_awake[c] && !i_core_waking[c]
           && (unit_free[NUM_SLOTS*c+:NUM_SLOTS] != '0)) begin
         wake_target[c] = 1'b1;
@@ -528,7 +544,7 @@ module hnl_job_mgr
 
       // Keep the target core awake from the pick to the dispatch
       wake_r <= wake_target | run_wake;
-      if (seq_r != SEQ_IDLE && seq_r != SEQ_DISPATCH && seq_unit_r != UNIT_W'(ENC_UNIT)) begin
+      if (seq_r != SEQ_IDLE && seq_r != SEQ_DISPATCH && seq_unit_r != UNIT_W'(ENCODER_UNIT)) begin
         wake_r[core_of(seq_unit_r)] <= 1'b1;
       end
     end
@@ -537,7 +553,7 @@ module hnl_job_mgr
   // Wake the picked core in the pick cycle too, so it cannot fall asleep before the pulse
   always_comb begin
     run_wake = '0;
-    if (run_start && run_unit != UNIT_W'(ENC_UNIT)) begin
+    if (run_start && run_unit != UNIT_W'(ENCODER_UNIT)) begin
       run_wake[core_of(run_unit)] = 1'b1;
     end
   end
@@ -548,10 +564,10 @@ module hnl_job_mgr
     o_dispatch_valid = '0;
     o_enc_dispatch_valid = 1'b0;
     if (seq_r == SEQ_DISPATCH && i_rst_n) begin
-      if (seq_unit_r == UNIT_W'(ENC_UNIT)) begin
+      if (seq_unit_r == UNIT_W'(ENCODER_UNIT)) begin
         o_enc_dispatch_valid = 1'b1;
       end else begin
-        o_dispatch_valid[seq_unit_r[SLOT_ID_W-1:0]] = 1'b1;
+        o_dispatch_valid[seq_unit_r[SLOT_INDEX_W-1:0]] = 1'b1;
       end
     end
   end
@@ -607,19 +623,21 @@ module hnl_job_mgr
   assign done_valid = {i_enc_done_valid, i_done_valid} & unit_busy_r;
 
   always_comb begin
-    done_result[SLOT_UNITS-1:0] = i_done_result;
-    done_result[ENC_UNIT] = i_enc_done_result;
+    done_result[CORE_SLOTS-1:0] = i_done_result;
+    done_result[ENCODER_UNIT]   = i_enc_done_result;
   end
 
-  assign done_grant = rr_pick_unit(done_valid, done_last_r);
-  assign done_unit  = unit_index(done_grant);
+  // Pick on the full-size round robin, where units past the encoder never ask
+  assign done_pick  = rr_pick_unit(NUM_UNITS'(done_valid), done_last_r);
+  assign done_grant = done_pick[UNITS-1:0];
+  assign done_unit  = unit_index(NUM_UNITS'(done_grant));
 
   // Select the granted report without indexing past the units, and store it
   // in the cycle after the handshake
   always_comb begin
     done_job = '0;
     done_report = '0;
-    for (int u = 0; u < NUM_UNITS; u++) begin
+    for (int u = 0; u < UNITS; u++) begin
       if (done_grant[u]) begin
         done_job = done_job | unit_job_r[u];
         done_report = done_report | done_result[u];
@@ -642,50 +660,50 @@ module hnl_job_mgr
   end
 
   assign done_take = done_grant != '0;
-  assign o_done_ready = i_rst_n ? done_grant[SLOT_UNITS-1:0] : '0;
-  assign o_enc_done_ready = i_rst_n && done_grant[ENC_UNIT];
+  assign o_done_ready = i_rst_n ? done_grant[CORE_SLOTS-1:0] : '0;
+  assign o_enc_done_ready = i_rst_n && done_grant[ENCODER_UNIT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       unit_busy_r <= '0;
       unit_job_r  <= '0;
-      done_last_r <= UNIT_W'(NUM_UNITS - 1);
+      done_last_r <= UNIT_W'(UNITS - 1);
     end else begin
       if (done_take) begin
-        unit_busy_r[done_unit] <= 1'b0;
+        unit_busy_r[done_unit[UNIT_INDEX_W-1:0]] <= 1'b0;
         done_last_r <= done_unit;
       end
       if (run_start) begin
-        unit_busy_r[run_unit] <= 1'b1;
-        unit_job_r[run_unit]  <= seq_job_nxt_entry;
+        unit_busy_r[run_unit[UNIT_INDEX_W-1:0]] <= 1'b1;
+        unit_job_r[run_unit[UNIT_INDEX_W-1:0]]  <= seq_job_nxt_entry;
       end
     end
   end
 
   // Stop running jobs of an aborting or halted queue
   always_comb begin
-    for (int u = 0; u < NUM_UNITS; u++) begin
+    for (int u = 0; u < UNITS; u++) begin
       logic [QUEUE_W-1:0] unit_queue;
       unit_queue   = ent_queue_r[unit_job_r[u]];
       unit_stop[u] = unit_busy_r[u] && (view[unit_queue].aborting || view[unit_queue].dropping);
     end
-    for (int s = 0; s < SLOT_UNITS; s++) begin
+    for (int s = 0; s < CORE_SLOTS; s++) begin
       o_slot_stop[s] = unit_stop[s] ? STOP_ABORT : STOP_NONE;
     end
-    o_enc_stop = unit_stop[ENC_UNIT] ? STOP_ABORT : STOP_NONE;
+    o_enc_stop = unit_stop[ENCODER_UNIT] ? STOP_ABORT : STOP_NONE;
   end
 
   // Status
   assign o_busy = (ent_free != '1) || (unit_busy_r != '0);
-  assign o_enc_busy = unit_busy_r[ENC_UNIT] || !i_enc_free;
-  assign o_slot_busy = unit_busy_r[SLOT_UNITS-1:0];
+  assign o_enc_busy = unit_busy_r[ENCODER_UNIT] || !i_enc_free;
+  assign o_slot_busy = unit_busy_r[CORE_SLOTS-1:0];
 
   // Assertions
 `ifndef SYNTHESIS
   logic unused_job_ids;
   always_comb begin
     unused_job_ids = ^done_report_r.job_id;
-    for (int u = 0; u < NUM_UNITS; u++) begin
+    for (int u = 0; u < UNITS; u++) begin
       unused_job_ids = unused_job_ids ^ (^done_result[u].job_id);
     end
   end
@@ -698,12 +716,12 @@ module hnl_job_mgr
   else $error("%m: handshake active in reset");
 
   a_dispatch_free_unit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_start |-> unit_free[run_unit])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_start |-> unit_free[run_unit[UNIT_INDEX_W-1:0]])
   else $error("%m: dispatch to a unit that is not free");
 
   a_dispatch_awake_core :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      run_start && run_unit != UNIT_W'(ENC_UNIT) |-> i_core_awake[core_of(
+      run_start && run_unit != UNIT_W'(ENCODER_UNIT) |-> i_core_awake[core_of(
       run_unit
   )])
   else $error("%m: dispatch to a core that is not awake");

@@ -3,22 +3,24 @@
 module hnl_power_ctrl
   import hnl_pkg::*;
   import hnl_ctrl_pkg::*;
-(
+#(
+    parameter int NUM_CORES_P = NUM_CORES
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic [NUM_CORES-1:0] i_core_busy,
-    input  logic [NUM_CORES-1:0] i_wake,
-    output logic [NUM_CORES-1:0] o_core_awake,
-    output logic [NUM_CORES-1:0] o_core_waking,
-    output logic [NUM_CORES-1:0] o_core_clk_en,
-    output logic [NUM_CORES-1:0] o_core_mem_en
+    input  logic [NUM_CORES_P-1:0] i_core_busy,
+    input  logic [NUM_CORES_P-1:0] i_wake,
+    output logic [NUM_CORES_P-1:0] o_core_awake,
+    output logic [NUM_CORES_P-1:0] o_core_waking,
+    output logic [NUM_CORES_P-1:0] o_core_clk_en,
+    output logic [NUM_CORES_P-1:0] o_core_mem_en
 );
 
-  hnl_core_power_e [NUM_CORES-1:0]                    state_r;
-  logic            [NUM_CORES-1:0][POWER_COUNT_W-1:0] count_r;
+  hnl_core_power_e [NUM_CORES_P-1:0]                    state_r;
+  logic            [NUM_CORES_P-1:0][POWER_COUNT_W-1:0] count_r;
 
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+  for (genvar c = 0; c < NUM_CORES_P; c++) begin : g_core
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         state_r[c] <= CORE_ASLEEP;
@@ -67,7 +69,7 @@ module hnl_power_ctrl
 
   // Assertions
 `ifndef SYNTHESIS
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_check
+  for (genvar c = 0; c < NUM_CORES_P; c++) begin : g_check
     a_enables_in_reset :
     assert property (@(posedge i_clk) !i_rst_n |-> o_core_clk_en[c] && o_core_mem_en[c])
     else $error("%m: core %0d enables low in reset", c);

@@ -3,7 +3,9 @@
 module hnl_profile_store
   import hnl_pkg::*;
   import hnl_ctrl_pkg::*;
-(
+#(
+    parameter int NUM_CLIENTS = NUM_COPY_CLIENTS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -13,20 +15,21 @@ module hnl_profile_store
     output hnl_reg_rsp_t o_rsp,
 
     // Copy requests, one per client
-    input  logic          [NUM_COPY_CLIENTS-1:0] i_copy_req_valid,
-    input  hnl_copy_req_t [NUM_COPY_CLIENTS-1:0] i_copy_req,
-    output logic          [NUM_COPY_CLIENTS-1:0] o_copy_req_ready,
+    input  logic          [NUM_CLIENTS-1:0] i_copy_req_valid,
+    input  hnl_copy_req_t [NUM_CLIENTS-1:0] i_copy_req,
+    output logic          [NUM_CLIENTS-1:0] o_copy_req_ready,
 
     // Copy beats on shared buses
-    output logic           [NUM_COPY_CLIENTS-1:0] o_copy_head_valid,
-    output hnl_copy_head_t                        o_copy_head,
-    output logic           [NUM_COPY_CLIENTS-1:0] o_copy_perm_valid,
-    output hnl_copy_perm_t                        o_copy_perm,
+    output logic           [NUM_CLIENTS-1:0] o_copy_head_valid,
+    output hnl_copy_head_t                   o_copy_head,
+    output logic           [NUM_CLIENTS-1:0] o_copy_perm_valid,
+    output hnl_copy_perm_t                   o_copy_perm,
 
     output logic [NUM_PROFILES-1:0] o_profile_valid
 );
 
   localparam int CLIENT_W = COPY_CLIENT_W;
+  localparam int CLIENT_INDEX_W = (NUM_CLIENTS > 1) ? $clog2(NUM_CLIENTS) : 1;
 
   // Shadow profile and permutation window
   hnl_profile_t                                                shadow_r;
@@ -70,10 +73,13 @@ module hnl_profile_store
   logic                                                        copy_last;
   logic                 [            CLIENT_W-1:0]             copy_last_grant_r;
   logic                                                        perm_beat_valid_r;
+  // A build with few clients reads only the low bits of the client number
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                 [            CLIENT_W-1:0]             perm_beat_client_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                 [          PERM_ROW_W-1:0]             perm_beat_row_r;
   logic                                                        perm_beat_last_r;
-  logic                 [    NUM_COPY_CLIENTS-1:0]             head_valid_r;
+  logic                 [         NUM_CLIENTS-1:0]             head_valid_r;
   hnl_copy_head_t                                              head_r;
 
   // Register bus response
@@ -126,9 +132,13 @@ module hnl_profile_store
   logic                 [        NUM_PROFILES-1:0]             copy_allowed;
   logic                 [        NUM_PROFILES-1:0]             copy_busy;
   logic                 [        NUM_PROFILES-1:0]             commit_granted;
-  logic                 [    NUM_COPY_CLIENTS-1:0]             copy_request;
-  logic                 [    NUM_COPY_CLIENTS-1:0]             copy_grant;
-  logic                 [    NUM_COPY_CLIENTS-1:0]             copy_pick;
+  logic                 [         NUM_CLIENTS-1:0]             copy_request;
+  logic                 [         NUM_CLIENTS-1:0]             copy_grant;
+  logic                 [         NUM_CLIENTS-1:0]             copy_pick;
+  // Clients past the last never ask, so the top of the full-size pick is unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 [           NUM_UNITS-1:0]             copy_pick_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                 [            CLIENT_W-1:0]             copy_grant_index;
   logic                                                        copy_start;
   logic                 [       PROFILE_IDX_W-1:0]             copy_start_profile;
@@ -560,7 +570,7 @@ module hnl_profile_store
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    for (int c = 0; c < NUM_COPY_CLIENTS; c++) begin
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
       copy_request[c] = i_copy_req_valid[c] && copy_allowed[i_copy_req[c].profile]
           && !copy_active_r && !copy_pending_r && (copy_grant == '0);
     end
@@ -568,13 +578,14 @@ module hnl_profile_store
 
   // Round robin over the clients; the grant is registered, so the ready pulse
   // comes a cycle after the pick, while the client still holds its request
-  assign copy_pick = rr_pick_unit(copy_request, copy_last_grant_r);
-  assign copy_grant_index = unit_index(copy_grant);
+  assign copy_pick_full = rr_pick_unit(NUM_UNITS'(copy_request), copy_last_grant_r);
+  assign copy_pick = copy_pick_full[NUM_CLIENTS-1:0];
+  assign copy_grant_index = unit_index(NUM_UNITS'(copy_grant));
   assign copy_start = copy_grant != '0;
 
   always_comb begin
     copy_start_profile = '0;
-    for (int c = 0; c < NUM_COPY_CLIENTS; c++) begin
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
       if (copy_grant[c]) begin
         copy_start_profile = copy_start_profile | i_copy_req[c].profile;
       end
@@ -593,7 +604,7 @@ module hnl_profile_store
       copy_client_r <= '0;
       copy_profile_r <= '0;
       copy_row_r <= '0;
-      copy_last_grant_r <= CLIENT_W'(NUM_COPY_CLIENTS - 1);
+      copy_last_grant_r <= CLIENT_W'(NUM_CLIENTS - 1);
       head_valid_r <= '0;
       head_r <= '0;
       perm_beat_valid_r <= 1'b0;
@@ -611,7 +622,7 @@ module hnl_profile_store
 
       head_valid_r <= '0;
       if (copy_pending_r) begin
-        head_valid_r[copy_client_r] <= 1'b1;
+        head_valid_r[copy_client_r[CLIENT_INDEX_W-1:0]] <= 1'b1;
         head_r.empty <= !profile_valid_r[copy_profile_r];
         head_r.profile <= profiles_r[copy_profile_r];
         copy_active_r <= profile_valid_r[copy_profile_r];
@@ -652,7 +663,7 @@ module hnl_profile_store
     o_copy_head_valid = i_rst_n ? head_valid_r : '0;
     o_copy_head = head_r;
     o_copy_perm_valid = '0;
-    o_copy_perm_valid[perm_beat_client_r] = i_rst_n && perm_beat_valid_r;
+    o_copy_perm_valid[perm_beat_client_r[CLIENT_INDEX_W-1:0]] = i_rst_n && perm_beat_valid_r;
     o_copy_perm.group = GROUP_W'(perm_beat_row_r);
     o_copy_perm.entries = store_rd_data;
     o_copy_perm.last = perm_beat_last_r;
@@ -666,11 +677,11 @@ module hnl_profile_store
   assign unused_fields = ^{i_req.addr[1:0], derived_basic.n_par, derived_basic.kept,
                            derived_basic.par_words};
 
-  // The copy arbiter shares the unit round robin, which is as wide as the clients
+  // The copy arbiter shares the full-size unit round robin
   initial begin
-    a_clients_as_units :
-    assert (NUM_COPY_CLIENTS == NUM_UNITS)
-    else $error("%m: copy clients and units differ in number");
+    a_clients_within_units :
+    assert (NUM_CLIENTS <= NUM_UNITS)
+    else $error("%m: more copy clients than the round robin has units");
   end
 
   a_quiet_in_reset :

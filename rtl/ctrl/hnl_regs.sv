@@ -3,7 +3,10 @@
 module hnl_regs
   import hnl_pkg::*;
   import hnl_ctrl_pkg::*;
-(
+#(
+    parameter  int NUM_CORES_P = NUM_CORES,
+    localparam int CORE_SLOTS  = NUM_CORES_P * NUM_SLOTS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -36,12 +39,12 @@ module hnl_regs
     input  hnl_reg_rsp_t i_jm_rsp,
 
     // Global control and status
-    output logic                  o_enable,
-    input  logic                  i_busy,
-    input  logic                  i_encoder_busy,
-    input  logic [ NUM_CORES-1:0] i_core_awake,
-    input  logic [NUM_QUEUES-1:0] i_irq,
-    input  logic [SLOT_UNITS-1:0] i_slot_busy
+    output logic                   o_enable,
+    input  logic                   i_busy,
+    input  logic                   i_encoder_busy,
+    input  logic [NUM_CORES_P-1:0] i_core_awake,
+    input  logic [ NUM_QUEUES-1:0] i_irq,
+    input  logic [ CORE_SLOTS-1:0] i_slot_busy
 );
 
   typedef enum logic [1:0] {
@@ -157,7 +160,7 @@ module hnl_regs
         local_rsp.error = req_r.write;
       end
       REG_CONFIG[7:0]: begin
-        local_rsp.rdata[CONFIG_CORES_LSB+:CONFIG_FIELD_W] = CONFIG_FIELD_W'(NUM_CORES);
+        local_rsp.rdata[CONFIG_CORES_LSB+:CONFIG_FIELD_W] = CONFIG_FIELD_W'(NUM_CORES_P);
         local_rsp.rdata[CONFIG_QUEUES_LSB+:CONFIG_FIELD_W] = CONFIG_FIELD_W'(NUM_QUEUES);
         local_rsp.rdata[CONFIG_PROFILES_LSB+:CONFIG_FIELD_W] = CONFIG_FIELD_W'(NUM_PROFILES);
         local_rsp.error = req_r.write;
@@ -174,7 +177,7 @@ module hnl_regs
         local_rsp.error = req_r.write;
       end
       REG_CORE_AWAKE[7:0]: begin
-        local_rsp.rdata[NUM_CORES-1:0] = i_core_awake;
+        local_rsp.rdata[NUM_CORES_P-1:0] = i_core_awake;
         local_rsp.error = req_r.write;
       end
       REG_IRQ_STATUS[7:0]: begin
@@ -182,7 +185,7 @@ module hnl_regs
         local_rsp.error = req_r.write;
       end
       REG_SLOT_BUSY[7:0]: begin
-        local_rsp.rdata[SLOT_UNITS-1:0] = i_slot_busy;
+        local_rsp.rdata[CORE_SLOTS-1:0] = i_slot_busy;
         local_rsp.error = req_r.write;
       end
       default: begin

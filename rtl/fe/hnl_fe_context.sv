@@ -22,7 +22,10 @@ module hnl_fe_context
 
     // Context reads, one cycle after the request
     input  logic                         i_rd_en,
+    // A build with few cores reads only the low bits of the slot number
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic         [SLOT_ID_W-1:0] i_rd_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     output hnl_fe_slot_t                 o_rd_data
 );
 
@@ -51,7 +54,9 @@ module hnl_fe_context
   logic [PUNCT_PERIOD_W-1:0] period;
 
   hnl_fe_slot_t slot_r;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SLOT_ID_W-1:0] slot_id_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SPAN_W-1:0] span_r;
   logic extended;
   logic stepped;

@@ -119,7 +119,10 @@ module hnl_front_end
   hnl_sys_write_t sys;
   logic par_valid;
   logic par_ready;
+  // A build with few cores reads only the low bits of the core number
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SLOT_ID_W-2:0] par_slot_core;
+  /* verilator lint_on UNUSEDSIGNAL */
   hnl_par_write_t par;
   logic [CORE_IDX_W-1:0] par_core;
   logic done_valid;
