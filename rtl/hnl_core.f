@@ -27,4 +27,5 @@ rtl/core/hnl_core_write.sv
 rtl/core/hnl_core_stores.sv
 rtl/core/hnl_core_par.sv
 rtl/core/hnl_core_output.sv
+rtl/core/hnl_core_count.sv
 rtl/core/hnl_core.sv

@@ -67,5 +67,6 @@ rtl/core/hnl_core_write.sv
 rtl/core/hnl_core_stores.sv
 rtl/core/hnl_core_par.sv
 rtl/core/hnl_core_output.sv
+rtl/core/hnl_core_count.sv
 rtl/core/hnl_core.sv
 rtl/hnl_scpcc_top.sv

@@ -10,6 +10,7 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from hnlmodel import channel, decoder, encoder, taps  # noqa: E402
+from hnlmodel import job_model  # noqa: E402
 from hnlmodel import constants as pkg  # noqa: E402
 from hnlmodel import profile as profiles  # noqa: E402
 
@@ -114,7 +115,8 @@ def write_case(out, name):
 
     folder = out / name
     folder.mkdir(parents=True, exist_ok=True)
-    (folder / "profile.txt").write_text(profile_lines(p, length, early))
+    accesses = job_model.decode_accesses(p, length, result.sweeps[0])
+    (folder / "profile.txt").write_text(profile_lines(p, length, early) + f"mem_accesses {accesses}\n")
     (folder / "perm.hex").write_text(hex_lines(p.perm, 3))
     (folder / "sys.hex").write_text(hex_lines(fed.systematic.reshape(-1), 2))
     (folder / "par.hex").write_text(hex_lines(fed.parity.reshape(-1), 2))

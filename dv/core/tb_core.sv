@@ -127,6 +127,7 @@ module tb_core;
   int groups[NUM_SLOTS];
   int n_par[NUM_SLOTS];
   int par_words[NUM_SLOTS];
+  longint mem_accesses[NUM_SLOTS];
   int msc[NUM_SLOTS];
   int payload_bytes[NUM_SLOTS];
   bit early[NUM_SLOTS];
@@ -243,6 +244,7 @@ module tb_core;
     groups[slot] = int'(field(slot, "groups"));
     n_par[slot] = int'(field(slot, "n_par"));
     par_words[slot] = int'(field(slot, "par_words"));
+    mem_accesses[slot] = field(slot, "mem_accesses");
     msc[slot] = int'(field(slot, "msc"));
     payload_bytes[slot] = int'(field(slot, "payload_bits")) / 8;
     early[slot] = field(slot, "early") != 0;
@@ -669,11 +671,23 @@ module tb_core;
     end
   end
 
+  // A whole job matches the model's access count, and a stopped one stays below it. A
+  // length error has made only the permutation copy, and an empty profile nothing.
+  function automatic bit accesses_match(hnl_job_status_e status, logic [COUNT_W-1:0] seen,
+                                        longint whole_job, int copy_rows);
+    case (status)
+      JOB_OK: return longint'(seen) == whole_job;
+      JOB_ABORTED, JOB_BUS_ERROR: return longint'(seen) <= whole_job;
+      JOB_LENGTH_ERROR: return longint'(seen) == longint'(copy_rows);
+      default: return seen == '0;
+    endcase
+  endfunction
+
   task automatic check_done(int slot, hnl_job_result_t result);
     int blocks;
     int calls;
-    int per_call;
-    per_call = 2 * groups[slot] + par_words[slot];
+    longint accesses;
+    accesses = mem_accesses[slot];
     blocks = blocks_ok[slot];
     calls = calls_seen[slot];
     case (expect_status[slot])
@@ -712,11 +726,11 @@ module tb_core;
     if (result.job_id != job_id[slot] || result.status != expect_status[slot]
         || result.blocks != COUNT_W'(blocks) || result.calls != COUNT_W'(calls)
         || result.crc_passes != COUNT_W'(passes_ok[slot])
-        || result.mem_accesses != COUNT_W'(calls * per_call)) begin
+        || !accesses_match(result.status, result.mem_accesses, accesses, groups[slot])) begin
       $error(
           "slot %0d: completion %p, expected job %0d status %s blocks %0d calls %0d passes %0d accesses %0d",
           slot, result, job_id[slot], expect_status[slot].name(), blocks, calls, passes_ok[slot],
-          calls * per_call);
+          accesses);
       errors++;
     end
     if (calls_seen[slot] != calls) begin

@@ -15,6 +15,21 @@ from hnlmodel import job_model as jm  # noqa: E402
 IRQ_SLACK = 16
 
 
+def access_problems(record, expected, job):
+    """A decode record that did not complete: its memory access count.
+
+    A record with the expected code of an exact job (a length error, say) matches
+    the model. A job that stopped did part of its full run, so its count is at
+    most the model's count for the whole job.
+    """
+    if job["exact"] and record.code == expected.code:
+        if record.mem_accesses != expected.mem_accesses:
+            return [f"{record.mem_accesses} memory accesses, expected {expected.mem_accesses}"]
+    elif record.mem_accesses > expected.mem_accesses:
+        return [f"{record.mem_accesses} memory accesses, more than the whole job's {expected.mem_accesses}"]
+    return []
+
+
 class Observed:
     def __init__(self, path):
         self.events = []
@@ -163,8 +178,7 @@ class Checker:
                 low, high = sum(calls[:done]), sum(calls[:done + 2])
                 if not low <= record.calls <= high:
                     problems.append(f"{record.calls} calls, allowed {low}..{high}")
-                if record.mem_accesses != record.calls * job["per_call"]:
-                    problems.append(f"{record.mem_accesses} memory accesses for {record.calls} calls")
+                problems += access_problems(record, expected_record, job)
             if job["harq"] is not None and state(job["harq"]) == "wrong":
                 problems.append("HARQ output holds bytes that are neither expected nor original")
         else:

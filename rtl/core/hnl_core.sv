@@ -160,6 +160,14 @@ module hnl_core
   logic [NUM_SLOTS-1:0][LANES-1:0] output_rd_bits;
   logic [LANES-1:0] load_xhat;
 
+  // Access counts
+  logic e1_wr_slot;
+  logic e2_wr_slot;
+  logic par_ram_en;
+  logic [PAR_ADDR_W-1:0] par_ram_addr;
+  logic read_slot_r;
+  logic [NUM_SLOTS-1:0][COUNT_W-1:0] mem_accesses;
+
   // Gate the core clock while the core sleeps
   hnl_clock_gate u_clock_gate (
       .i_clk(i_clk),
@@ -183,6 +191,7 @@ module hnl_core
         .o_done_valid(o_done_valid[slot]),
         .o_done(o_done[slot]),
         .i_done_ready(i_done_ready[slot]),
+        .i_mem_accesses(mem_accesses[slot]),
         .o_busy(slot_busy[slot]),
         .o_copy_req_valid(o_copy_req_valid[slot]),
         .o_copy_req(o_copy_req[slot]),
@@ -381,7 +390,9 @@ module hnl_core
       .i_wr_valid(i_par_wr_valid),
       .i_wr(i_par_wr),
       .o_wr_ready(o_par_wr_ready),
-      .o_wr_idle(par_writes_idle)
+      .o_wr_idle(par_writes_idle),
+      .o_ram_en(par_ram_en),
+      .o_ram_addr(par_ram_addr)
   );
 
   // Threshold engine
@@ -434,6 +445,8 @@ module hnl_core
       .o_e2_wr_addr(e2_wr_addr),
       .o_e2_wr_data(e2_wr_data),
       .o_e2_wr_mask(e2_wr_mask),
+      .o_e1_wr_slot(e1_wr_slot),
+      .o_e2_wr_slot(e2_wr_slot),
       .o_xhat_wr_en(xhat_wr_en),
       .o_xhat_wr_row(xhat_wr_row),
       .o_xhat_wr_bit(xhat_wr_bit),
@@ -492,6 +505,38 @@ module hnl_core
       .o_idle(output_idle)
   );
 
+  // Take the slot of a store read from its write tag, which the read path pushes in
+  // the cycle before the read enables
+  always_ff @(posedge core_clk) begin
+    if (!i_rst_n) begin
+      read_slot_r <= 1'b0;
+    end else if (tag_push) begin
+      read_slot_r <= tag_push_data.slot;
+    end
+  end
+
+  // Count the accesses of each slot's job; parity regions of slot 1 follow those of slot 0
+  hnl_core_count u_count (
+      .i_clk(core_clk),
+      .i_rst_n(i_rst_n),
+      .i_mem_en(i_mem_en),
+      .i_start(i_dispatch_valid),
+      .i_sys_rd(sys_rd_en != '0),
+      .i_e1_rd(e1_rd_en != '0),
+      .i_e2_rd(e2_rd_en != '0),
+      .i_rd_slot(read_slot_r),
+      .i_sys_wr(i_sys_wr_valid),
+      .i_sys_wr_slot(i_sys_wr.slot),
+      .i_e1_wr(e1_wr_en != '0),
+      .i_e1_wr_slot(e1_wr_slot),
+      .i_e2_wr(e2_wr_en != '0),
+      .i_e2_wr_slot(e2_wr_slot),
+      .i_par(par_ram_en),
+      .i_par_slot(par_ram_addr >= PAR_ADDR_W'(2 * PAR_REGION_WORDS)),
+      .i_perm(perm_wr_valid | perm_rd_valid),
+      .o_accesses(mem_accesses)
+  );
+
   assign o_busy = (slot_busy != '0) || !engine_idle;
 
   // Assertions
@@ -519,8 +564,7 @@ module hnl_core
   else $error("%m: store write for an idle slot");
 
   a_load_end_once :
-  assert property (@(posedge core_clk) disable iff (!i_rst_n)
-      (load_arrived & load_wait_r) == '0)
+  assert property (@(posedge core_clk) disable iff (!i_rst_n) (load_arrived & load_wait_r) == '0)
   else $error("%m: a load ended while the previous end still waited");
 
   a_load_done_expected :

@@ -22,7 +22,11 @@ module hnl_core_par
     input  logic           i_wr_valid,
     input  hnl_par_write_t i_wr,
     output logic           o_wr_ready,
-    output logic           o_wr_idle
+    output logic           o_wr_idle,
+
+    // RAM port enable and address, for the access counts
+    output logic                  o_ram_en,
+    output logic [PAR_ADDR_W-1:0] o_ram_addr
 );
 
   localparam int PENDING_W = $clog2(PAR_FIFO_DEPTH + 1);
@@ -128,8 +132,11 @@ module hnl_core_par
       .o_rd_data(rd_data)
   );
 
-  assign beat.llr  = rd_data;
-  assign beat.last = read_last_r;
+  assign o_ram_en   = enable;
+  assign o_ram_addr = address;
+
+  assign beat.llr   = rd_data;
+  assign beat.last  = read_last_r;
 
   hnl_sync_fifo #(
       .DEPTH(PAR_FIFO_DEPTH),

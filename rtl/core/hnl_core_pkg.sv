@@ -28,7 +28,6 @@ package hnl_core_pkg;
   localparam int WRITE_TAGS = 8;
 
   // Job accounting
-  localparam int ACCESS_W = 8;
   localparam int SUBBLOCK_IDX_W = 2;
   localparam int SUBBLOCK_SLOTS = 1 << SUBBLOCK_IDX_W;
 

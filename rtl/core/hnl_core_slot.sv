@@ -11,14 +11,15 @@ module hnl_core_slot
     input logic i_rst_n,
 
     // Dispatch, stop and completion
-    input  logic            i_dispatch_valid,
-    input  hnl_job_t        i_dispatch_job,
-    output logic            o_free,
-    input  hnl_stop_e       i_stop,
-    output logic            o_done_valid,
-    output hnl_job_result_t o_done,
-    input  logic            i_done_ready,
-    output logic            o_busy,
+    input  logic                          i_dispatch_valid,
+    input  hnl_job_t                      i_dispatch_job,
+    output logic                          o_free,
+    input  hnl_stop_e                     i_stop,
+    output logic                          o_done_valid,
+    output hnl_job_result_t               o_done,
+    input  logic                          i_done_ready,
+    input  logic            [COUNT_W-1:0] i_mem_accesses,
+    output logic                          o_busy,
 
     // Profile copy
     output logic           o_copy_req_valid,
@@ -107,10 +108,8 @@ module hnl_core_slot
 
   // Job counters
   logic [COUNT_W-1:0] calls_r;
-  logic [COUNT_W-1:0] accesses_r;
   logic [COUNT_W-1:0] blocks_r;
   logic [COUNT_W-1:0] passes_r;
-  logic [ACCESS_W-1:0] call_accesses_r;
   logic [COLUMN_W-1:0] drained_r;
   logic [AXI_ADDR_W-1:0] out_ptr_r;
   logic [AXI_ADDR_W-1:0] status_ptr_r;
@@ -163,10 +162,8 @@ module hnl_core_slot
       parity_bytes_r <= '0;
       harq_parity_r <= '0;
       calls_r <= '0;
-      accesses_r <= '0;
       blocks_r <= '0;
       passes_r <= '0;
-      call_accesses_r <= '0;
       drained_r <= '0;
       out_ptr_r <= '0;
       status_ptr_r <= '0;
@@ -181,10 +178,9 @@ module hnl_core_slot
         end
       end
 
-      // Count calls, accesses and written blocks
+      // Count calls and written blocks
       if (i_call_grant) begin
         calls_r <= calls_r + 1'b1;
-        accesses_r <= accesses_r + COUNT_W'(call_accesses_r);
       end
       if (i_written) begin
         blocks_r <= blocks_r + 1'b1;
@@ -209,7 +205,6 @@ module hnl_core_slot
             stop_seen_r <= STOP_NONE;
             error_r <= 1'b0;
             calls_r <= '0;
-            accesses_r <= '0;
             blocks_r <= '0;
             passes_r <= '0;
             drained_r <= '0;
@@ -246,8 +241,6 @@ module hnl_core_slot
               * (33'(profile_r.derived.n_par) << 1);
           output_bytes_r <= 33'(job_r.chain_len) * 33'(payload_bytes);
           status_bytes_r <= 33'(job_r.chain_len) << 2;
-          call_accesses_r <= ACCESS_W'(profile_r.derived.groups << 1)
-              + ACCESS_W'(profile_r.derived.par_words);
           state_r <= S_CHECK;
         end
         S_CHECK: begin
@@ -401,7 +394,7 @@ module hnl_core_slot
     o_done.blocks = blocks_r;
     o_done.crc_passes = passes_r;
     o_done.calls = calls_r;
-    o_done.mem_accesses = accesses_r;
+    o_done.mem_accesses = i_mem_accesses;
   end
   assign o_busy = (state_r != S_IDLE);
 

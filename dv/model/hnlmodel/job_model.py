@@ -7,8 +7,8 @@ import numpy as np
 from . import constants as pkg
 from .channel import front_end
 from .decoder import decode
-from .encoder import encode, pack_bits, unpack_bits
-from .profile import Profile, validate
+from .encoder import column_sources, encode, pack_bits, unpack_bits
+from .profile import Profile, buffer_rows, validate
 
 NUM_QUEUES = 4
 NUM_PROFILES = 8
@@ -352,8 +352,50 @@ def chain_sizes(profile, chain_length):
     }
 
 
-def accesses_per_call(profile):
-    return 2 * profile.t_len // pkg.LANES + -(-profile.geometry.n_par // 32)
+# ---------------------------------------------------------------------------
+# Memory accesses of a decode job
+# ---------------------------------------------------------------------------
+
+PAR_STEPS_PER_WORD = 32
+COUNT_MAX = (1 << 32) - 1
+
+
+def copy_accesses(profile):
+    """Writes of the slot's permutation copy, one per group row."""
+    return profile.t_len // pkg.LANES
+
+
+def decode_accesses(profile, chain_length, sweeps):
+    """Store accesses of a decode job that runs to the end, from the counting rules.
+
+    sweeps holds the sweeps of each target block. A call on a column reads the SYS
+    store and one extrinsic store, and writes the other, once for each group of the
+    column that lies in the chain; a lower call also reads the permutation copy for
+    those groups. Every call reads the N parity steps of its column, 32 to a word.
+    Each transmission loads its parity words for both components, a transmission
+    with a block also loads the block's rows into SYS after clearing one block buffer
+    in E1 and in E2, and the job starts with the permutation copy.
+    """
+    p = profile
+    groups = p.t_len // pkg.LANES
+    par_words = -(-p.geometry.n_par // PAR_STEPS_PER_WORD)
+    buffer_words = buffer_rows(p.t_len) // pkg.BUF_ROW_ALIGN
+    columns = chain_length + p.msc
+    block, _ = column_sources(p, chain_length)
+    in_chain = (block[0] >= 0).sum(axis=1)
+    if np.any(in_chain % pkg.LANES):
+        raise ValueError("a sub-block does not end on a group boundary")
+    column_groups = in_chain // pkg.LANES
+
+    calls = 0
+    for target in range(chain_length):
+        for column in range(target, min(target + p.w, columns)):
+            upper = 3 * int(column_groups[column]) + par_words
+            lower = 4 * int(column_groups[column]) + par_words
+            calls += int(sweeps[target]) * p.iv * (upper + lower)
+    loads = chain_length * groups + columns * 2 * par_words
+    clears = chain_length * 2 * buffer_words
+    return min(calls + loads + clears + copy_accesses(p), COUNT_MAX)
 
 
 def transmission_offsets(profile, chain_length, harq=False):
@@ -414,7 +456,6 @@ class JobExpect:
     block_crc_pass: list = dataclasses.field(default_factory=list)
     stream: Region = None
     harq: Region = None
-    per_call: int = 0
     variants: list = dataclasses.field(default_factory=list)
 
     def regions(self):
@@ -437,7 +478,7 @@ class JobExpect:
             "blocks_min": self.blocks_min, "blocks_max": self.blocks_max, "record_written": self.record_written,
             "op": self.op, "payload": [region(r) for r in self.payload], "status": [region(r) for r in self.status],
             "block_calls": list(self.block_calls), "block_crc_pass": list(self.block_crc_pass),
-            "stream": region(self.stream), "harq": region(self.harq), "per_call": self.per_call,
+            "stream": region(self.stream), "harq": region(self.harq),
             "variants": [{"label": label, "record": variant.record.to_bytes().hex(),
                           "regions": [region(r) for r in variant.regions()]} for label, variant in self.variants],
         }
@@ -941,6 +982,8 @@ class JobModel:
                      or ((d.harq_combine or d.harq_store) and d.harq_len < sizes["harq"]))
         if short:
             base.code = JOB_LENGTH_ERROR
+            if d.op == OP_DECODE:
+                base.mem_accesses = copy_accesses(profile)
             return JobExpect(q, job.ring_idx, record_addr, base, op=d.op)
         if d.op == OP_ENCODE:
             expect = self._encode(job, profile, base, record_addr, sizes)
@@ -1009,7 +1052,7 @@ class JobModel:
         packed = pack_bits(result.payload[0])
         status = result.status[0]
 
-        expect = JobExpect(job.queue, job.ring_idx, record_addr, record, op=d.op, per_call=accesses_per_call(p))
+        expect = JobExpect(job.queue, job.ring_idx, record_addr, record, op=d.op)
         for t in range(length):
             addr = d.out_addr + t * payload_bytes
             expect.payload.append(Region(addr, bytes(packed[t].tobytes()), memory.read(addr, payload_bytes)))
@@ -1023,7 +1066,7 @@ class JobModel:
         record.blocks = length
         record.crc_passes = sum(expect.block_crc_pass)
         record.calls = sum(expect.block_calls)
-        record.mem_accesses = record.calls * expect.per_call
+        record.mem_accesses = decode_accesses(p, length, result.sweeps[0])
 
         # Bus errors: the last block that can still be written whole
         limit = self._decode_fault_limit(d, p, sizes)

@@ -245,8 +245,14 @@ def test_decode_job(bench, early):
     assert [int.from_bytes(status[4 * t:4 * t + 4], "little") for t in range(4)] == list(result.status[0])
     record = bench.record(0, 0)
     calls = int(result.calls.sum())
+    # Default profile, L=4: 25 groups, 7 parity words, 4 buffer words. Columns 0..4 hold
+    # 12, 25, 25, 25 and 13 groups of the chain, and a column costs 7 G + 14 accesses a
+    # sweep (upper 3 G + 7, lower 4 G + 7), so windows 0..3 cost 476, 567, 483 and 294.
+    # Loads 4*25 + 5*2*7, clears 4*2*4 and the permutation copy 25 add 227.
+    per_sweep = [476, 567, 483, 294]
+    accesses = sum(cost * int(sweeps) for cost, sweeps in zip(per_sweep, result.sweeps[0])) + 227
     assert record == jm.Record(ring_idx=0, code=jm.JOB_OK, op=jm.OP_DECODE, tag=0x66, blocks=4,
-                               crc_passes=int((result.crc == 1).sum()), calls=calls, mem_accesses=calls * 57)
+                               crc_passes=int((result.crc == 1).sum()), calls=calls, mem_accesses=accesses)
 
 
 def test_noiseless_chain_unchanged(bench):
