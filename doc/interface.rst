@@ -49,6 +49,25 @@ The AXI4 master drives ``awsize``/``arsize`` = 5 (32 bytes) and ``awburst``/``ar
 = INCR on every request. It has no lock, cache, protection, QoS or user signals; tie
 them at the interconnect as the system requires.
 
+Build parameter
+---------------
+
+The top module ``hnl_scpcc_top`` has one parameter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_CORES_P``
+     - 8
+     - Decoder cores, 1 to 8. ``CONFIG`` reports it, and the bits of ``CORE_AWAKE``
+       and ``SLOT_BUSY`` that would belong to absent cores read 0.
+
+Every register offset, port and record format is the same in every build.
+
 Reset
 -----
 
@@ -87,7 +106,7 @@ Global registers
    * - 0x0004
      - ``CONFIG``
      - RO
-     - [7:0] cores (8), [15:8] queues (4), [23:16] profile slots (8)
+     - [7:0] cores (``NUM_CORES_P``), [15:8] queues (4), [23:16] profile slots (8)
    * - 0x0008
      - ``CTRL``
      - RW
@@ -386,7 +405,12 @@ four queues, so that each other queue can always fetch). Dispatch serves the hig
 priority class first and goes round robin among the queues inside a class. A queue
 dispatches its own jobs in ring order. A queue whose next job waits for the busy
 encoder does not block the other queues. Decode jobs go to a free job slot of an awake
-core first. A sleeping core is woken only when no awake core has a free slot.
+core first, the lowest such slot (2c+s) when several are free. A sleeping core is woken
+only when no awake core has a free slot, and then the lowest-numbered sleeping core
+with a free slot, one core at a time. Waking takes 2 cycles, and ``CORE_AWAKE`` shows
+the core from the start of its wake. An awake core goes back to sleep after 16
+consecutive cycles in which both of its slots and its decoder are idle and no job is
+dispatched to it.
 
 Every job produces exactly one completion record, written in ring order of its queue
 after every write of the job has its response. ``Q_CPL_HEAD`` advances once the record's
@@ -512,7 +536,7 @@ A completion record is 32 bytes.
      - Component decoder calls of the job
    * - 0x14
      - ``MEM_ACCESSES``
-     - Store accesses of the job's calls, 2·T/16 + ceil(N/32) per call
+     - Accesses of the job to the memories of its core (see below)
    * - 0x18
      - reserved
      - 0
@@ -548,6 +572,54 @@ A completion record is 32 bytes.
    * - 6
      - ``BAD_DESCRIPTOR``
      - The operation field is neither 1 nor 2, or L is 0; nothing was transferred
+
+Memory access count
+~~~~~~~~~~~~~~~~~~~
+
+``MEM_ACCESSES`` counts the accesses of a decode job to the memories of its core. Each
+memory is one logical memory, however it is split into banks or macros, and each of its
+ports adds one in every cycle in which the port's enable is asserted for the job. The
+channel store (SYS) and the two extrinsic stores (E1, E2) have a read port and a write
+port, which count separately. The parity store and the job slot's permutation copy have
+one port each. The hard decisions are held in registers and are not counted. Encode
+jobs count 0.
+
+A group is 16 column positions of a call. A group lies in the chain when it belongs to
+a sub-block of a block b with 0 ≤ b < L. Groups of the zero-padded blocks at the chain
+ends are not read or written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Memory
+     - Accesses of one job
+   * - SYS
+     - One read for every group in the chain of every call. One write for every row of
+       16 LLRs loaded, T/16 for each of the L transmissions that carry a block.
+   * - E1, E2
+     - An upper call reads E2 and writes E1, and a lower call reads E1 and writes E2,
+       once for every group in the chain. Before a block is loaded, its buffer is
+       cleared with ceil(T/128) writes to E1 and as many to E2.
+   * - Parity store
+     - ceil(N/32) reads for every call. ceil(N/32) writes for each component of every
+       one of the L + m_sc transmissions.
+   * - Permutation copy
+     - T/16 writes when the profile is copied at the start of the job. One read for
+       every group in the chain of a lower call.
+
+For a job that runs to the end, with s_t sweeps on target block t and G_c groups of
+column c in the chain, the count is
+
+   Σ_t s_t · I_V · Σ_c (7·G_c + 2·ceil(N/32))
+   + L·T/16 + 2·(L + m_sc)·ceil(N/32) + 2·L·ceil(T/128) + T/16
+
+where the inner sum runs over the columns of the window of target t. The default
+profile with L = 4 and all four sweeps on every target counts 7,507. A job that ends
+with ``LENGTH_ERROR`` has made its permutation copy and counts T/16, and a job that
+ends with ``PROFILE_EMPTY``, ``BAD_DESCRIPTOR`` or ``DESC_ERROR`` counts 0. A job that
+stops with ``ABORTED`` or ``BUS_ERROR`` counts the accesses it made, which are never
+more than those of the whole job. The count saturates at 2^32 − 1.
 
 Block status word
 -----------------
