@@ -558,7 +558,9 @@ module hnl_job_mgr
     end
   end
 
-  assign o_wake = wake_r | run_wake;
+  // The wake of a sleeping core is registered, so drop it when an awake core has
+  // freed a slot in the meantime and the waiting job can go there instead
+  assign o_wake = (wake_r & (i_core_awake | i_core_waking | {NUM_CORES_P{!decode_ready}})) | run_wake;
 
   always_comb begin
     o_dispatch_valid = '0;
