@@ -1137,6 +1137,41 @@ def case_throughput(case, length=12):
     return 3_000_000
 
 
+def case_power_waves(case, waves=(1, 3, 2, 5, 4)):
+    """Light traffic in waves with idle gaps, reading which cores are awake."""
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(0, desc_log2=5, cpl_log2=5, irq=False)
+    record_checks(case, 0, cpl_base, 5)
+    cores = case.model.num_cores
+    tag = 0x90E00000
+    for wave, wanted in enumerate(waves):
+        jobs = min(wanted, jm.NUM_SLOTS * cores)
+
+        # Jobs fill the lowest free slots of awake cores, and a sleeping core wakes only
+        # when every awake slot is taken, so a wave of n jobs wakes the lowest ceil(n/2)
+        awake = (1 << -(-jobs // jm.NUM_SLOTS)) - 1
+        case.echo(f"wave {wave}: {jobs} decode jobs from sleep, cores {awake:#x} expected awake")
+        case.emit(f"R {jm.REG_CORE_AWAKE:x} 0 ffffffff 0")
+        descriptors = []
+        for _ in range(jobs):
+            tag += 1
+            descriptors.append(case.decode_job(profile, 0, 3, tag=tag, ebn0=3.5, early=False,
+                                               skew=int(case.rng.integers(0, 32))))
+        case.post(0, descriptors)
+        case.poll(jm.REG_SLOT_BUSY, (1 << jobs) - 1, 0xFFFFFFFF)
+        case.emit(f"R {jm.REG_CORE_AWAKE:x} {awake:x} ffffffff 0")
+        case.settle()
+        case.ack(0)
+
+        # Every core sleeps 16 idle cycles after its last job
+        case.wait(64)
+        case.emit(f"R {jm.REG_CORE_AWAKE:x} 0 ffffffff 0")
+        case.check(jm.REG_SLOT_BUSY)
+    return 1_000_000
+
+
 CASES = {
     "encode_default": case_encode_default,
     "decode_default": case_decode_default,
@@ -1152,6 +1187,7 @@ CASES = {
     "desc_error_inflight": case_desc_error_inflight,
     "harq_retry": case_harq_retry,
     "harq_saturation": case_harq_saturation,
+    "power_waves": case_power_waves,
     "harq_store_raw": case_harq_store_raw,
     "random_init": case_random_init,
     "throughput": case_throughput,

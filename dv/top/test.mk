@@ -6,12 +6,13 @@ TOP_BUILD := build/top$(if $(filter-out 8,$(TOP_CORES)),_$(TOP_CORES)cores)
 TOP_PARAMS := -GCORES=$(TOP_CORES)
 TOP_RTL_LIST ?= rtl/hnl_scpcc_top.f
 TOP_TB := -f $(TOP_RTL_LIST) dv/top/hnl_axil_master_bfm.sv dv/top/hnl_axi_mem_bfm.sv \
-	dv/top/hnl_irq_monitor.sv dv/top/hnl_top_tb.sv
+	dv/top/hnl_irq_monitor.sv dv/top/hnl_power_core_checks.sv dv/top/hnl_power_checks.sv \
+	dv/top/hnl_top_tb.sv
 TOP_GEN := python3 dv/top/gen_top_case.py --out $(TOP_BUILD) --cores $(TOP_CORES)
 TOP_CHECK := python3 dv/top/check_top_case.py
 TOP_CASES := encode_default decode_default two_queues noiseless commit_errors job_errors abort \
 	reset_traffic harq_punctured votes_no_change commit_race desc_error_inflight harq_retry \
-	harq_saturation
+	harq_saturation power_waves
 TOP_RANDOM_STATES := 1 2
 
 # Cases that fail against the design run as tests of their own, top_<case>, so that
