@@ -7,6 +7,9 @@ SIM_FLAGS := --timescale 1ns/1ps
 # $(call sim_run,SOURCES,TOP,SEED,PLUSARGS)
 sim_run = $(SIM) $(SIM_FLAGS) $(1) --top $(2) --seed $(3) $(4)
 
+# $(call sim_parameter,NAME,VALUE) sets a parameter of the top
+sim_parameter = -G$(1)=$(2)
+
 # $(call sim_random_state,SEED,MODULE) starts MODULE from a random two-state value
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
