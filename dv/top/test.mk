@@ -3,7 +3,6 @@
 # Core count of the subsystem under test, for example TOP_CORES=1 for quick runs
 TOP_CORES ?= 8
 TOP_BUILD := build/top$(if $(filter-out 8,$(TOP_CORES)),_$(TOP_CORES)cores)
-TOP_PARAMS := -GCORES=$(TOP_CORES)
 TOP_RTL_LIST ?= rtl/hnl_scpcc_top.f
 TOP_TB := -f $(TOP_RTL_LIST) dv/top/hnl_axil_master_bfm.sv dv/top/hnl_axi_mem_bfm.sv \
 	dv/top/hnl_irq_monitor.sv dv/top/hnl_power_core_checks.sv dv/top/hnl_power_checks.sv \
@@ -37,7 +36,7 @@ $(foreach name,$(TOP_SOLO_CASES),$(eval top_$(name)_CMD = $$(MAKE) test-top-case
 # $(call top_sim_case,CASE,SEED,RUN,OPTIONS) runs one case in the simulator and checks
 # what it recorded. The checker runs after a failed run too, and either failure counts.
 top_sim_case = ( rm -f $(TOP_BUILD)/$(1)/observed_$(3).txt; \
-	$(call sim_run,$(TOP_TB) $(TOP_PARAMS) $(4),hnl_top_tb,$(2),+case_dir=$(TOP_BUILD)/$(1) +case=$(1) \
+	$(call sim_run,$(TOP_TB) $(call sim_parameter,CORES,$(TOP_CORES)) $(4),hnl_top_tb,$(2),+case_dir=$(TOP_BUILD)/$(1) +case=$(1) \
 	+observed=$(TOP_BUILD)/$(1)/observed_$(3).txt) > $(TOP_BUILD)/$(1)/$(3).log 2>&1; run=$$?; \
 	$(TOP_CHECK) $(TOP_BUILD)/$(1) --observed $(TOP_BUILD)/$(1)/observed_$(3).txt \
 	>> $(TOP_BUILD)/$(1)/$(3).log 2>&1 && [ $$run -eq 0 ] )
@@ -91,7 +90,7 @@ top-verilator:
 	@mkdir -p $(TOP_VERILATOR_DIR)
 	@echo "top: building the testbench in Verilator"
 	@start=$$(date +%s); \
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TOP_VERILATOR_FLAGS) $(TOP_PARAMS) $(TOP_TB) --top-module hnl_top_tb \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TOP_VERILATOR_FLAGS) -GCORES=$(TOP_CORES) $(TOP_TB) --top-module hnl_top_tb \
 	  -Mdir $(TOP_VERILATOR_DIR) > $(TOP_VERILATOR_DIR)/build.log 2>&1 || \
 	  { tail -n 40 $(TOP_VERILATOR_DIR)/build.log; exit 1; }; \
 	echo "top: Verilator build took $$(( $$(date +%s) - start )) s"
