@@ -58,6 +58,31 @@ module tb;
       .o_idle      (idle)
   );
 
+  // Watch the code memory: the two row histories and their read selects
+  localparam int MEMBER_ROW_BITS = $bits(hnl_engine_pkg::hnl_eng_member_row_t);
+  localparam int CHECK_ROW_BITS = $bits(hnl_engine_pkg::hnl_eng_check_row_t);
+  localparam int HISTORY_BITS = hnl_engine_pkg::HIST_ROWS * (MEMBER_ROW_BITS + CHECK_ROW_BITS);
+  localparam int SELECT_BITS = $bits(u_dut.u_member.member_sels_r)
+      + $bits(u_dut.u_member.vote_sel_r) + $bits(u_dut.u_check.check_sels_r);
+
+  typedef logic [HISTORY_BITS+SELECT_BITS-1:0] code_memory_t;
+
+  code_memory_t code_memory;
+  code_memory_t code_memory_last;
+  longint code_memory_toggles;
+  longint code_memory_rows;
+
+  always_comb begin
+    for (int row = 1; row <= hnl_engine_pkg::HIST_ROWS; row++) begin
+      code_memory[(row-1)*MEMBER_ROW_BITS+:MEMBER_ROW_BITS] = u_dut.u_syndrome.history_r[row];
+      code_memory[hnl_engine_pkg::HIST_ROWS*MEMBER_ROW_BITS+(row-1)*CHECK_ROW_BITS+:CHECK_ROW_BITS] =
+          u_dut.u_message.history_r[row];
+    end
+    code_memory[HISTORY_BITS+:SELECT_BITS] = {
+      u_dut.u_member.member_sels_r, u_dut.u_member.vote_sel_r, u_dut.u_check.check_sels_r
+    };
+  end
+
   // Case contents
   string case_name;
   string case_mode;
@@ -111,6 +136,18 @@ module tb;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Count code memory bits that change, and the rows written into it
+  always @(posedge clk) begin
+    code_memory_last <= code_memory;
+    if (rst_n && running) begin
+      code_memory_toggles <= code_memory_toggles
+          + longint'($countones(code_memory ^ code_memory_last));
+      if (u_dut.u_syndrome.i_row.valid) begin
+        code_memory_rows <= code_memory_rows + 1;
+      end
+    end
+  end
 
   // Present calls in order
   always @(posedge clk) begin
@@ -392,12 +429,28 @@ module tb;
              case_name, span, calls.size() - 1, row_total, real'(span) / real'(calls.size() - 1));
   endtask
 
+  // Print the code memory bits that changed per row
+  task automatic report_code_memory(longint toggles_before, longint rows_before);
+    longint toggles;
+    longint rows;
+    toggles = code_memory_toggles - toggles_before;
+    rows = code_memory_rows - rows_before;
+    if (rows != 0) begin
+      $display("engine: case %s code memory %0.1f bit changes a row over %0d rows", case_name,
+               real'(toggles) / real'(rows), rows);
+    end
+  endtask
+
   // Run one case to completion or time-out
   task automatic run_case(string path, int seed);
     longint limit;
     longint start;
     longint ideal_total;
+    longint toggles_before;
+    longint rows_before;
     load_case(path);
+    toggles_before = code_memory_toggles;
+    rows_before = code_memory_rows;
     $display("engine: case %s, %0d calls, %0d beats, %s, stalls %0d/%0d %%", case_name,
              calls.size(), expected.size(), case_mode, in_stall, par_stall);
     ideal_total = 0;
@@ -479,6 +532,7 @@ module tb;
     if (measure != 0 && last_out_cycle.size() == calls.size() && calls.size() > 1) begin
       report_busy();
     end
+    report_code_memory(toggles_before, rows_before);
     running <= 1'b0;
     @(posedge clk);
     if (case_failures == 0) begin
@@ -499,6 +553,8 @@ module tb;
     rst_n = 1'b0;
     running = 1'b0;
     cycle = 0;
+    code_memory_toggles = 0;
+    code_memory_rows = 0;
     cases_passed = 0;
     cases_failed = 0;
     if (!$value$plusargs("cases=%s", list)) begin
@@ -520,6 +576,11 @@ module tb;
     if (cases_passed + cases_failed == 0) begin
       $fatal(1, "no engine case ran");
     end
+    if (code_memory_rows == 0) begin
+      $fatal(1, "no row entered the code memory");
+    end
+    $display("engine: code memory %0.1f bit changes a row over %0d rows of every case",
+             real'(code_memory_toggles) / real'(code_memory_rows), code_memory_rows);
     $display("engine: %0d passed, %0d failed", cases_passed, cases_failed);
     if (cases_failed != 0) begin
       $fatal(1, "engine test failed");
