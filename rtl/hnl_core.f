@@ -4,6 +4,7 @@ rtl/common/hnl_ram_1rw.sv
 rtl/common/hnl_clock_gate.sv
 rtl/common/hnl_sync_fifo.sv
 rtl/engine/hnl_engine_pkg.sv
+rtl/engine/hnl_engine_ring.sv
 rtl/engine/hnl_engine_window.sv
 rtl/engine/hnl_engine_ctrl.sv
 rtl/engine/hnl_engine_gearbox.sv

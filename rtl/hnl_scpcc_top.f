@@ -44,6 +44,7 @@ rtl/enc/hnl_enc_emit.sv
 rtl/enc/hnl_enc_packer.sv
 rtl/enc/hnl_encoder.sv
 rtl/engine/hnl_engine_pkg.sv
+rtl/engine/hnl_engine_ring.sv
 rtl/engine/hnl_engine_window.sv
 rtl/engine/hnl_engine_ctrl.sv
 rtl/engine/hnl_engine_gearbox.sv

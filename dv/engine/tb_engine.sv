@@ -58,30 +58,30 @@ module tb;
       .o_idle      (idle)
   );
 
-  // Watch the code memory: the two row histories and their read selects
-  localparam int MEMBER_ROW_BITS = $bits(hnl_engine_pkg::hnl_eng_member_row_t);
-  localparam int CHECK_ROW_BITS = $bits(hnl_engine_pkg::hnl_eng_check_row_t);
-  localparam int HISTORY_BITS = hnl_engine_pkg::HIST_ROWS * (MEMBER_ROW_BITS + CHECK_ROW_BITS);
-  localparam int SELECT_BITS = $bits(u_dut.u_member.member_sels_r)
-      + $bits(u_dut.u_member.vote_sel_r) + $bits(u_dut.u_check.check_sels_r);
+  // Watch the code memory: the two row rings, their write pointers and read selects
+  localparam int MEMBER_RING_BITS = hnl_engine_pkg::HIST_ROWS * hnl_engine_pkg::MEMBER_ROW_BITS;
+  localparam int CHECK_RING_BITS = hnl_engine_pkg::HIST_ROWS * hnl_engine_pkg::CHECK_ROW_BITS;
+  localparam int POINTER_BITS = 2 * hnl_engine_pkg::HIST_ROWS;
+  localparam int SELECT_BITS = 2 * hnl_engine_pkg::NUM_TAPS * $bits(
+      hnl_engine_pkg::hnl_eng_window_sel_t
+  ) + hnl_engine_pkg::HIST_ROWS;
 
-  typedef logic [HISTORY_BITS+SELECT_BITS-1:0] code_memory_t;
+  typedef logic [MEMBER_RING_BITS+CHECK_RING_BITS+POINTER_BITS+SELECT_BITS-1:0] code_memory_t;
 
   code_memory_t code_memory;
   code_memory_t code_memory_last;
   longint code_memory_toggles;
   longint code_memory_rows;
 
-  always_comb begin
-    for (int row = 1; row <= hnl_engine_pkg::HIST_ROWS; row++) begin
-      code_memory[(row-1)*MEMBER_ROW_BITS+:MEMBER_ROW_BITS] = u_dut.u_syndrome.history_r[row];
-      code_memory[hnl_engine_pkg::HIST_ROWS*MEMBER_ROW_BITS+(row-1)*CHECK_ROW_BITS+:CHECK_ROW_BITS] =
-          u_dut.u_message.history_r[row];
-    end
-    code_memory[HISTORY_BITS+:SELECT_BITS] = {
-      u_dut.u_member.member_sels_r, u_dut.u_member.vote_sel_r, u_dut.u_check.check_sels_r
-    };
-  end
+  assign code_memory = {
+    u_dut.u_syndrome.u_ring.slots_r,
+    u_dut.u_message.u_ring.slots_r,
+    u_dut.u_syndrome.u_ring.write_slot_r,
+    u_dut.u_message.u_ring.write_slot_r,
+    u_dut.u_member.member_sels_r,
+    u_dut.u_member.vote_sel_r,
+    u_dut.u_check.check_sels_r
+  };
 
   // Case contents
   string case_name;
@@ -141,8 +141,9 @@ module tb;
   always @(posedge clk) begin
     code_memory_last <= code_memory;
     if (rst_n && running) begin
-      code_memory_toggles <= code_memory_toggles
-          + longint'($countones(code_memory ^ code_memory_last));
+      code_memory_toggles <= code_memory_toggles + longint'($countones(
+          code_memory ^ code_memory_last
+      ));
       if (u_dut.u_syndrome.i_row.valid) begin
         code_memory_rows <= code_memory_rows + 1;
       end

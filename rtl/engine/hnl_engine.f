@@ -1,5 +1,6 @@
 rtl/hnl_pkg.sv
 rtl/engine/hnl_engine_pkg.sv
+rtl/engine/hnl_engine_ring.sv
 rtl/engine/hnl_engine_window.sv
 rtl/engine/hnl_engine_ctrl.sv
 rtl/engine/hnl_engine_gearbox.sv

@@ -43,7 +43,7 @@ module hnl_engine
   hnl_eng_member_row_t members;
   hnl_eng_parity_row_t parity_members;
   hnl_eng_window_sel_t [NUM_TAPS-1:0] member_sels;
-  logic [HIST_ROWS:0] vote_sel;
+  logic [HIST_ROWS-1:0] vote_sel;
   logic [NUM_TAPS-1:0][ROW_STEPS-1:0] before_start;
 
   // Syndrome groups

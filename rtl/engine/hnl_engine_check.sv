@@ -62,8 +62,16 @@ module hnl_engine_check
     end
     if (i_row.valid && i_row.first) begin
       ctx_r <= i_ctx;
-      for (int tap = 0; tap < NUM_TAPS; tap++) begin
+    end
+  end
+
+  // Load the ring selects at call start and step them with every row
+  always_ff @(posedge i_clk) begin
+    for (int tap = 0; tap < NUM_TAPS; tap++) begin
+      if (i_row.valid && i_row.first) begin
         check_sels_r[tap] <= window_select(i_ctx.check_delay[tap]);
+      end else if (i_row.valid) begin
+        check_sels_r[tap].slot <= ring_advance(check_sels_r[tap].slot);
       end
     end
   end
@@ -79,9 +87,27 @@ module hnl_engine_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row.valid |-> checks_ordered(o_checks))
   else $error("%m: min2 below min1");
 
+  a_delay_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_row.valid && i_row.first |-> delays_in_ring(
+      i_ctx.check_delay
+  ))
+  else $error("%m: check delay past the ring");
+
   a_row_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row.valid |-> !$isunknown(o_checks))
   else $error("%m: check summary is X");
+
+  function automatic logic delays_in_ring(logic [NUM_TAPS-1:0][DELAY_W-1:0] delays);
+    logic in_ring;
+    in_ring = 1'b1;
+    for (int tap = 0; tap < NUM_TAPS; tap++) begin
+      if (int'(delays[tap]) > HIST_ROWS * ROW_STEPS) begin
+        in_ring = 1'b0;
+      end
+    end
+    return in_ring;
+  endfunction
 
   function automatic logic checks_ordered(hnl_eng_check_row_t row);
     logic ordered;

@@ -17,7 +17,7 @@ module hnl_engine_member
     output hnl_eng_member_row_t                                o_members,
     output hnl_eng_parity_row_t                                o_parity,
     output hnl_eng_window_sel_t [ NUM_TAPS-1:0]                o_member_sels,
-    output logic                [  HIST_ROWS:0]                o_vote_sel,
+    output logic                [HIST_ROWS-1:0]                o_vote_sel,
     output logic                [ NUM_TAPS-1:0][ROW_STEPS-1:0] o_before_start
 );
 
@@ -29,7 +29,7 @@ module hnl_engine_member
   hnl_eng_parity_row_t parity;
   logic out_of_range;
   hnl_eng_window_sel_t [NUM_TAPS-1:0] member_sels_r;
-  logic [HIST_ROWS:0] vote_sel_r;
+  logic [HIST_ROWS-1:0] vote_sel_r;
   logic [NUM_TAPS-1:0][ROW_STEPS-1:0] before_start_r;
   logic [NUM_TAPS-1:0][ROW_STEPS-1:0] before_start;
 
@@ -106,9 +106,20 @@ module hnl_engine_member
     end
     if (i_row.valid && i_row.first) begin
       ctx_r <= i_ctx;
-      vote_sel_r <= window_select(DELAY_W'({i_ctx.vote_delay, 3'b000})).row;
+    end
+  end
+
+  // Load the ring selects at call start and step them with every row
+  always_ff @(posedge i_clk) begin
+    if (i_row.valid && i_row.first) begin
+      vote_sel_r <= ring_slot((DELAY_W - ROT_W)'(i_ctx.vote_delay));
       for (int tap = 0; tap < NUM_TAPS; tap++) begin
         member_sels_r[tap] <= window_select(DELAY_W'(i_ctx.tap_delay[tap]));
+      end
+    end else if (i_row.valid) begin
+      vote_sel_r <= ring_advance(vote_sel_r);
+      for (int tap = 0; tap < NUM_TAPS; tap++) begin
+        member_sels_r[tap].slot <= ring_advance(member_sels_r[tap].slot);
       end
     end
   end
@@ -130,6 +141,12 @@ module hnl_engine_member
   a_inputs_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row.valid |-> !out_of_range)
   else $error("%m: LLR or a-priori outside the symmetric range");
+
+  a_vote_delay_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_row.valid && i_row.first |-> i_ctx.vote_delay != '0
+      && int'(i_ctx.vote_delay) <= HIST_ROWS)
+  else $error("%m: vote delay of %0d rows outside the ring", i_ctx.vote_delay);
 
   a_row_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

@@ -17,35 +17,27 @@ module hnl_engine_message
     output hnl_eng_member_row_t                                                  o_members
 );
 
-  typedef logic [ROW_STEPS-1:0][CHECK_BITS-1:0] check_bits_row_t;
-
-  hnl_eng_check_row_t history_r[1:HIST_ROWS];
   hnl_eng_row_t row_r;
   hnl_eng_ctx_t ctx_r;
   logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] messages_r;
   hnl_eng_member_row_t members_r;
 
-  check_bits_row_t [HIST_ROWS:0] rows;
+  logic [HIST_ROWS-1:0][CHECK_ROW_BITS-1:0] slots;
   logic [NUM_TAPS-1:0][ROW_STEPS-1:0][CHECK_BITS-1:0] tap_checks;
   logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] messages;
   hnl_eng_row_t row_out;
 
-  // Shift the check history with every row
-  always_ff @(posedge i_clk) begin
-    if (i_row.valid) begin
-      history_r[1] <= i_checks;
-      for (int row = 2; row <= HIST_ROWS; row++) begin
-        history_r[row] <= history_r[row-1];
-      end
-    end
-  end
-
-  always_comb begin
-    rows[0] = i_checks;
-    for (int row = 1; row <= HIST_ROWS; row++) begin
-      rows[row] = history_r[row];
-    end
-  end
+  // Keep the check history in a ring of rows
+  hnl_engine_ring #(
+      .WIDTH(CHECK_ROW_BITS)
+  ) u_ring (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_write(i_row.valid),
+      .i_first(i_row.first),
+      .i_row  (i_checks),
+      .o_slots(slots)
+  );
 
   // Read the check at l+b for every tap b of bit l
   for (genvar tap = 0; tap < NUM_TAPS; tap++) begin : g_tap
@@ -55,7 +47,8 @@ module hnl_engine_message
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
         .i_active(i_row.valid && i_row.vote),
-        .i_rows  (rows),
+        .i_incoming(i_checks),
+        .i_slots (slots),
         .i_select(i_check_sels[tap]),
         .o_lanes (tap_checks[tap])
     );

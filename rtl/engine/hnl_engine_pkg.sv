@@ -56,6 +56,8 @@ package hnl_engine_pkg;
   localparam int MEMBER_BITS = $bits(hnl_eng_member_t);
 
   typedef hnl_eng_member_t [ROW_STEPS-1:0][K_MAX-1:0] hnl_eng_member_row_t;
+
+  localparam int MEMBER_ROW_BITS = $bits(hnl_eng_member_row_t);
   typedef hnl_eng_member_t [ROW_STEPS-1:0] hnl_eng_parity_row_t;
 
   // Two smallest magnitudes and the holder of the smallest
@@ -75,6 +77,8 @@ package hnl_engine_pkg;
 
   typedef hnl_eng_check_t [ROW_STEPS-1:0] hnl_eng_check_row_t;
 
+  localparam int CHECK_ROW_BITS = $bits(hnl_eng_check_row_t);
+
   // Row position in its call
   typedef struct packed {
     logic valid;
@@ -85,9 +89,11 @@ package hnl_engine_pkg;
     logic [ROW_W-1:0] index;
   } hnl_eng_row_t;
 
-  // One-hot window select of one tap: the newer of its two rows and the rotation
+  // One-hot ring select of one tap: the slot of the older of its two rows, whether the
+  // newer is the incoming row, and the rotation
   typedef struct packed {
-    logic [HIST_ROWS:0]   row;
+    logic                 incoming;
+    logic [HIST_ROWS-1:0] slot;
     logic [ROW_STEPS-1:0] rotate;
   } hnl_eng_window_sel_t;
 
@@ -135,16 +141,35 @@ package hnl_engine_pkg;
       mag: MAG_W'(MAG_INF)
   };
 
-  // Decode a delay in steps into a window select
+  // Find the slot of a row some rows older than a call's first row
+  function automatic logic [HIST_ROWS-1:0] ring_slot(logic [DELAY_W-ROT_W-1:0] age);
+    logic [HIST_ROWS-1:0] slot;
+    slot = '0;
+    for (int row = 0; row <= HIST_ROWS + 1; row++) begin
+      for (int index = 0; index < HIST_ROWS; index++) begin
+        if (age == (DELAY_W - ROT_W)'(row) && (index + row) % HIST_ROWS == 0) begin
+          slot[index] = 1'b1;
+        end
+      end
+    end
+    return slot;
+  endfunction
+
+  // Decode a delay in steps into the window select of a call's first row. The ring
+  // writes that row to slot 0, so a row r rows older sits in slot -r modulo the depth.
   function automatic hnl_eng_window_sel_t window_select(logic [DELAY_W-1:0] delay);
     hnl_eng_window_sel_t select;
-    for (int row = 0; row <= HIST_ROWS; row++) begin
-      select.row[row] = (delay[DELAY_W-1:ROT_W] == (DELAY_W - ROT_W)'(row));
-    end
+    select.incoming = (delay[DELAY_W-1:ROT_W] == '0);
+    select.slot = ring_slot(delay[DELAY_W-1:ROT_W] + 1'b1);
     for (int rotate = 0; rotate < ROW_STEPS; rotate++) begin
       select.rotate[rotate] = (delay[ROT_W-1:0] == ROT_W'(rotate));
     end
     return select;
+  endfunction
+
+  // Step a slot select with the ring's write pointer
+  function automatic logic [HIST_ROWS-1:0] ring_advance(logic [HIST_ROWS-1:0] slot);
+    return {slot[HIST_ROWS-2:0], slot[HIST_ROWS-1]};
   endfunction
 
   // Member from a channel LLR and a bit-domain a-priori

@@ -11,7 +11,7 @@ module hnl_engine_syndrome
     input  hnl_eng_member_row_t                                 i_members,
     input  hnl_eng_parity_row_t                                 i_parity,
     input  hnl_eng_window_sel_t [ NUM_TAPS-1:0]                 i_member_sels,
-    input  logic                [  HIST_ROWS:0]                 i_vote_sel,
+    input  logic                [HIST_ROWS-1:0]                 i_vote_sel,
     input  logic                [ NUM_TAPS-1:0][ ROW_STEPS-1:0] i_before_start,
     output hnl_eng_row_t                                        o_row,
     output hnl_eng_ctx_t                                        o_ctx,
@@ -22,40 +22,43 @@ module hnl_engine_syndrome
 
   typedef logic [ROW_STEPS-1:0][MEMBER_BITS-1:0] stream_row_t;
 
-  hnl_eng_member_row_t history_r[1:HIST_ROWS];
   hnl_eng_row_t row_r;
   hnl_eng_ctx_t ctx_r;
   hnl_eng_min_t [ROW_STEPS-1:0][NUM_GROUPS-1:0] groups_r;
   logic [ROW_STEPS-1:0] parity_r;
   hnl_eng_member_row_t vote_members_r;
 
-  hnl_eng_member_row_t rows[HIST_ROWS+1];
-  stream_row_t [K_MAX-1:0][HIST_ROWS:0] stream_rows;
+  logic [HIST_ROWS-1:0][MEMBER_ROW_BITS-1:0] slots;
+  stream_row_t [K_MAX-1:0] stream_incoming;
+  stream_row_t [K_MAX-1:0][HIST_ROWS-1:0] stream_slots;
   logic [NUM_TAPS-1:0][ROW_STEPS-1:0][MEMBER_BITS-1:0] tap_lanes;
   hnl_eng_min_t [ROW_STEPS-1:0][NUM_GROUPS-1:0] groups;
   logic [ROW_STEPS-1:0] parity;
   hnl_eng_member_row_t vote_members;
 
-  // Shift the member history with every row
-  always_ff @(posedge i_clk) begin
-    if (i_row.valid) begin
-      history_r[1] <= i_members;
-      for (int row = 2; row <= HIST_ROWS; row++) begin
-        history_r[row] <= history_r[row-1];
-      end
-    end
-  end
+  // Keep the member history in a ring of rows
+  hnl_engine_ring #(
+      .WIDTH(MEMBER_ROW_BITS)
+  ) u_ring (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_write(i_row.valid),
+      .i_first(i_row.first),
+      .i_row  (i_members),
+      .o_slots(slots)
+  );
 
   // Arrange the history by stream
   always_comb begin
-    rows[0] = i_members;
-    for (int row = 1; row <= HIST_ROWS; row++) begin
-      rows[row] = history_r[row];
-    end
+    hnl_eng_member_row_t row;
     for (int stream = 0; stream < K_MAX; stream++) begin
-      for (int row = 0; row <= HIST_ROWS; row++) begin
+      for (int step = 0; step < ROW_STEPS; step++) begin
+        stream_incoming[stream][step] = i_members[step][stream];
+      end
+      for (int slot = 0; slot < HIST_ROWS; slot++) begin
+        row = slots[slot];
         for (int step = 0; step < ROW_STEPS; step++) begin
-          stream_rows[stream][row][step] = rows[row][step][stream];
+          stream_slots[stream][slot][step] = row[step][stream];
         end
       end
     end
@@ -69,7 +72,8 @@ module hnl_engine_syndrome
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
         .i_active(i_row.valid),
-        .i_rows  (stream_rows[tap/J_MAX]),
+        .i_incoming(stream_incoming[tap/J_MAX]),
+        .i_slots (stream_slots[tap/J_MAX]),
         .i_select(i_member_sels[tap]),
         .o_lanes (tap_lanes[tap])
     );
@@ -105,9 +109,9 @@ module hnl_engine_syndrome
   // Pick the members whose vote falls in this row
   always_comb begin
     vote_members = '0;
-    for (int row = 1; row <= HIST_ROWS; row++) begin
-      if (i_vote_sel[row]) begin
-        vote_members = vote_members | rows[row];
+    for (int slot = 0; slot < HIST_ROWS; slot++) begin
+      if (i_vote_sel[slot]) begin
+        vote_members = vote_members | slots[slot];
       end
     end
   end
@@ -140,11 +144,10 @@ module hnl_engine_syndrome
   assign o_parity = parity_r;
   assign o_vote_members = vote_members_r;
 
-  // Assertions  a_vote_delay_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row.valid |-> $onehot(
-      i_vote_sel
-  ) && !i_vote_sel[0])
-  else $error("%m: vote row select %b out of range", i_vote_sel);
+  // Assertions
+  a_vote_select_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row.valid |-> $onehot(i_vote_sel))
+  else $error("%m: vote slot select %b is not one-hot", i_vote_sel);
 
   a_vote_row_in_call :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
