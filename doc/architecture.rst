@@ -122,11 +122,54 @@ bank Π(p) mod 16, row Π(p) div 16 of its block buffer, and a crossbar returns 
 bank's entry to lane p mod 16. Write-back uses the same addresses, carried in an
 ordered queue beside the engine rather than read from the permutation memory twice.
 
-The engine's code memory (the member history and the per-tap message delay lines) is a
-circular buffer of registers that advances one row a cycle. Each tap's row offset and
-lane rotation are loaded at call start, so the wide select is off the timing path.
-Steps before a call's first step read as known zeros, because the buffers still hold
-the other call's rows.
+The engine's code memory holds the member history, which syndrome formation reads at
+n−b for every tap, and the check history, which takes the place of the per-tap message
+delay lines because each tap reads its check m−b steps after it was formed. Each
+history is a ring of eight rows of eight steps (``hnl_engine_ring``), 320 bits a row
+for the members and 160 bits for the checks. A row is written into one slot at a
+one-hot write pointer while the other slots hold. The pointer restarts at slot 0 with
+every call, so a tap's slot depends on its delay alone.
+
+Each tap has a registered one-hot select of the slot that holds the older of the two
+rows its window spans, and the newer row is the next slot or the incoming row. The
+select is loaded from the tap's delay at call start and rotated with every row,
+together with a lane rotation that holds for the call. A read is therefore an AND-OR
+of ring slots selected by flops, and no decoded pointer enters the read path. The
+vote's member row is selected the same way. Together with the incoming row a ring
+shows 72 steps, which covers the m+8 steps of the depth rule for m ≤ 63. Each ring is
+read in the stage that writes it, so the pipeline latency adds no rows even though two
+calls with different taps are in flight. Steps before a call's first step read as
+known zeros, because the ring still holds the other call's rows.
+
+The requirements speak of SRAM circular buffers, but the code memory stays in
+registers. Every tap reads its own row in every cycle, which would need at least 24
+read ports on each ring, and a ring holds 2,560 or 1,280 bits, well below the 4,096
+bits at which the RAM wrapper maps an array to a macro. The rings load one row where
+the shift registers they replace loaded all eight:
+
+.. list-table:: Code memory activity per row
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Flops
+     - Shift registers
+     - Rings
+     - Source
+   * - History flops loaded
+     - 3,840
+     - 480
+     - RTL row widths
+   * - Pointer and select flops loaded
+     - 0
+     - 408
+     - RTL row widths
+   * - Bits that change value, all code memory flops
+     - 915.6
+     - 241.2
+     - ``make test TESTS=engine``
+
+The last row is averaged over the 1,835 rows of the engine test's twelve cases. The 49
+selects and two pointers change two bits each per row, about 100 of the 241 changes.
 
 A call streams ceil(N/8) cycles, 27 for the default profile, and its last write lands a
 fixed pipeline depth after its last read. A slot's next call waits for that write, so
@@ -184,7 +227,7 @@ share a word with a live buffer.
      - front end initialises, lower calls read and write, output drains
    * - Code memory
      - core
-     - member history and message delay lines for m ≤ 63, registers
+     - member and check history rings of eight rows for m ≤ 63, registers
      - registers
      - engine
 
