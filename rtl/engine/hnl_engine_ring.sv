@@ -20,7 +20,8 @@ module hnl_engine_ring
   logic [HIST_ROWS-1:0] write_slot;
 
   // Restart the pointer at slot 0 with every call, so the readers' selects depend on the
-  // delay alone. The other call's rows left behind are never read.
+  // delay alone. The other call's rows are read only for steps before this call's start,
+  // which the readers mask as known zeros.
   assign write_slot = i_first ? FIRST_SLOT : write_slot_r;
 
   always_ff @(posedge i_clk) begin
