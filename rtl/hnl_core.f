@@ -1,4 +1,5 @@
 rtl/hnl_pkg.sv
+rtl/common/hnl_ram_pkg.sv
 rtl/common/hnl_ram_1r1w.sv
 rtl/common/hnl_ram_1rw.sv
 rtl/common/hnl_clock_gate.sv

@@ -95,19 +95,17 @@ module ram_1r1w_check #(
 
     @(posedge i_clk);
     #1;
-    if (do_read) begin
-      expected = read_word;
-      expected_known = !collision;
-      expected_x = collision;
-    end
+    expected = read_word;
+    expected_known = do_read && !collision;
+    expected_x = !do_read || collision;
     rd_en = 1'b0;
     wr_en = 1'b0;
 
     if (expected_x && i_four_state) begin
       o_checks++;
       if (rd_data !== 'x) begin
-        $display("ERROR: %s: read of word %0d while written gave %h, expected all X", NAME,
-                 read_addr, rd_data);
+        $display("ERROR: %s: %0s gave %h, expected all X", NAME,
+                 do_read ? "read of a word while written" : "cycle without a read", rd_data);
         o_errors++;
       end
     end else if (expected_known) begin
@@ -145,7 +143,7 @@ module ram_1r1w_check #(
     end
     $display("%s: filled %0d words", NAME, DEPTH);
 
-    // Read back with idle cycles between, so the held data is checked too
+    // Read back with idle cycles between, which must leave the read port X
     for (int addr = 0; addr < DEPTH; addr++) begin
       access (1'b1, ADDR_W'(addr), 1'b0, '0, '0, '0);
       if (addr % 3 == 0) begin

@@ -10,6 +10,7 @@ module ram_1rw_check #(
     parameter int EXPECT_COLUMNS = 1
 ) (
     input  logic i_clk,
+    input  logic i_four_state,
     output logic o_done,
     output int   o_checks,
     output int   o_errors
@@ -69,10 +70,8 @@ module ram_1rw_check #(
     we = write;
     addr = address;
     wr_data = data;
-    if (enable && !write) begin
-      expected = shadow[address];
-      expected_known = 1'b1;
-    end
+    expected = shadow[address];
+    expected_known = enable && !write;
     if (enable && write) begin
       shadow[address] = data;
     end
@@ -82,7 +81,13 @@ module ram_1rw_check #(
     en = 1'b0;
     we = 1'b0;
 
-    if (expected_known) begin
+    if (!expected_known && i_four_state) begin
+      o_checks++;
+      if (rd_data !== 'x) begin
+        $display("ERROR: %s: cycle without a read gave %h, expected all X", NAME, rd_data);
+        o_errors++;
+      end
+    end else if (expected_known) begin
       o_checks++;
       if (rd_data !== expected) begin
         $display("ERROR: %s: read data %h, expected %h", NAME, rd_data, expected);
@@ -107,7 +112,7 @@ module ram_1rw_check #(
     end
     $display("%s: filled %0d words", NAME, DEPTH);
 
-    // Read back, holding the data through idle cycles and writes
+    // Read back with idle and write cycles between, which must leave the read port X
     for (int address = 0; address < DEPTH; address++) begin
       access (1'b1, 1'b0, ADDR_W'(address), '0);
       case (address % 3)

@@ -2,7 +2,7 @@
 
 module ram_tb;
 
-  localparam int NUM_CHECKERS = 5;
+  localparam int NUM_CHECKERS = 6;
   localparam int TIMEOUT_CYCLES = 200000;
 
   logic clk;
@@ -66,25 +66,43 @@ module ram_tb;
       .DEPTH(16),
       .WIDTH(8)
   ) u_small_1rw (
-      .i_clk   (clk),
-      .o_done  (done[3]),
-      .o_checks(checks[3]),
-      .o_errors(errors[3])
+      .i_clk       (clk),
+      .i_four_state(four_state),
+      .o_done      (done[3]),
+      .o_checks    (checks[3]),
+      .o_errors    (errors[3])
   );
 
-  // Five rows and two columns of 64x21 macros in the macro view
+  // Three rows of 128x64 macros in the macro view
   ram_1rw_check #(
       .NAME          ("ram_1rw 300x40"),
       .DEPTH         (300),
       .WIDTH         (40),
       .EXPECT_MACROS (1'b1),
-      .EXPECT_ROWS   (5),
-      .EXPECT_COLUMNS(2)
+      .EXPECT_ROWS   (3),
+      .EXPECT_COLUMNS(1)
   ) u_large_1rw (
-      .i_clk   (clk),
-      .o_done  (done[4]),
-      .o_checks(checks[4]),
-      .o_errors(errors[4])
+      .i_clk       (clk),
+      .i_four_state(four_state),
+      .o_done      (done[4]),
+      .o_checks    (checks[4]),
+      .o_errors    (errors[4])
+  );
+
+  // Three rows of 256x256 macros in the macro view, as the parity store
+  ram_1rw_check #(
+      .NAME          ("ram_1rw 680x192"),
+      .DEPTH         (680),
+      .WIDTH         (192),
+      .EXPECT_MACROS (1'b1),
+      .EXPECT_ROWS   (3),
+      .EXPECT_COLUMNS(1)
+  ) u_parity_1rw (
+      .i_clk       (clk),
+      .i_four_state(four_state),
+      .o_done      (done[5]),
+      .o_checks    (checks[5]),
+      .o_errors    (errors[5])
   );
 
   initial begin

@@ -1,6 +1,8 @@
 // Two-port RAM wrapper
 
-module hnl_ram_1r1w #(
+module hnl_ram_1r1w
+  import hnl_ram_pkg::*;
+#(
     parameter  int DEPTH  = 64,
     parameter  int WIDTH  = 32,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -15,9 +17,6 @@ module hnl_ram_1r1w #(
     input  logic [ WIDTH-1:0] i_wr_mask
 );
 
-  localparam int REGISTER_BITS_MAX = 4096;
-  localparam int NUM_SHAPES = 3;
-
 `ifdef HNL_ASIC_MACROS
   localparam bit MACROS_AVAILABLE = 1'b1;
 `else
@@ -25,58 +24,10 @@ module hnl_ram_1r1w #(
 `endif
   localparam bit USE_MACROS = MACROS_AVAILABLE && (DEPTH * WIDTH > REGISTER_BITS_MAX);
 
-  // Register file shapes
-  function automatic int shape_depth(int shape);
-    case (shape)
-      0: return 128;
-      1: return 64;
-      default: return 32;
-    endcase
-  endfunction
-
-  function automatic int shape_width(int shape);
-    case (shape)
-      0: return 64;
-      1: return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  // Footprints are in hundredths of a square micron and include the 2 um
-  // placement halo on every side, so fewer large macros win over many small.
-  function automatic int shape_footprint(int shape);
-    case (shape)
-      0: return 46474;
-      1: return 39552;
-      default: return 20966;
-    endcase
-  endfunction
-
-  function automatic int tiles(int size, int tile);
-    return (size + tile - 1) / tile;
-  endfunction
-
-  function automatic int best_shape(int depth, int width);
-    int best;
-    int cost;
-    int best_cost;
-    best = 0;
-    best_cost = 0;
-    for (int shape = 0; shape < NUM_SHAPES; shape++) begin
-      cost = tiles(depth, shape_depth(shape)) * tiles(width, shape_width(shape)) *
-          shape_footprint(shape);
-      if (shape == 0 || cost < best_cost) begin
-        best = shape;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
   if (USE_MACROS) begin : g_macro
-    localparam int SHAPE = best_shape(DEPTH, WIDTH);
-    localparam int MACRO_DEPTH = shape_depth(SHAPE);
-    localparam int MACRO_WIDTH = shape_width(SHAPE);
+    localparam int SHAPE = best_shape(DEPTH, WIDTH, REGFILE_SHAPE_TABLE, REGFILE_SHAPES);
+    localparam int MACRO_DEPTH = REGFILE_SHAPE_TABLE[SHAPE].depth;
+    localparam int MACRO_WIDTH = REGFILE_SHAPE_TABLE[SHAPE].width;
     localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int ROWS = tiles(DEPTH, MACRO_DEPTH);
     localparam int COLUMNS = tiles(WIDTH, MACRO_WIDTH);
@@ -125,6 +76,12 @@ module hnl_ram_1r1w #(
         if (32'(rd_row_r) < ROWS) begin
           o_rd_data = rd_data_padded[rd_row_r][WIDTH-1:0];
         end
+`ifndef SYNTHESIS
+        // Pass on the X of a row index that no read has set yet
+        if ($isunknown(rd_row_r)) begin
+          o_rd_data = 'x;
+        end
+`endif
       end
     end else begin : g_single_row
       assign rd_en_rows = i_rd_en;
@@ -135,7 +92,7 @@ module hnl_ram_1r1w #(
     // Place the macro array
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        if (SHAPE == 0) begin : g_128x64
+        if (SHAPE == REGFILE_128X64) begin : g_128x64
           fakeregfile_128x64 u_macro (
               .rclk(i_clk),
               .ren_in(rd_en_rows[row]),
@@ -147,7 +104,7 @@ module hnl_ram_1r1w #(
               .wdata_in(wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in(wr_mask_padded[column*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (SHAPE == 1) begin : g_64x64
+        end else if (SHAPE == REGFILE_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk(i_clk),
               .ren_in(rd_en_rows[row]),
@@ -189,7 +146,7 @@ module hnl_ram_1r1w #(
       end
     end
 
-    // Read one cycle after the request and hold otherwise
+    // Read one cycle after the request
     always_ff @(posedge i_clk) begin
       if (i_rd_en) begin
         rd_data_r <= '0;
@@ -203,6 +160,13 @@ module hnl_ram_1r1w #(
         end
 `endif
       end
+`ifndef SYNTHESIS
+      // Return X after a cycle without a read, as the macros do, so that no
+      // user can rely on the data being held.
+      if (!i_rd_en) begin
+        rd_data_r <= 'x;
+      end
+`endif
     end
 
     assign o_rd_data = rd_data_r;
@@ -227,7 +191,9 @@ module hnl_ram_1r1w #(
   else $error("%m: read address is X");
 
   a_wr_known :
-  assert property (@(posedge i_clk) clock_started && i_wr_en |-> !$isunknown({i_wr_addr, i_wr_mask}))
+  assert property (@(posedge i_clk) clock_started && i_wr_en |-> !$isunknown(
+      {i_wr_addr, i_wr_mask}
+  ))
   else $error("%m: write address or mask is X");
 
   a_rd_addr_range :

@@ -1,6 +1,8 @@
 // Single-port RAM wrapper
 
-module hnl_ram_1rw #(
+module hnl_ram_1rw
+  import hnl_ram_pkg::*;
+#(
     parameter  int DEPTH  = 64,
     parameter  int WIDTH  = 32,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -13,9 +15,6 @@ module hnl_ram_1rw #(
     output logic [ WIDTH-1:0] o_rd_data
 );
 
-  localparam int REGISTER_BITS_MAX = 4096;
-  localparam int NUM_SHAPES = 9;
-
 `ifdef HNL_ASIC_MACROS
   localparam bit MACROS_AVAILABLE = 1'b1;
 `else
@@ -23,76 +22,10 @@ module hnl_ram_1rw #(
 `endif
   localparam bit USE_MACROS = MACROS_AVAILABLE && (DEPTH * WIDTH > REGISTER_BITS_MAX);
 
-  // SRAM shapes
-  function automatic int shape_depth(int shape);
-    case (shape)
-      0: return 64;
-      1: return 64;
-      2: return 64;
-      3: return 64;
-      4: return 128;
-      5: return 256;
-      6: return 256;
-      7: return 256;
-      default: return 2048;
-    endcase
-  endfunction
-
-  function automatic int shape_width(int shape);
-    case (shape)
-      0: return 21;
-      1: return 25;
-      2: return 28;
-      3: return 256;
-      4: return 64;
-      5: return 32;
-      6: return 34;
-      7: return 256;
-      default: return 39;
-    endcase
-  endfunction
-
-  // Footprints are in hundredths of a square micron and include the 2 um
-  // placement halo on every side, so fewer large macros win over many small.
-  function automatic int shape_footprint(int shape);
-    case (shape)
-      0: return 14455;
-      1: return 17110;
-      2: return 18630;
-      3: return 189230;
-      4: return 53043;
-      5: return 56856;
-      6: return 59478;
-      7: return 327800;
-      default: return 415070;
-    endcase
-  endfunction
-
-  function automatic int tiles(int size, int tile);
-    return (size + tile - 1) / tile;
-  endfunction
-
-  function automatic int best_shape(int depth, int width);
-    int best;
-    int cost;
-    int best_cost;
-    best = 0;
-    best_cost = 0;
-    for (int shape = 0; shape < NUM_SHAPES; shape++) begin
-      cost = tiles(depth, shape_depth(shape)) * tiles(width, shape_width(shape)) *
-          shape_footprint(shape);
-      if (shape == 0 || cost < best_cost) begin
-        best = shape;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
   if (USE_MACROS) begin : g_macro
-    localparam int SHAPE = best_shape(DEPTH, WIDTH);
-    localparam int MACRO_DEPTH = shape_depth(SHAPE);
-    localparam int MACRO_WIDTH = shape_width(SHAPE);
+    localparam int SHAPE = best_shape(DEPTH, WIDTH, SRAM_SHAPE_TABLE, SRAM_SHAPES);
+    localparam int MACRO_DEPTH = SRAM_SHAPE_TABLE[SHAPE].depth;
+    localparam int MACRO_WIDTH = SRAM_SHAPE_TABLE[SHAPE].width;
     localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int ROWS = tiles(DEPTH, MACRO_DEPTH);
     localparam int COLUMNS = tiles(WIDTH, MACRO_WIDTH);
@@ -133,6 +66,12 @@ module hnl_ram_1rw #(
         if (32'(rd_row_r) < ROWS) begin
           o_rd_data = rd_data_padded[rd_row_r][WIDTH-1:0];
         end
+`ifndef SYNTHESIS
+        // Pass on the X of a row index that no read has set yet
+        if ($isunknown(rd_row_r)) begin
+          o_rd_data = 'x;
+        end
+`endif
       end
     end else begin : g_single_row
       assign en_rows   = i_en;
@@ -142,7 +81,7 @@ module hnl_ram_1rw #(
     // Place the macro array
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        if (SHAPE == 0) begin : g_64x21
+        if (SHAPE == SRAM_64X21) begin : g_64x21
           fakeram7_64x21 u_macro (
               .clk(i_clk),
               .ce_in(en_rows[row]),
@@ -151,7 +90,7 @@ module hnl_ram_1rw #(
               .wd_in(wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out(rd_data_padded[row][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (SHAPE == 1) begin : g_64x25
+        end else if (SHAPE == SRAM_64X25) begin : g_64x25
           fakeram7_64x25 u_macro (
               .clk(i_clk),
               .ce_in(en_rows[row]),
@@ -160,7 +99,7 @@ module hnl_ram_1rw #(
               .wd_in(wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out(rd_data_padded[row][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (SHAPE == 2) begin : g_64x28
+        end else if (SHAPE == SRAM_64X28) begin : g_64x28
           fakeram7_64x28 u_macro (
               .clk(i_clk),
               .ce_in(en_rows[row]),
@@ -169,7 +108,7 @@ module hnl_ram_1rw #(
               .wd_in(wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out(rd_data_padded[row][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (SHAPE == 3) begin : g_64x256
+        end else if (SHAPE == SRAM_64X256) begin : g_64x256
           fakeram7_64x256 u_macro (
               .clk(i_clk),
               .ce_in(en_rows[row]),
@@ -178,7 +117,7 @@ module hnl_ram_1rw #(
               .wd_in(wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out(rd_data_padded[row][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (SHAPE == 4) begin : g_128x64
+        end else if (SHAPE == SRAM_128X64) begin : g_128x64
           fakeram7_128x64 u_macro (
               .clk(i_clk),
               .ce_in(en_rows[row]),
@@ -187,7 +126,7 @@ module hnl_ram_1rw #(
               .wd_in(wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out(rd_data_padded[row][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (SHAPE == 5) begin : g_256x32
+        end else if (SHAPE == SRAM_256X32) begin : g_256x32
           fakeram7_256x32 u_macro (
               .clk(i_clk),
               .ce_in(en_rows[row]),
@@ -196,7 +135,7 @@ module hnl_ram_1rw #(
               .wd_in(wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out(rd_data_padded[row][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (SHAPE == 6) begin : g_256x34
+        end else if (SHAPE == SRAM_256X34) begin : g_256x34
           fakeram7_256x34 u_macro (
               .clk(i_clk),
               .ce_in(en_rows[row]),
@@ -205,7 +144,7 @@ module hnl_ram_1rw #(
               .wd_in(wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out(rd_data_padded[row][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (SHAPE == 7) begin : g_256x256
+        end else if (SHAPE == SRAM_256X256) begin : g_256x256
           fakeram7_256x256 u_macro (
               .clk(i_clk),
               .ce_in(en_rows[row]),
@@ -230,13 +169,14 @@ module hnl_ram_1rw #(
     logic [WIDTH-1:0] memory_r  [DEPTH];
     logic [WIDTH-1:0] rd_data_r;
 
-    // Write whole words, read one cycle later and hold otherwise
+    // Write whole words
     always_ff @(posedge i_clk) begin
       if (i_en && i_we) begin
         memory_r[i_addr] <= i_wr_data;
       end
     end
 
+    // Read one cycle after the request
     always_ff @(posedge i_clk) begin
       if (i_en && !i_we) begin
         rd_data_r <= '0;
@@ -244,6 +184,13 @@ module hnl_ram_1rw #(
           rd_data_r <= memory_r[i_addr];
         end
       end
+`ifndef SYNTHESIS
+      // Return X after a cycle without a read, as the macros do, so that no
+      // user can rely on the data being held.
+      if (!(i_en && !i_we)) begin
+        rd_data_r <= 'x;
+      end
+`endif
     end
 
     assign o_rd_data = rd_data_r;

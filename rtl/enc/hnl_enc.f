@@ -1,5 +1,6 @@
 rtl/hnl_pkg.sv
 rtl/enc/hnl_enc_pkg.sv
+rtl/common/hnl_ram_pkg.sv
 rtl/common/hnl_ram_1rw.sv
 rtl/enc/hnl_enc_setup.sv
 rtl/enc/hnl_enc_loader.sv

@@ -1,5 +1,6 @@
 rtl/hnl_pkg.sv
 rtl/fe/hnl_fe_pkg.sv
+rtl/common/hnl_ram_pkg.sv
 rtl/common/hnl_ram_1r1w.sv
 rtl/common/hnl_sync_fifo.sv
 rtl/dma/hnl_dma_arbiter.sv

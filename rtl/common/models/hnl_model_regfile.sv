@@ -25,14 +25,13 @@ module hnl_model_regfile #(
     end
   end
 
-  // Read, or return X for a word written in the same cycle
+  // Read, or drive X for a word written in the same cycle and after a
+  // cycle without a read, because the macro does not hold its output
   always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      if (wen_in && (waddr_in == raddr_in)) begin
-        rdata_out <= 'x;
-      end else begin
-        rdata_out <= memory[raddr_in];
-      end
+    if (ren_in && !(wen_in && (waddr_in == raddr_in))) begin
+      rdata_out <= memory[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 

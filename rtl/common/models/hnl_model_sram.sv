@@ -15,14 +15,20 @@ module hnl_model_sram #(
 
   logic [WIDTH-1:0] memory[DEPTH];
 
-  // Write whole words, read otherwise, and hold the output while idle
+  // Write whole words
   always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        memory[addr_in] <= wd_in;
-      end else begin
-        rd_out <= memory[addr_in];
-      end
+    if (ce_in && we_in) begin
+      memory[addr_in] <= wd_in;
+    end
+  end
+
+  // Read, or drive X after an idle or write cycle, because the macro does
+  // not promise to hold its output
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) begin
+      rd_out <= memory[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 
