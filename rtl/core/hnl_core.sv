@@ -168,7 +168,7 @@ module hnl_core
       .o_clk(core_clk)
   );
 
-  // Job slots and their permutation copies
+  // Job slots and their decision stores
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
     hnl_core_slot #(
         .CORE_ID(CORE_ID),
@@ -223,18 +223,6 @@ module hnl_core
         .i_output_idle(output_idle[slot])
     );
 
-    hnl_core_perm u_perm (
-        .i_clk(core_clk),
-        .i_rst_n(i_rst_n),
-        .i_mem_en(i_mem_en),
-        .i_wr_valid(perm_wr_valid[slot]),
-        .i_wr_row(perm_wr_row[slot]),
-        .i_wr_data(perm_wr_data[slot]),
-        .i_rd_valid(perm_rd_valid[slot]),
-        .i_rd_row(perm_rd_row),
-        .o_rd_data(perm_rd_data[slot])
-    );
-
     hnl_core_xhat u_xhat (
         .i_clk(core_clk),
         .i_rst_n(i_rst_n),
@@ -271,6 +259,19 @@ module hnl_core
       end
     end
   end
+
+  // Permutation copies of both slots
+  hnl_core_perm u_perm (
+      .i_clk(core_clk),
+      .i_rst_n(i_rst_n),
+      .i_mem_en(i_mem_en),
+      .i_wr_valid(perm_wr_valid),
+      .i_wr_row(perm_wr_row),
+      .i_wr_data(perm_wr_data),
+      .i_rd_valid(perm_rd_valid),
+      .i_rd_row(perm_rd_row),
+      .o_rd_data(perm_rd_data)
+  );
 
   // Channel hard decisions of loaded rows
   always_comb begin
@@ -519,8 +520,7 @@ module hnl_core
   else $error("%m: store write for an idle slot");
 
   a_load_end_once :
-  assert property (@(posedge core_clk) disable iff (!i_rst_n)
-      (load_arrived & load_wait_r) == '0)
+  assert property (@(posedge core_clk) disable iff (!i_rst_n) (load_arrived & load_wait_r) == '0)
   else $error("%m: a load ended while the previous end still waited");
 
   a_load_done_expected :
