@@ -101,15 +101,74 @@ def parse_instances(path):
     return flops, macros
 
 
-def core_counts(top, macros, core_top, core_prefix):
+def parse_budget(path):
+    """Rows of the list table that follows the macro budget label."""
+    lines = read_lines(path)
+    try:
+        start = lines.index(".. _macro-budget:")
+    except ValueError:
+        raise ReportError(f"{path}: no macro budget label") from None
+    rows = []
+    for line in lines[start + 1:]:
+        if line.startswith("   * - "):
+            rows.append([line[7:].strip()])
+        elif line.startswith("     -") and rows:
+            rows[-1].append(line[6:].strip())
+        elif line.startswith("       ") and rows:
+            rows[-1][-1] = f"{rows[-1][-1]} {line.strip()}".strip()
+        elif line.strip() and not line.startswith(" ") and rows:
+            break
+    if len(rows) < 3 or rows[0][:4] != ["Memory", "Instance", "Macro", "Count"]:
+        raise ReportError(f"{path}: the macro budget table has no Memory, Instance, Macro, Count header")
+    memories = []
+    total = None
+    for row in rows[1:]:
+        if len(row) < 4 or not row[3].isdigit():
+            raise ReportError(f"{path}: unparsed macro budget row {row!r}")
+        if row[0] == "Total":
+            total = int(row[3])
+            continue
+        pattern = re.escape(row[1]).replace(r"\[\*\]", r"\[\d+\]")
+        memories.append((row[0], re.compile(rf"^{pattern}(\.|$)"), row[2], int(row[3])))
+    if total is None or total != sum(memory[3] for memory in memories):
+        raise ReportError(f"{path}: the macro budget total is missing or is not the sum of its rows")
+    return memories, total
+
+
+def core_macros(top, macros, core_top, core_prefix):
+    """Macros of each core, named from inside the core."""
     if top == core_top:
-        return {"core": len(macros)}
-    pattern = re.compile(rf"^{re.escape(core_prefix)}\[(\d+)\]\.")
-    counts = collections.Counter()
-    for _, name in macros:
+        return {"core": list(macros)}, []
+    pattern = re.compile(rf"^{re.escape(core_prefix)}\[(\d+)\]\.[^.]+\.")
+    cores = collections.defaultdict(list)
+    outside = []
+    for cell, name in macros:
         match = pattern.match(name)
-        counts[f"core {match[1]}" if match else "outside the cores"] += 1
-    return dict(sorted(counts.items(), key=lambda item: (len(item[0]), item[0])))
+        if match:
+            cores[f"core {match[1]}"].append((cell, name[match.end():]))
+        else:
+            outside.append((cell, name))
+    return dict(sorted(cores.items(), key=lambda item: (len(item[0]), item[0]))), outside
+
+
+def check_budget(core, macros, memories):
+    counts = collections.Counter()
+    wrong_cells = collections.Counter()
+    failures = []
+    for cell, name in macros:
+        memory = next((memory for memory in memories if memory[1].match(name)), None)
+        if memory is None:
+            failures.append(f"{core}: macro {name} ({cell}) belongs to no memory of the budget")
+            continue
+        counts[memory[0]] += 1
+        if cell != memory[2]:
+            wrong_cells[(memory[0], cell, memory[2])] += 1
+    for (name, cell, expected), count in sorted(wrong_cells.items()):
+        failures.append(f"{core}: {name} has {count} {cell}, the budget gives {expected}")
+    for name, _, _, budget in memories:
+        if counts[name] != budget:
+            failures.append(f"{core}: {name} has {counts[name]} macros, the budget gives {budget}")
+    return counts, failures
 
 
 def summarize(args):
@@ -134,17 +193,24 @@ def summarize(args):
     for cell, count in sorted(collections.Counter(cell for cell, _ in macros).items()):
         lines.append(f"  {cell:<24} {count}")
 
-    per_core = {}
-    if args.core_top and args.core_prefix and args.macros_per_core:
-        per_core = core_counts(args.top, macros, args.core_top, args.core_prefix)
-    cores = {name: count for name, count in per_core.items() if name.startswith("core")}
-    if cores:
-        lines.append(f"macros per core (expected {args.macros_per_core})")
-        for name, count in per_core.items():
-            lines.append(f"  {name:<24} {count}")
-        for name, count in cores.items():
-            if count != args.macros_per_core:
-                failures.append(f"{name} has {count} macros, expected {args.macros_per_core}")
+    if args.core_top and args.core_prefix and args.macro_budget:
+        memories, total = parse_budget(Path(args.macro_budget))
+        cores, outside = core_macros(args.top, macros, args.core_top, args.core_prefix)
+        if args.top == args.cores_top and not cores:
+            failures.append(f"no macro of a core instance {args.core_prefix}[N] found")
+        if args.top == args.core_top or cores:
+            lines.append(f"macros per core against the budget of {args.macro_budget}")
+            lines.append(f"  {'memory':<24} {'budget':>6} " + " ".join(f"{name:>7}" for name in cores))
+            results = {name: check_budget(name, core, memories) for name, core in cores.items()}
+            for memory, _, cell, budget in memories:
+                found = " ".join(f"{results[name][0][memory]:>7}" for name in cores)
+                lines.append(f"  {memory:<24} {budget:>6} {found}   {cell}")
+            found = " ".join(f"{len(core):>7}" for core in cores.values())
+            lines.append(f"  {'total':<24} {total:>6} {found}")
+            if outside:
+                lines.append(f"  outside the cores: {len(outside)}")
+            for _, core_failures in results.values():
+                failures += core_failures
 
     lines += [
         f"setup slack, estimate (ps) {slack}",
@@ -167,7 +233,9 @@ def main():
     parser.add_argument("--output-dir", required=True)
     parser.add_argument("--core-top", default="")
     parser.add_argument("--core-prefix", default="")
-    parser.add_argument("--macros-per-core", type=int, default=0)
+    parser.add_argument("--cores-top", default="", help="top that must hold core instances")
+    parser.add_argument("--macro-budget", default="",
+                        help="document whose macro budget table each core must match")
     args = parser.parse_args()
 
     try:
