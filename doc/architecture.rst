@@ -173,10 +173,15 @@ share a word with a live buffer.
      - 1RW
      - engine reads a word every fourth cycle, front end writes in the others
    * - PERM
-     - slot
-     - 64 rows × 16 entries × 10 bits
-     - 1RW
-     - profile copy writes while the slot is idle, lower calls read
+     - core
+     - 2 slots × 64 rows × 16 entries × 10 bits
+     - 1R1W
+     - profile copy writes a slot while it is idle, lower calls read
+   * - Write addresses
+     - core
+     - 32 tags of 180 bits (16 permutation entries and the store bases of a group)
+     - 1R1W
+     - read path writes, write path reads
    * - Decisions
      - slot
      - 16 banks × 320 rows × 1 bit, registers
@@ -200,8 +205,81 @@ rows. The front end writes the channel hard decision when it loads a block. Lowe
 calls read the old decision for the no-change rule and write the new one. The output
 unit drains block t−1 while window t runs.
 
-Each SYS, E1 and E2 bank is one 128 × 64 register-file macro, PAR takes three
-256 × 256 one-port macros and each PERM copy one 64 × 256, so a core has 53 macros.
+Macro budget
+~~~~~~~~~~~~
+
+The RAM wrappers map an array of more than 4,096 bits to the PDK's macros and keep
+smaller arrays in registers. A macro's read data is valid only in the cycle after the
+read, because the macros do not hold their output. Every user takes the word in that
+cycle, and the simulation models drive X on the read port after any cycle without a
+read, so a later use fails a test.
+
+A wrapper tiles its array with the macro shape of least cost. The cost of a shape is
+the footprint of its macros, each with its 2 µm placement halo, plus 50 µm² for every
+macro. The fixed charge stands for the leakage and clock energy, which the PDK's
+Liberty gives every macro alike whatever its size, so a few large macros win over many
+small ones of about the same area.
+
+Each core must hold exactly the macros in the table below. ``make synth`` reads this
+table and fails when a core's count of any memory differs or a macro belongs to none.
+
+.. _macro-budget:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 18 8 36
+
+   * - Memory
+     - Instance
+     - Macro
+     - Count
+     - Reason
+   * - SYS
+     - u_stores.g_bank[*].u_sys
+     - fakeregfile_128x64
+     - 16
+     - One per bank holds 112 words of eight entries.
+   * - E1
+     - u_stores.g_bank[*].u_e1
+     - fakeregfile_128x64
+     - 16
+     - E1 and E2 are separate memories because of R11 in :doc:`design_review`. Each
+       holds both slots, so together they take the 32 macros of the planned per-slot
+       EXT store.
+   * - E2
+     - u_stores.g_bank[*].u_e2
+     - fakeregfile_128x64
+     - 16
+     - As E1.
+   * - PAR
+     - u_par.u_ram
+     - fakeram7_256x256
+     - 3
+     - 680 words of 192 bits. Eighteen 128 × 64 macros would save 3 % of the
+       footprint but leak six times as much.
+   * - PERM
+     - u_perm.u_ram
+     - fakeregfile_128x64
+     - 3
+     - Both slots share one 1R1W memory of 128 rows × 160 bits, so one slot's copy can
+       be written while the other slot's lower call reads. It takes 826 µm² of macro
+       area, against 3,035 µm² for the planned 64 × 256 macro per slot, at the cost of
+       one more macro.
+   * - Write addresses
+     - u_delay.u_ram
+     - fakeregfile_32x46
+     - 4
+     - 5,760 bits, which would be about 5,800 flops as a register ring. The four
+       macros take 330 µm².
+   * - Total
+     -
+     -
+     - 58
+     - The plan had 53. PERM adds one and the write addresses four.
+
+The decision store (5,120 bits a slot) is also past the threshold but stays in
+registers, because R11 moved it there. A lower call reads and writes decisions of one
+word in the same cycle, which a 1R1W macro does not guarantee.
 
 Jobs and memory traffic
 -----------------------
@@ -254,6 +332,6 @@ Budgets
    * - Bytes in flight at 200-cycle latency
      - about 2 KB, within 16 bursts of up to 16 beats
    * - Macros per core
-     - 53
+     - 58, memory by memory in the macro budget above
    * - Code memory tap selects
      - about 1,100 two-input multiplexers per tap, up to 48 taps

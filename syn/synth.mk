@@ -20,8 +20,10 @@ $(foreach unit,$(SYNTH_CONTROL_UNITS),$(eval SYNTH_LIST_$(unit) := rtl/hnl_scpcc
 SYNTH_TOPS ?= $(SYNTH_TOP)
 synth_selected = $(patsubst units,$(SYNTH_UNITS),$(SYNTH_TOPS))
 
-# Each core instance must hold the macros that the architecture guide budgets
-SYNTH_SUMMARY_FLAGS := --core-top hnl_core --core-prefix g_core --macros-per-core 53
+# Each core instance must hold the macros of the budget table in the
+# architecture guide, memory by memory
+SYNTH_SUMMARY_FLAGS := --core-top hnl_core --core-prefix g_core --cores-top $(SYNTH_TOP) \
+	--macro-budget doc/architecture.rst
 
 .PHONY: synth
 
