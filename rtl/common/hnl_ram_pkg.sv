@@ -33,12 +33,13 @@ package hnl_ram_pkg;
   localparam int SRAM_2048X39 = 8;
   localparam int SRAM_SHAPES = 9;
 
-  // Footprints are in hundredths of a square micron and include the 2 um
-  // placement halo on every side. Entries follow the shape indices above.
+  // Footprints are in hundredths of a square micron and include the 10 um
+  // halo that the layout keeps on every side of a macro (MACRO_PLACE_HALO),
+  // so they must follow that setting. Entries follow the shape indices above.
   localparam hnl_ram_shape_table_t REGFILE_SHAPE_TABLE = '{
-      '{depth: 128, width: 64, footprint: 46474},
-      '{depth: 64, width: 64, footprint: 39552},
-      '{depth: 32, width: 46, footprint: 20966},
+      '{depth: 128, width: 64, footprint: 152010},
+      '{depth: 64, width: 64, footprint: 136128},
+      '{depth: 32, width: 46, footprint: 95974},
       '{depth: 1, width: 1, footprint: 0},
       '{depth: 1, width: 1, footprint: 0},
       '{depth: 1, width: 1, footprint: 0},
@@ -48,21 +49,16 @@ package hnl_ram_pkg;
   };
 
   localparam hnl_ram_shape_table_t SRAM_SHAPE_TABLE = '{
-      '{depth: 64, width: 21, footprint: 14455},
-      '{depth: 64, width: 25, footprint: 17110},
-      '{depth: 64, width: 28, footprint: 18630},
-      '{depth: 64, width: 256, footprint: 189230},
-      '{depth: 128, width: 64, footprint: 53043},
-      '{depth: 256, width: 32, footprint: 56856},
-      '{depth: 256, width: 34, footprint: 59478},
-      '{depth: 256, width: 256, footprint: 327800},
-      '{depth: 2048, width: 39, footprint: 415070}
+      '{depth: 64, width: 21, footprint: 79591},
+      '{depth: 64, width: 25, footprint: 86086},
+      '{depth: 64, width: 28, footprint: 90038},
+      '{depth: 64, width: 256, footprint: 355710},
+      '{depth: 128, width: 64, footprint: 152755},
+      '{depth: 256, width: 32, footprint: 175832},
+      '{depth: 256, width: 34, footprint: 179366},
+      '{depth: 256, width: 256, footprint: 553800},
+      '{depth: 2048, width: 39, footprint: 752558}
   };
-
-  // Every macro also costs the same leakage and clock energy whatever its
-  // size, which the footprint does not show. Charge each one 50 um2 on top,
-  // so that a few large macros win over many small ones of similar area.
-  localparam int MACRO_OVERHEAD = 5000;
 
   function automatic int tiles(int size, int tile);
     return (size + tile - 1) / tile;
@@ -72,7 +68,7 @@ package hnl_ram_pkg;
     return tiles(depth, macro_depth) * tiles(width, macro_width);
   endfunction
 
-  // Pick the shape of least footprint and overhead for a depth and width
+  // Pick the shape of least footprint for a depth and width
   function automatic int best_shape(int depth, int width, hnl_ram_shape_table_t shape_table,
                                     int shapes);
     int best;
@@ -82,7 +78,7 @@ package hnl_ram_pkg;
     best_cost = 0;
     for (int shape = 0; shape < shapes; shape++) begin
       cost = macro_count(depth, width, shape_table[shape].depth, shape_table[shape].width) *
-          (shape_table[shape].footprint + MACRO_OVERHEAD);
+          shape_table[shape].footprint;
       if (shape == 0 || cost < best_cost) begin
         best = shape;
         best_cost = cost;
