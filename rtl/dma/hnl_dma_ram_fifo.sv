@@ -3,6 +3,7 @@
 module hnl_dma_ram_fifo #(
     parameter  int DEPTH   = 16,
     parameter  int WIDTH   = 8,
+    parameter  int SIDE_W  = 0,
     localparam int PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -17,15 +18,17 @@ module hnl_dma_ram_fifo #(
     output logic             o_empty
 );
 
+  localparam int OUT_DEPTH = 2;
+  localparam int MAIN_W = WIDTH - SIDE_W;
+
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;
   logic [COUNT_W-1:0] stored_r;
   logic read_valid_r;
-  logic out_valid_r;
-  logic [WIDTH-1:0] out_data_r;
+  logic [1:0] out_count_r;
+  logic [OUT_DEPTH-1:0][WIDTH-1:0] out_data_r;
   logic [WIDTH-1:0] read_data;
-  logic out_free;
-  logic read_move;
+  logic [1:0] out_after_pop;
   logic read_issue;
   logic ram_rd_en;
   logic ram_wr_en;
@@ -34,28 +37,46 @@ module hnl_dma_ram_fifo #(
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  // Read ahead while the two output stages have room
-  assign out_free   = !out_valid_r || i_pop;
-  assign read_move  = read_valid_r && out_free;
-  assign read_issue = (stored_r != '0) && (!read_valid_r || read_move);
+  // Read ahead while the output queue has room for the word. The RAM does
+  // not hold its read data, so every word read is taken in the next cycle.
+  assign out_after_pop = out_count_r - 2'(i_pop);
+  assign read_issue = (stored_r != '0) && ((out_after_pop + 2'(read_valid_r)) < 2'(OUT_DEPTH));
 
   // Keep the RAM idle in reset, when the pointers are not yet known
-  assign ram_rd_en  = i_rst_n && read_issue;
-  assign ram_wr_en  = i_rst_n && i_push;
+  assign ram_rd_en = i_rst_n && read_issue;
+  assign ram_wr_en = i_rst_n && i_push;
 
+  // Keep the top SIDE_W bits of each entry in a narrow array of their own,
+  // so that the rest fills whole macros.
   hnl_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(MAIN_W)
   ) u_ram (
       .i_clk(i_clk),
       .i_rd_en(ram_rd_en),
       .i_rd_addr(rd_ptr_r),
-      .o_rd_data(read_data),
+      .o_rd_data(read_data[MAIN_W-1:0]),
       .i_wr_en(ram_wr_en),
       .i_wr_addr(wr_ptr_r),
-      .i_wr_data(i_push_data),
-      .i_wr_mask({WIDTH{1'b1}})
+      .i_wr_data(i_push_data[MAIN_W-1:0]),
+      .i_wr_mask({MAIN_W{1'b1}})
   );
+
+  if (SIDE_W > 0) begin : g_side
+    hnl_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(SIDE_W)
+    ) u_side (
+        .i_clk(i_clk),
+        .i_rd_en(ram_rd_en),
+        .i_rd_addr(rd_ptr_r),
+        .o_rd_data(read_data[WIDTH-1:MAIN_W]),
+        .i_wr_en(ram_wr_en),
+        .i_wr_addr(wr_ptr_r),
+        .i_wr_data(i_push_data[WIDTH-1:MAIN_W]),
+        .i_wr_mask({SIDE_W{1'b1}})
+    );
+  end
 
   // Track the entries held in the RAM
   always_ff @(posedge i_clk) begin
@@ -64,7 +85,7 @@ module hnl_dma_ram_fifo #(
       rd_ptr_r <= '0;
       stored_r <= '0;
       read_valid_r <= 1'b0;
-      out_valid_r <= 1'b0;
+      out_count_r <= '0;
     end else begin
       if (i_push) begin
         wr_ptr_r <= next_ptr(wr_ptr_r);
@@ -73,30 +94,25 @@ module hnl_dma_ram_fifo #(
         rd_ptr_r <= next_ptr(rd_ptr_r);
       end
       stored_r <= stored_r + COUNT_W'(i_push) - COUNT_W'(read_issue);
-      if (read_issue) begin
-        read_valid_r <= 1'b1;
-      end else if (read_move) begin
-        read_valid_r <= 1'b0;
-      end
-      if (read_move) begin
-        out_valid_r <= 1'b1;
-      end else if (i_pop) begin
-        out_valid_r <= 1'b0;
-      end
+      read_valid_r <= read_issue;
+      out_count_r <= out_after_pop + 2'(read_valid_r);
     end
   end
 
-  // Capture the read word
+  // Keep the output queue in order, head at index 0
   always_ff @(posedge i_clk) begin
-    if (read_move) begin
-      out_data_r <= read_data;
+    if (i_pop) begin
+      out_data_r[0] <= out_data_r[1];
+    end
+    if (read_valid_r) begin
+      out_data_r[out_after_pop[0]] <= read_data;
     end
   end
 
   assign o_full  = (stored_r == COUNT_W'(DEPTH));
-  assign o_valid = out_valid_r;
-  assign o_data  = out_data_r;
-  assign o_empty = (stored_r == '0) && !read_valid_r && !out_valid_r;
+  assign o_valid = (out_count_r != '0);
+  assign o_data  = out_data_r[0];
+  assign o_empty = (stored_r == '0) && !read_valid_r && (out_count_r == '0);
 
   // Assertions
   a_no_overflow :
@@ -104,7 +120,12 @@ module hnl_dma_ram_fifo #(
   else $error("%m: push into a full FIFO");
 
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> out_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid)
   else $error("%m: pop from an empty FIFO");
+
+  a_output_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(out_count_r) + int'(read_valid_r) <= OUT_DEPTH)
+  else $error("%m: output queue overflow");
 
 endmodule

@@ -159,8 +159,9 @@ module hnl_dma_rd_client
   assign meta_empty = !meta_fifo_held;
 
   hnl_dma_ram_fifo #(
-      .DEPTH(BUFFER_BEATS),
-      .WIDTH(DATA_W)
+      .DEPTH (BUFFER_BEATS),
+      .WIDTH (DATA_W),
+      .SIDE_W(DATA_W - AXI_DATA_W)
   ) u_data_fifo (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
