@@ -161,10 +161,12 @@ module hnl_fe_context
     end
   end
 
-  // Store the context of the slot
+  // Store the context of the slot. The setup pipeline can stall between the
+  // read and the use of a context, so the wrapper holds the word read.
   hnl_ram_1r1w #(
       .DEPTH(SLOTS),
-      .WIDTH(SLOT_W)
+      .WIDTH(SLOT_W),
+      .HOLD_READ(1'b1)
   ) u_contexts (
       .i_clk(i_clk),
       .i_rd_en(i_rst_n && i_rd_en),
