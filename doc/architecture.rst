@@ -214,11 +214,11 @@ read, because the macros do not hold their output. Every user takes the word in 
 cycle, and the simulation models drive X on the read port after any cycle without a
 read, so a later use fails a test.
 
-A wrapper tiles its array with the macro shape of least cost. The cost of a shape is
-the footprint of its macros, each with its 2 µm placement halo, plus 50 µm² for every
-macro. The fixed charge stands for the leakage and clock energy, which the PDK's
-Liberty gives every macro alike whatever its size, so a few large macros win over many
-small ones of about the same area.
+A wrapper tiles its array with the macro shape of least footprint, counting for every
+macro the 10 µm halo that the layout keeps around it. The halo makes each extra macro
+costly, so a few large macros win over many small ones of about the same area. Fewer
+macros also save leakage and clock energy, which the PDK's Liberty gives every macro
+alike whatever its size.
 
 Each core must hold exactly the macros in the table below. ``make synth`` reads this
 table and fails when a core's count of any memory differs or a macro belongs to none.
@@ -255,22 +255,22 @@ table and fails when a core's count of any memory differs or a macro belongs to 
      - u_par.u_ram
      - fakeram7_256x256
      - 3
-     - 680 words of 192 bits. Eighteen 128 × 64 macros would save 3 % of the
-       footprint but leak six times as much.
+     - 680 words of 192 bits. Eighteen 128 × 64 macros would take 65 % more
+       footprint with their halos, and a read would enable three macros, not one.
    * - PERM
      - u_perm.u_ram
      - fakeregfile_128x64
      - 3
      - Both slots share one 1R1W memory of 128 rows × 160 bits, so one slot's copy can
        be written while the other slot's lower call reads. It takes 826 µm² of macro
-       area, against 3,035 µm² for the planned 64 × 256 macro per slot, at the cost of
-       one more macro.
+       area and 4,560 µm² with halos, against 3,035 µm² and 7,114 µm² for the planned
+       64 × 256 macro per slot, at the cost of one more macro.
    * - Write addresses
      - u_delay.u_ram
      - fakeregfile_32x46
      - 4
      - 5,760 bits, which would be about 5,800 flops as a register ring. The four
-       macros take 330 µm².
+       macros take 330 µm² of macro area.
    * - Total
      -
      -
