@@ -211,8 +211,9 @@ Macro budget
 The RAM wrappers map an array of more than 4,096 bits to the PDK's macros and keep
 smaller arrays in registers. A macro's read data is valid only in the cycle after the
 read, because the macros do not hold their output. Every user takes the word in that
-cycle, and the simulation models drive X on the read port after any cycle without a
-read, so a later use fails a test.
+cycle, except the front end's slot contexts, whose wrapper keeps the last word read in
+a hold register. The simulation models drive X on the read port after any cycle
+without a read, so a later use fails a test.
 
 A wrapper tiles its array with the macro shape of least footprint, counting for every
 macro the 10 µm halo that the layout keeps around it. The halo makes each extra macro
