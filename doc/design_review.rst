@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported faults they could show. A
-second reading of the plan against the requirements added cases R11 to R16. Each row
+second reading of the plan against the requirements added cases R11 to R16, and R17
+was found in the RTL when the macro models stopped holding their read data. Each row
 gives the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A test that is not written yet says so.
 
@@ -138,3 +139,15 @@ that covers it. A test that is not written yet says so.
      - Separate HARQ input and output addresses. The input is never written.
      - ``make test-fe`` (combine and store with separate input and output buffers);
        top-level case ``harq_retry`` (``make test TESTS=top``)
+   * - R17
+     - The DMA's RAM FIFO left a read word at the RAM output while its output stage was
+       full, and the front end's setup stage took a slot context after a stall. Both
+       relied on the macro holding its read data, which the PDK's own macro model does
+       not do.
+     - Data corruption in silicon only
+     - The FIFO takes every word into a two-entry output queue in the cycle after its
+       read. The context memory's wrapper holds the last word read. The macro models
+       and the wrappers' register views drive X after a cycle without a read.
+     - ``make test TESTS='dma fe'`` (both failed with the X models before the fix);
+       ``make test TESTS='ram_sim ram_sim_macros'`` (X after an idle cycle, and the
+       held port)
