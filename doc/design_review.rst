@@ -148,6 +148,6 @@ that covers it. A test that is not written yet says so.
      - The FIFO takes every word into a two-entry output queue in the cycle after its
        read. The context memory's wrapper holds the last word read. The macro models
        and the wrappers' register views drive X after a cycle without a read.
-     - ``make test TESTS='dma fe'`` (both failed with the X models before the fix);
+     - ``make test TESTS='dma fe'`` (each failed in a run started before the fix);
        ``make test TESTS='ram_sim ram_sim_macros'`` (X after an idle cycle, and the
        held port)
