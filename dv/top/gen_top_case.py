@@ -11,6 +11,7 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
+from hnlmodel import dump  # noqa: E402
 from hnlmodel import job_model as jm  # noqa: E402
 from hnlmodel.channel import Channel, front_end, seed_of  # noqa: E402
 from hnlmodel.constants import BLK_STOP_CRC, BLK_STOP_NO_CHANGE  # noqa: E402
@@ -29,12 +30,44 @@ SETTLE_TIMEOUT = 400_000
 STATUS_ENCODER_BUSY = 1 << 1
 
 
+class RecordingModel(jm.JobModel):
+    """The job model, keeping the calls of every decode it runs for the per-call monitor."""
+
+    def __init__(self, num_cores=8):
+        self.calls = {}
+        super().__init__(num_cores)
+
+    def _decode(self, job, profile, record, record_addr, sizes):
+        captured = []
+        plain = jm.decode
+
+        # Run the model's own decode with the call dump on
+        def recording(*args, **kwargs):
+            kwargs["dump"] = True
+            result = plain(*args, **kwargs)
+            captured.append(result.records)
+            return result
+
+        jm.decode = recording
+        try:
+            expect = super()._decode(job, profile, record, record_addr, sizes)
+        finally:
+            jm.decode = plain
+        variants = self.calls.setdefault(job.descriptor.tag, [])
+        if not any(len(records) == len(captured[0]) and all(
+                np.array_equal(a.extrinsic, b.extrinsic) and np.array_equal(a.x_hat, b.x_hat)
+                for a, b in zip(records, captured[0])) for _, records in variants):
+            variants.append((profile, captured[0]))
+        return expect
+
+
 class Case:
     """One test case, kept in step with the job model as its script is written."""
 
     def __init__(self, name, cores=8):
         self.name = name
-        self.model = jm.JobModel(cores)
+        self.model = RecordingModel(cores)
+        self.posted_decodes = []
         self.memory = self.model.memory
         self.lines = []
         self.images = []
@@ -173,6 +206,8 @@ class Case:
     def post(self, q, descriptors, doorbell=True):
         queue = self.model.queues[q]
         for descriptor in descriptors:
+            if descriptor.op == jm.OP_DECODE:
+                self.posted_decodes.append((descriptor, descriptor.tag, self.model.profiles[descriptor.profile]))
             index = self.tails[q]
             addr = queue.desc_base + (index & ((1 << queue.desc_size) - 1)) * jm.DESC_BYTES
             self.load(addr, descriptor.to_bytes())
@@ -274,6 +309,8 @@ class Case:
                     if mask:
                         handle.write(f"{addr + position:x} {len(chunk):x} {mask:x} {chunk[::-1].hex()}\n")
 
+        self._write_calls(out_dir)
+
         expect = {
             "case": self.name,
             "jobs": [dict(e.to_json(), index=i) for i, e in enumerate(self.model.expects) if not e.exact],
@@ -281,6 +318,44 @@ class Case:
         }
         with open(os.path.join(out_dir, "expect.json"), "w") as handle:
             json.dump(expect, handle, indent=1)
+
+
+    def _write_calls(self, out_dir):
+        """Per-call files of every decode job, by tag, and the tags that must run whole."""
+        folder = os.path.join(out_dir, "calls")
+        os.makedirs(folder, exist_ok=True)
+        for name in os.listdir(folder):
+            os.remove(os.path.join(folder, name))
+        calls = dict(self.model.calls)
+
+        # Jobs that a reset cut before the model ran them are decoded from their inputs here
+        for descriptor, tag, profile in self.posted_decodes:
+            if tag in calls or profile is None or descriptor.harq_combine:
+                continue
+            sizes = jm.chain_sizes(profile, descriptor.chain_length)
+            if descriptor.in_len < sizes["decode_in"]:
+                continue
+            stream = np.frombuffer(self.memory.read(descriptor.in_addr, sizes["decode_in"]), np.int8)
+            decoder_input = front_end(profile, descriptor.chain_length, stream)
+            result = decode(profile, decoder_input.systematic, decoder_input.parity, early=descriptor.early,
+                            dump=True)
+            calls[tag] = [(profile, result.records)]
+
+        tags = [tag for _, tag, _ in self.posted_decodes]
+        whole = []
+        for expect in self.model.expects:
+            record = expect.record
+            complete = expect.exact and record.code == jm.JOB_OK
+            raced = expect.variants and all(variant.record.code == jm.JOB_OK for _, variant in expect.variants)
+            if expect.op == jm.OP_DECODE and (complete or raced) and record.blocks:
+                if tags.count(record.tag) != 1:
+                    raise ValueError(f"{self.name}: decode tag {record.tag:#x} is not unique")
+                whole.append(record.tag)
+        for tag, variants in calls.items():
+            dump.write_job_calls(os.path.join(folder, f"{tag:08x}.hex"), variants)
+        with open(os.path.join(folder, "whole.txt"), "w") as handle:
+            handle.write("".join(f"{tag:08x}\n" for tag in whole))
+        self.call_files = len(calls)
 
 
 # ---------------------------------------------------------------------------
@@ -1165,7 +1240,8 @@ def generate(name, out_root, cores):
     case.write_files(out_dir, watchdog)
     jobs = len(case.model.expects)
     loose = sum(1 for expect in case.model.expects if not expect.exact)
-    print(f"gen_top_case: {name}: {len(case.lines)} script lines, {jobs} jobs ({loose} bounded) in {out_dir}")
+    print(f"gen_top_case: {name}: {len(case.lines)} script lines, {jobs} jobs ({loose} bounded), "
+          f"{case.call_files} per-call files in {out_dir}")
 
 
 def main():

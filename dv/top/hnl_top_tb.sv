@@ -195,6 +195,28 @@ module hnl_top_tb;
       .i_irq(irq)
   );
 
+  // Per-call checks in every core
+  bind hnl_core hnl_tb_slot_tracker u_slot_tracker (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_dispatch_valid(i_dispatch_valid),
+      .i_dispatch_job(i_dispatch_job),
+      .i_slot_free(o_slot_free),
+      .i_done_valid(o_done_valid),
+      .i_done(o_done),
+      .i_done_ready(i_done_ready)
+  );
+
+  bind hnl_engine hnl_tb_call_monitor u_call_monitor (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_call_valid(i_call_valid),
+      .i_call_ready(o_call_ready),
+      .i_call(i_call),
+      .i_out_valid(o_out_valid),
+      .i_out(o_out)
+  );
+
   // Check quiet outputs at every edge that sees the reset, the first one included
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -502,7 +524,7 @@ module hnl_top_tb;
     $display("tb: %0d read and %0d write bursts, peak outstanding %0d reads and %0d writes",
              u_mem.read_bursts, u_mem.write_bursts, u_mem.reads_outstanding_peak,
              u_mem.writes_outstanding_peak);
-    total = errors + u_mem.errors + u_axil.errors + u_irq.errors;
+    total = errors + u_mem.errors + u_axil.errors + u_irq.errors + hnl_tb_call_pkg::finish();
     if (total != 0) $fatal(1, "tb: case %s failed with %0d errors at cycle %0d", case_name, total, cycle);
     $display("tb: case %s ended at cycle %0d with no testbench errors", case_name, cycle);
     $finish;

@@ -97,3 +97,36 @@ def write_decode(prefix, profile, result, chain=0):
 def prepare(directory, name):
     os.makedirs(directory, exist_ok=True)
     return os.path.join(directory, name)
+
+
+def beat_words(records, t_len):
+    """Engine output beats of every call as hex text: written, then x_hat, then 7-bit
+    extrinsics, lane 0 lowest in each field."""
+    lanes = pkg.LANES
+    groups = t_len // lanes
+    written = ~np.array([record.known for record in records], bool).reshape(-1, groups, lanes)
+    x_hat = np.array([record.x_hat for record in records], np.uint8).reshape(-1, groups, lanes) & written
+    extrinsic = np.array([record.extrinsic for record in records], np.int64).reshape(-1, groups, lanes)
+    ext_bits = (extrinsic[..., None] >> np.arange(pkg.EXT_W)) & 1
+    bits = np.concatenate([ext_bits.reshape(len(records), groups, -1), x_hat, written], axis=-1)
+    packed = np.packbits(bits.astype(np.uint8), axis=-1, bitorder="little")[..., ::-1]
+    return [[bytes(packed[call, group]).hex() for group in range(groups)] for call in range(len(records))]
+
+
+def write_job_calls(path, variants):
+    """Write every call's output beats of one decode job, for each profile it may run with.
+
+    The file holds hex words: the variant count and groups per call, then per variant
+    the call count, and per call its component, target, column and beats.
+    """
+    groups = {profile.t_len for profile, _ in variants}
+    if len(groups) != 1:
+        raise ValueError("the variants of one job must share T")
+    t_len = groups.pop()
+    with open(path, "w") as out:
+        out.write(f"{len(variants):x} {t_len // pkg.LANES:x}\n")
+        for _, records in variants:
+            out.write(f"{len(records):x}\n")
+            for record, beats in zip(records, beat_words(records, t_len) if records else []):
+                out.write(f"{record.component:x} {record.target:x} {record.column:x}\n")
+                out.write("\n".join(beats) + "\n")

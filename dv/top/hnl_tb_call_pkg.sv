@@ -1,0 +1,312 @@
+// Per-call model checks
+
+package hnl_tb_call_pkg;
+  import hnl_pkg::*;
+
+  localparam int BEAT_BITS = LANES * (EXT_W + 2);
+  localparam int REPORT_LIMIT = 20;
+
+  typedef logic [BEAT_BITS-1:0] beat_t;
+
+  // Calls of one job under one profile
+  class variant_calls;
+    int component[$];
+    int target[$];
+    int column[$];
+    beat_t beats[$];
+  endclass
+
+  // Calls of one job as the model ran it
+  class job_calls;
+    logic [31:0] tag;
+    int groups;
+    variant_calls variant[$];
+    bit alive[$];
+
+    function bit load(string path);
+      int fd;
+      int variants;
+      int count;
+      int values[3];
+      beat_t word;
+      fd = $fopen(path, "r");
+      if (fd == 0) return 1'b0;
+      void'($fscanf(fd, "%h %h", variants, groups));
+      for (int v = 0; v < variants; v++) begin
+        automatic variant_calls calls = new();
+        void'($fscanf(fd, "%h", count));
+        for (int c = 0; c < count; c++) begin
+          void'($fscanf(fd, "%h %h %h", values[0], values[1], values[2]));
+          calls.component.push_back(values[0]);
+          calls.target.push_back(values[1]);
+          calls.column.push_back(values[2]);
+          for (int g = 0; g < groups; g++) begin
+            void'($fscanf(fd, "%h", word));
+            calls.beats.push_back(word);
+          end
+        end
+        variant.push_back(calls);
+        alive.push_back(1'b1);
+      end
+      $fclose(fd);
+      return variants > 0 && groups > 0;
+    endfunction
+  endclass
+
+  // One job slot of a core
+  class slot_state;
+    bit active;
+    logic [31:0] tag;
+    job_calls job;
+    int starts;
+    int calls;
+    int beats;
+    bit failed;
+  endclass
+
+  // One core, found by the hierarchical path of its tracker
+  class core_state;
+    string path;
+    int index;
+    slot_state slot[NUM_SLOTS];
+
+    function new(string core_path, int core_index);
+      path = core_path;
+      index = core_index;
+      foreach (slot[s]) slot[s] = new();
+    endfunction
+  endclass
+
+  core_state cores[$];
+  string case_dir = "";
+  int errors = 0;
+  longint unsigned calls_checked = 0;
+  longint unsigned beats_checked = 0;
+  int jobs_loaded = 0;
+  int jobs_whole = 0;
+  bit whole_seen[logic [31:0]];
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= REPORT_LIMIT) $error("call monitor: %s", message);
+  endfunction
+
+  // Strip the last name off a hierarchical path
+  function automatic string parent_of(string path);
+    for (int i = path.len() - 1; i > 0; i--) begin
+      if (path[i] == ".") return path.substr(0, i - 1);
+    end
+    return "";
+  endfunction
+
+  function automatic core_state register_core(string tracker_path);
+    core_state core;
+    core = new(parent_of(tracker_path), cores.size());
+    cores.push_back(core);
+    return core;
+  endfunction
+
+  // Core whose path is the longest prefix of an engine's path
+  function automatic core_state core_of(string engine_path);
+    core_state found;
+    found = null;
+    foreach (cores[c]) begin
+      automatic string prefix = {cores[c].path, "."};
+      if (engine_path.len() > prefix.len() && engine_path.substr(0, prefix.len() - 1) == prefix) begin
+        if (found == null || cores[c].path.len() > found.path.len()) found = cores[c];
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic string slot_name(core_state core, int slot);
+    return $sformatf("core %0d slot %0d", core.index, slot);
+  endfunction
+
+  function automatic void dispatch(core_state core, int slot, logic [31:0] tag);
+    slot_state state;
+    job_calls job;
+    state = core.slot[slot];
+    if (state.active) fail($sformatf("%s: job %h dispatched over job %h", slot_name(core, slot), tag, state.tag));
+    if (case_dir == "" && !$value$plusargs("case_dir=%s", case_dir)) fail("no +case_dir for the model's calls");
+    job = new();
+    job.tag = tag;
+    if (job.load($sformatf("%s/calls/%08h.hex", case_dir, tag))) jobs_loaded++;
+    else job = null;
+    state.active = 1'b1;
+    state.tag = tag;
+    state.job = job;
+    state.starts = 0;
+    state.calls = 0;
+    state.beats = 0;
+    state.failed = 1'b0;
+  endfunction
+
+  function automatic void call_start(core_state core, int slot, int component);
+    slot_state state;
+    state = core.slot[slot];
+    if (!state.active) begin
+      fail($sformatf("%s: call start with no job", slot_name(core, slot)));
+      return;
+    end
+    state.starts++;
+  endfunction
+
+  // One output beat against every profile the job may run with
+  function automatic void beat(core_state core, int slot, int component, logic [LANES-1:0][EXT_W-1:0] ext,
+                               logic [LANES-1:0] xhat, logic [LANES-1:0] written, logic last);
+    slot_state state;
+    job_calls job;
+    int survivors;
+    string detail;
+    state = core.slot[slot];
+    job = state.job;
+    if (!state.active) begin
+      fail($sformatf("%s: output beat with no job", slot_name(core, slot)));
+      return;
+    end
+    if (state.failed) return;
+    if (job == null) begin
+      fail($sformatf("%s: job %h has calls but the model has none for it", slot_name(core, slot), state.tag));
+      state.failed = 1'b1;
+      return;
+    end
+    if (state.calls >= state.starts) begin
+      fail($sformatf("%s: output beat of call %0d before its start", slot_name(core, slot), state.calls));
+      state.failed = 1'b1;
+      return;
+    end
+    survivors = 0;
+    detail = "";
+    foreach (job.variant[v]) begin
+      automatic variant_calls calls = job.variant[v];
+      automatic beat_t want;
+      automatic logic [LANES-1:0] want_written;
+      automatic logic [LANES-1:0] want_xhat;
+      automatic int lanes_off = 0;
+      if (!job.alive[v]) continue;
+      if (state.calls >= calls.component.size()) begin
+        job.alive[v] = 1'b0;
+        if (detail == "")
+          detail = $sformatf("call %0d is past the model's %0d calls", state.calls, calls.component.size());
+        continue;
+      end
+      if (calls.component[state.calls] != component) begin
+        job.alive[v] = 1'b0;
+        if (detail == "")
+          detail = $sformatf("call %0d is component %0d, model %0d (target %0d column %0d)", state.calls,
+                             component, calls.component[state.calls], calls.target[state.calls],
+                             calls.column[state.calls]);
+        continue;
+      end
+      want = calls.beats[state.calls*job.groups+state.beats];
+      want_written = want[BEAT_BITS-1-:LANES];
+      want_xhat = want[BEAT_BITS-LANES-1-:LANES];
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (written[lane] != want_written[lane]) lanes_off++;
+        else if (written[lane] && (ext[lane] != want[EXT_W*lane+:EXT_W] || xhat[lane] != want_xhat[lane]))
+          lanes_off++;
+      end
+      if (lanes_off != 0) begin
+        job.alive[v] = 1'b0;
+        if (detail == "") begin
+          detail = $sformatf("call %0d (target %0d column %0d component %0d) group %0d: %0d lanes differ",
+                             state.calls, calls.target[state.calls], calls.column[state.calls], component,
+                             state.beats, lanes_off);
+          for (int lane = 0; lane < LANES; lane++) begin
+            detail = {detail, $sformatf("\n  lane %2d: written %0d/%0d ext %4d/%4d xhat %0d/%0d", lane,
+                                        written[lane], want_written[lane], $signed(ext[lane]),
+                                        $signed(want[EXT_W*lane+:EXT_W]), xhat[lane], want_xhat[lane])};
+          end
+        end
+        continue;
+      end
+      survivors++;
+    end
+    if (survivors == 0) begin
+      fail($sformatf("%s, job %h: %s (seen/model)", slot_name(core, slot), state.tag, detail));
+      state.failed = 1'b1;
+      return;
+    end
+    beats_checked++;
+    if (last != (state.beats == job.groups - 1)) begin
+      fail($sformatf("%s, job %h: call %0d ends on group %0d of %0d", slot_name(core, slot), state.tag,
+                     state.calls, state.beats, job.groups));
+      state.failed = 1'b1;
+      return;
+    end
+    if (last) begin
+      state.calls++;
+      state.beats = 0;
+      calls_checked++;
+    end else begin
+      state.beats++;
+    end
+  endfunction
+
+  // Job end at the core's completion port
+  function automatic void done(core_state core, int slot, hnl_job_result_t result);
+    slot_state state;
+    job_calls job;
+    int model_calls;
+    state = core.slot[slot];
+    job = state.job;
+    if (!state.active) begin
+      fail($sformatf("%s: completion with no job", slot_name(core, slot)));
+      return;
+    end
+    state.active = 1'b0;
+    if (state.failed) return;
+    if (state.beats != 0 || state.starts != state.calls)
+      fail($sformatf("%s, job %h: ends with %0d calls started, %0d finished and %0d beats of the next",
+                     slot_name(core, slot), state.tag, state.starts, state.calls, state.beats));
+    if (int'(result.calls) != state.calls)
+      fail($sformatf("%s, job %h: completion counts %0d calls, %0d seen at the engine", slot_name(core, slot),
+                     state.tag, result.calls, state.calls));
+    if (result.status != JOB_OK || job == null) return;
+    model_calls = -1;
+    foreach (job.variant[v]) begin
+      if (job.alive[v] && job.variant[v].component.size() == state.calls) model_calls = state.calls;
+    end
+    if (model_calls < 0) begin
+      fail($sformatf("%s, job %h: completed OK after %0d calls, model %0d", slot_name(core, slot), state.tag,
+                     state.calls, job.variant[0].component.size()));
+      return;
+    end
+    whole_seen[state.tag] = 1'b1;
+    jobs_whole++;
+  endfunction
+
+  function automatic void reset_core(core_state core);
+    foreach (core.slot[s]) begin
+      core.slot[s].active = 1'b0;
+      core.slot[s].job = null;
+    end
+  endfunction
+
+  // Final tally: every job the model runs whole must have been seen whole
+  function automatic int finish();
+    int fd;
+    logic [31:0] tag;
+    int listed;
+    string path;
+    if (case_dir == "" && !$value$plusargs("case_dir=%s", case_dir)) fail("no +case_dir for the model's calls");
+    path = {case_dir, "/calls/whole.txt"};
+    fd = $fopen(path, "r");
+    listed = 0;
+    if (fd == 0) fail({"cannot open ", path});
+    else begin
+      while ($fscanf(fd, "%h", tag) == 1) begin
+        listed++;
+        if (!whole_seen.exists(tag)) fail($sformatf("job %h ran whole in the model but not at an engine", tag));
+      end
+      $fclose(fd);
+    end
+    if (cores.size() == 0) fail("no core tracker was bound");
+    if (listed > 0 && calls_checked == 0) fail("no call was checked");
+    $display("call monitor: %0d cores, %0d jobs with model calls, %0d calls and %0d beats checked, %0d of %0d listed jobs whole, %0d errors",
+             cores.size(), jobs_loaded, calls_checked, beats_checked, whole_seen.size(), listed, errors);
+    return errors;
+  endfunction
+
+endpackage

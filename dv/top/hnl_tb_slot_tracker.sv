@@ -1,0 +1,33 @@
+// Job slots of one core, for the per-call checks
+
+module hnl_tb_slot_tracker
+  import hnl_pkg::*;
+(
+    input logic                                   i_clk,
+    input logic                                   i_rst_n,
+    input logic            [NUM_SLOTS-1:0]        i_dispatch_valid,
+    input hnl_job_t                               i_dispatch_job,
+    input logic            [NUM_SLOTS-1:0]        i_slot_free,
+    input logic            [NUM_SLOTS-1:0]        i_done_valid,
+    input hnl_job_result_t [NUM_SLOTS-1:0]        i_done,
+    input logic            [NUM_SLOTS-1:0]        i_done_ready
+);
+
+  hnl_tb_call_pkg::core_state core;
+
+  initial core = hnl_tb_call_pkg::register_core($sformatf("%m"));
+
+  // Follow dispatch, completion and reset at the core's ports
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hnl_tb_call_pkg::reset_core(core);
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (i_done_valid[slot] && i_done_ready[slot]) hnl_tb_call_pkg::done(core, slot, i_done[slot]);
+        if (i_dispatch_valid[slot] && i_slot_free[slot])
+          hnl_tb_call_pkg::dispatch(core, slot, i_dispatch_job.tag);
+      end
+    end
+  end
+
+endmodule
