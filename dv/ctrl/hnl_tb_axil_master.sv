@@ -4,6 +4,7 @@ module hnl_tb_axil_master
   import hnl_pkg::*;
 (
     input logic i_clk,
+    input logic i_rst_n,
 
     output logic [AXIL_ADDR_W-1:0] o_awaddr,
     output logic [            2:0] o_awprot,
@@ -45,6 +46,9 @@ module hnl_tb_axil_master
   bit abandon = 1'b0;
   int unsigned errors = 0;
 
+  // Cycles without a handshake or response before an access fails
+  localparam int RESPONSE_TIMEOUT = 10000;
+
   // Requests wait in order; each caller holds a ticket
   access_t write_pending[$];
   access_t read_pending[$];
@@ -83,6 +87,34 @@ module hnl_tb_axil_master
     o_rready  <= 1'b0;
   endtask
 
+  typedef enum int {
+    CHANNEL_AW,
+    CHANNEL_W,
+    CHANNEL_AR
+  } channel_e;
+
+  function automatic bit taken(channel_e channel);
+    case (channel)
+      CHANNEL_AW: return o_awvalid && i_awready;
+      CHANNEL_W: return o_wvalid && i_wready;
+      default: return o_arvalid && i_arready;
+    endcase
+  endfunction
+
+  // Wait for the handshake of a valid the caller has raised
+  task automatic wait_handshake(channel_e channel, logic [AXIL_ADDR_W-1:0] addr);
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge i_clk);
+      if (++waited > RESPONSE_TIMEOUT) begin
+        errors++;
+        $error("%s of 0x%04h not accepted in %0d cycles", channel.name(), addr, RESPONSE_TIMEOUT);
+        break;
+      end
+    end while (!taken(channel) && !abandon);
+  endtask
+
   // Write channel: address and data go out in a random order
   initial begin
     access_t access;
@@ -112,7 +144,7 @@ module hnl_tb_axil_master
             o_awaddr  <= access.addr;
             o_awvalid <= 1'b1;
           end
-          do @(posedge i_clk); while (!(o_awvalid && i_awready) && !abandon);
+          wait_handshake(CHANNEL_AW, access.addr);
           o_awvalid <= 1'b0;
         end
         begin
@@ -122,14 +154,19 @@ module hnl_tb_axil_master
             o_wstrb  <= access.strb;
             o_wvalid <= 1'b1;
           end
-          do @(posedge i_clk); while (!(o_wvalid && i_wready) && !abandon);
+          wait_handshake(CHANNEL_W, access.addr);
           o_wvalid <= 1'b0;
         end
       join
-      forever begin
+      for (int waited = 0; ; waited++) begin
         o_bready <= !stall();
         @(posedge i_clk);
         if (abandon) break;
+        if (waited > RESPONSE_TIMEOUT) begin
+          errors++;
+          $error("no write response to 0x%04h in %0d cycles", access.addr, RESPONSE_TIMEOUT);
+          break;
+        end
         if (i_bvalid && o_bready) begin
           resp = i_bresp;
           break;
@@ -157,12 +194,17 @@ module hnl_tb_axil_master
       read_data[read_served] = 'x;
       o_araddr  <= access.addr;
       o_arvalid <= 1'b1;
-      do @(posedge i_clk); while (!(o_arvalid && i_arready) && !abandon);
+      wait_handshake(CHANNEL_AR, access.addr);
       o_arvalid <= 1'b0;
-      forever begin
+      for (int waited = 0; ; waited++) begin
         o_rready <= !stall();
         @(posedge i_clk);
         if (abandon) break;
+        if (waited > RESPONSE_TIMEOUT) begin
+          errors++;
+          $error("no read data from 0x%04h in %0d cycles", access.addr, RESPONSE_TIMEOUT);
+          break;
+        end
         if (i_rvalid && o_rready) begin
           read_result[read_served] = i_rresp;
           read_data[read_served]   = i_rdata;
@@ -261,6 +303,49 @@ module hnl_tb_axil_master
     join
   endtask
 
+  // Drive one access in the current cycle, for the first cycle after a reset, and
+  // count the edges before its address is taken
+  task automatic write_now(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
+                           output logic [1:0] resp, output int edges);
+    o_awaddr  <= addr;
+    o_awvalid <= 1'b1;
+    o_wdata   <= data;
+    o_wstrb   <= 4'hF;
+    o_wvalid  <= 1'b1;
+    o_bready  <= 1'b1;
+    edges = 0;
+    do begin
+      @(posedge i_clk);
+      edges++;
+      if (o_wvalid && i_wready) o_wvalid <= 1'b0;
+    end while (!i_awready && edges <= RESPONSE_TIMEOUT);
+    o_awvalid <= 1'b0;
+    if (!i_wready) begin
+      do @(posedge i_clk); while (!i_wready);
+    end
+    o_wvalid <= 1'b0;
+    do @(posedge i_clk); while (!i_bvalid);
+    resp = i_bresp;
+    o_bready <= 1'b0;
+  endtask
+
+  task automatic read_now(input logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data,
+                          output logic [1:0] resp, output int edges);
+    o_araddr  <= addr;
+    o_arvalid <= 1'b1;
+    o_rready  <= 1'b1;
+    edges = 0;
+    do begin
+      @(posedge i_clk);
+      edges++;
+    end while (!i_arready && edges <= RESPONSE_TIMEOUT);
+    o_arvalid <= 1'b0;
+    do @(posedge i_clk); while (!i_rvalid);
+    data = i_rdata;
+    resp = i_rresp;
+    o_rready <= 1'b0;
+  endtask
+
   // Checked forms: the channel process compares and counts errors
   task automatic write_check(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
                              input logic [1:0] want = AXI_RESP_OKAY, input logic [3:0] strb = 4'hF);
@@ -283,5 +368,33 @@ module hnl_tb_axil_master
     read_result.delete(ticket);
     read_data.delete(ticket);
   endtask
+
+  // Protocol checks: known handshakes, and no response without its request
+  logic write_open;
+  logic read_open;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_open <= 1'b0;
+      read_open  <= 1'b0;
+    end else begin
+      if (o_awvalid && i_awready) write_open <= 1'b1;
+      if (i_bvalid && o_bready) write_open <= 1'b0;
+      if (o_arvalid && i_arready) read_open <= 1'b1;
+      if (i_rvalid && o_rready) read_open <= 1'b0;
+      if ($isunknown({i_awready, i_wready, i_bvalid, i_arready, i_rvalid})) begin
+        errors++;
+        $error("unknown ready or valid from the register port");
+      end
+      if (i_bvalid && !write_open && !(o_awvalid && i_awready)) begin
+        errors++;
+        $error("write response without a write");
+      end
+      if (i_rvalid && !read_open && !(o_arvalid && i_arready)) begin
+        errors++;
+        $error("read data without a read");
+      end
+    end
+  end
 
 endmodule

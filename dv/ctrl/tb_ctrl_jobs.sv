@@ -126,6 +126,7 @@ module tb_ctrl_jobs;
 
   hnl_tb_axil_master u_axil (
       .i_clk(clk),
+      .i_rst_n(rst_n),
       .o_awaddr(awaddr),
       .o_awprot(awprot),
       .o_awvalid(awvalid),

@@ -129,7 +129,7 @@ module hnl_top_tb;
       .o_irq(irq)
   );
 
-  hnl_axil_master_bfm u_axil (
+  hnl_tb_axil_master u_axil (
       .i_clk(clk),
       .i_rst_n(rst_n),
       .o_awaddr(axil_awaddr),
@@ -363,13 +363,33 @@ module hnl_top_tb;
     $fdisplay(observed_fd, "MEM %0d %s %h %0d %s", cycle, tag, addr, count, text);
   endtask
 
+  // Register accesses with a response check
+  task automatic reg_write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data, logic [3:0] strb,
+                           logic [1:0] want);
+    logic [1:0] resp;
+    u_axil.write(addr, data, strb, resp);
+    if (resp !== want) fail($sformatf("write %h to %h answered %b, expected %b", data, addr, resp, want));
+  endtask
+
+  task automatic reg_read(logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data, input logic [1:0] want);
+    logic [1:0] resp;
+    u_axil.read(addr, data, resp);
+    if (resp !== want) fail($sformatf("read of %h answered %b, expected %b", addr, resp, want));
+  endtask
+
+  // Register port pacing: the largest address to data delay, and ready stalls with any delay
+  function automatic void set_axil_delay(int delay);
+    u_axil.max_channel_delay = delay;
+    u_axil.stall_percent = (delay > 0) ? 20 : 0;
+  endfunction
+
   task automatic poll(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] value, logic [31:0] mask,
                       longint unsigned timeout);
     logic [31:0] data;
     longint unsigned start;
     start = cycle;
     forever begin
-      u_axil.read32(addr, data);
+      reg_read(addr, data, AXI_RESP_OKAY);
       if ((data & mask) == (value & mask)) return;
       if (cycle - start > timeout) begin
         fail($sformatf("poll of %h timed out after %0d cycles: %h, expected %h mask %h", addr,
@@ -381,36 +401,35 @@ module hnl_top_tb;
   endtask
 
   // Reset; mode 1 reads ID and mode 2 writes a register in the first cycle after it.
-  // The access must be taken at the edge after the first one that sees the reset high.
+  // The access is driven with the reset release, so the first edge that sees the reset
+  // high or the one after it must take its address.
   task automatic apply_reset(int cycles, int mode, logic [AXIL_ADDR_W-1:0] addr,
                              logic [31:0] value);
     logic [31:0] data;
-    int saved_delay;
+    logic [1:0] resp;
+    int edges;
     @(posedge clk);
     rst_n <= 1'b0;
-    u_axil.clear();
+    u_axil.abandon = 1'b1;
+    u_axil.quiet();
     repeat (cycles) @(posedge clk);
-    saved_delay = u_axil.delay_max;
-    u_axil.set_delay(0);
+    u_axil.flush();
+    u_axil.abandon = 1'b0;
     rst_n <= 1'b1;
     if (mode == 1) begin
-      u_axil.read32(REG_ID, data);
-      if (data !== ID_VALUE) fail($sformatf("ID read in the first cycle after reset gave %h", data));
-      if (u_axil.ar_accepted > u_axil.reset_release + 1)
-        fail($sformatf("read issued at the reset release taken %0d cycles late",
-                       u_axil.ar_accepted - u_axil.reset_release - 1));
+      u_axil.read_now(REG_ID, data, resp, edges);
+      if (data !== ID_VALUE || resp !== AXI_RESP_OKAY)
+        fail($sformatf("ID read in the first cycle after reset gave %h, response %b", data, resp));
+      if (edges > 2) fail($sformatf("read issued at the reset release taken %0d cycles late", edges - 2));
     end else if (mode == 2) begin
-      u_axil.write32(addr, value);
-      if (u_axil.aw_accepted > u_axil.reset_release + 1 || u_axil.w_accepted > u_axil.reset_release + 1)
-        fail($sformatf("write issued at the reset release taken %0d and %0d cycles late",
-                       u_axil.aw_accepted - u_axil.reset_release - 1,
-                       u_axil.w_accepted - u_axil.reset_release - 1));
-      u_axil.read32(addr, data);
+      u_axil.write_now(addr, value, resp, edges);
+      if (resp !== AXI_RESP_OKAY) fail($sformatf("write in the first cycle after reset answered %b", resp));
+      if (edges > 2) fail($sformatf("write issued at the reset release taken %0d cycles late", edges - 2));
+      reg_read(addr, data, AXI_RESP_OKAY);
       if (data !== value)
         fail($sformatf("register %h written in the first cycle after reset reads %h, wrote %h",
                        addr, data, value));
     end
-    u_axil.set_delay(saved_delay);
   endtask
 
   // Script interpreter
@@ -444,7 +463,7 @@ module hnl_top_tb;
         "LATENCY": u_mem.set_latency(int'(a[0]), int'(a[1]));
         "STALL": u_mem.set_stall(int'(a[0]));
         "REORDER": u_mem.set_reorder(a[0] != 0);
-        "AXIL_DELAY": u_axil.set_delay(int'(a[0]));
+        "AXIL_DELAY": set_axil_delay(int'(a[0]));
         "ALLOW": u_mem.allow_writes(a[0], a[1]);
         "CLEAR_ALLOW": u_mem.clear_allowed();
         "RDERR": u_mem.add_read_error(a[0], a[1], a[2][1:0]);
@@ -452,14 +471,10 @@ module hnl_top_tb;
         "CLEAR_ERR": u_mem.clear_errors();
         "LOAD": load_image({case_dir, "/", rest_of(line, 1)});
         "COMPARE": compare_image({case_dir, "/", rest_of(line, 1)});
-        "W": u_axil.write32(a[0][AXIL_ADDR_W-1:0], a[1][31:0], (count > 3) ? a[2][1:0] : AXI_RESP_OKAY);
-        "WS": begin
-          u_axil.write_strobe(a[0][AXIL_ADDR_W-1:0], a[1][31:0], a[2][3:0], resp);
-          if (resp !== ((count > 4) ? a[3][1:0] : AXI_RESP_OKAY))
-            fail($sformatf("strobed write to %h answered %b", a[0], resp));
-        end
+        "W": reg_write(a[0][AXIL_ADDR_W-1:0], a[1][31:0], 4'hF, (count > 3) ? a[2][1:0] : AXI_RESP_OKAY);
+        "WS": reg_write(a[0][AXIL_ADDR_W-1:0], a[1][31:0], a[2][3:0], (count > 4) ? a[3][1:0] : AXI_RESP_OKAY);
         "R": begin
-          u_axil.read32(a[0][AXIL_ADDR_W-1:0], data, (count > 4) ? a[3][1:0] : AXI_RESP_OKAY);
+          reg_read(a[0][AXIL_ADDR_W-1:0], data, (count > 4) ? a[3][1:0] : AXI_RESP_OKAY);
           if ((data & a[2][31:0]) !== (a[1][31:0] & a[2][31:0]))
             fail($sformatf("register %h reads %h, expected %h mask %h", a[0], data, a[1], a[2]));
         end
@@ -487,6 +502,25 @@ module hnl_top_tb;
         end
         "DUMP_MEM": dump_memory(a[0], int'(a[1]), rest_of(line, 3));
         "MARK": $fdisplay(observed_fd, "MARK %0d %s", cycle, rest_of(line, 1));
+        "WAIT_AR": begin
+          start = cycle;
+          while (!(axi_arvalid && axi_araddr >= a[0] && axi_araddr < a[1]) && cycle - start <= a[2])
+            @(posedge clk);
+          if (!(axi_arvalid && axi_araddr >= a[0] && axi_araddr < a[1]))
+            fail($sformatf("no read request to %h..%h in %0d cycles", a[0], a[1], a[2]));
+        end
+        "WAIT_AW": begin
+          start = cycle;
+          while (!(axi_awvalid && axi_awaddr >= a[0] && axi_awaddr < a[1]) && cycle - start <= a[2])
+            @(posedge clk);
+          if (!(axi_awvalid && axi_awaddr >= a[0] && axi_awaddr < a[1]))
+            fail($sformatf("no write request to %h..%h in %0d cycles", a[0], a[1], a[2]));
+        end
+        "MIXED_SLOTS": begin
+          if (hnl_tb_call_pkg::mixed_dispatches < int'(a[0]))
+            fail($sformatf("%0d jobs started beside a job of another profile on one core, expected %0d or more",
+                           hnl_tb_call_pkg::mixed_dispatches, a[0]));
+        end
         "RESET": apply_reset(int'(a[0]), int'(a[1]), a[2][AXIL_ADDR_W-1:0], a[3][31:0]);
         "END": break;
         default: fail({"unknown script line: ", line});

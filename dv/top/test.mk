@@ -2,19 +2,19 @@
 
 TOP_BUILD := build/top
 TOP_RTL_LIST ?= rtl/hnl_scpcc_top.f
-TOP_TB := -f $(TOP_RTL_LIST) dv/top/hnl_axil_master_bfm.sv dv/top/hnl_axi_mem_bfm.sv \
+TOP_TB := -f $(TOP_RTL_LIST) dv/ctrl/hnl_tb_axil_master.sv dv/top/hnl_axi_mem_bfm.sv \
 	dv/top/hnl_irq_monitor.sv dv/top/hnl_tb_call_pkg.sv dv/top/hnl_tb_slot_tracker.sv \
 	dv/top/hnl_tb_call_monitor.sv dv/top/hnl_top_tb.sv
 TOP_GEN := python3 dv/top/gen_top_case.py --out $(TOP_BUILD)
 TOP_CHECK := python3 dv/top/check_top_case.py
 TOP_CASES := encode_default decode_default two_queues noiseless commit_errors job_errors abort \
 	reset_traffic harq_punctured votes_no_change commit_race desc_error_inflight harq_retry \
-	harq_saturation
+	harq_saturation profiles abort_window reset_activity
 TOP_RANDOM_STATES := 1 2
 
 # Cases that fail against the design run as tests of their own, top_<case>, so that
 # each can be listed as a known issue without hiding the others
-TOP_SOLO_CASES := harq_store_raw
+TOP_SOLO_CASES := harq_store_raw encode_profiles
 
 # The eight-core model is large. Loops of more than four passes stay loops, which
 # cuts the C++ to a third and the build from about five minutes to under two,
@@ -23,13 +23,15 @@ TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator
 TOP_VERILATOR := $(TOP_VERILATOR_DIR)/Vhnl_top_tb
 TOP_VERILATOR_FLAGS := --unroll-count 4 -fno-dfg -CFLAGS -O0
 
-TESTS += top top_verilator top_throughput $(TOP_SOLO_CASES:%=top_%)
+TESTS += top top_verilator top_throughput top_turnover top_harq_throughput $(TOP_SOLO_CASES:%=top_%)
 top_CMD = $(MAKE) test-top
 top_verilator_CMD = $(MAKE) test-top-verilator
 top_throughput_CMD = $(MAKE) test-throughput
+top_turnover_CMD = $(MAKE) test-turnover
+top_harq_throughput_CMD = $(MAKE) test-harq-throughput
 $(foreach name,$(TOP_SOLO_CASES),$(eval top_$(name)_CMD = $$(MAKE) test-top-case-$(name)))
 
-.PHONY: test-top test-top-verilator test-throughput top-verilator
+.PHONY: test-top test-top-verilator test-throughput test-turnover test-harq-throughput top-verilator
 
 # $(call top_sim_case,CASE,SEED,RUN,OPTIONS) runs one case in the simulator and checks
 # what it recorded. The checker runs after a failed run too, and either failure counts.
@@ -112,5 +114,29 @@ test-throughput:
 	@passed=0; failed=0; \
 	$(call top_tally,$(call top_sim_case,throughput,5,sim),throughput,$(TOP_BUILD)/throughput/sim.log); \
 	grep '^throughput:' $(TOP_BUILD)/throughput/sim.log || true; \
+	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# Long runs of their own, so that they run beside the other tests. Each reports its
+# interval rate and its whole-run rate.
+test-turnover:
+	@echo "top: generating the turnover case"
+	@$(TOP_GEN) turnover
+	@echo "top turnover: 48 jobs of 50 blocks on 16 slots, 200-cycle latency, 30 % ready stalls"
+	@passed=0; failed=0; start=$$(date +%s); \
+	$(call top_tally,$(call top_sim_case,turnover,7,sim),turnover,$(TOP_BUILD)/turnover/sim.log); \
+	grep -E '^(throughput under job turnover|call monitor):' $(TOP_BUILD)/turnover/sim.log || true; \
+	echo "top turnover: run took $$(( $$(date +%s) - start )) s"; \
+	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+test-harq-throughput:
+	@echo "top: generating the HARQ throughput case"
+	@$(TOP_GEN) harq_throughput
+	@echo "top harq_throughput: 32 jobs of 24 blocks, each combining and storing"
+	@passed=0; failed=0; start=$$(date +%s); \
+	$(call top_tally,$(call top_sim_case,harq_throughput,9,sim),harq_throughput,$(TOP_BUILD)/harq_throughput/sim.log); \
+	grep -E '^(HARQ throughput|call monitor):' $(TOP_BUILD)/harq_throughput/sim.log || true; \
+	echo "top harq_throughput: run took $$(( $$(date +%s) - start )) s"; \
 	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
