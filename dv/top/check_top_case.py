@@ -365,6 +365,60 @@ class Checker:
         self.result("throughput", steady_t >= check["target_gbps"],
                     f"steady state {steady_t:.3f} Gb/s of T bits against the {check['target_gbps']} Gb/s target")
 
+    def turnover(self, check):
+        """Rate over the span in which every slot is busy or changing jobs, with jobs queued."""
+        per_job = []
+        for job in check["status"]:
+            cycles = []
+            for cycle, first, end in self.written(job["addr"], 4 * job["blocks"]):
+                cycles += [cycle] * (-(-(end - first) // 4))
+            per_job.append(sorted(cycles))
+        label = check["label"]
+        if any(len(cycles) != job["blocks"] for cycles, job in zip(per_job, check["status"])):
+            self.result(label, False, "not every block status write was seen")
+            return
+        start = self.observed.marks.get("start")
+        if start is None:
+            self.result(label, False, "the start mark was not recorded")
+            return
+        slots = check["slots"]
+        if len(per_job) < 3 * slots:
+            self.result(label, False, f"{len(per_job)} jobs for {slots} slots, fewer than three a slot")
+            return
+        clock_ghz = check["clock_mhz"] / 1e3
+
+        # From the first block of the last job of the first wave to the first block of the
+        # last job: every slot holds a job or is between two, and jobs wait in the rings
+        firsts = sorted(cycles[0] for cycles in per_job)
+        lasts = [cycles[-1] for cycles in per_job]
+        interval_from, interval_to = firsts[slots - 1], firsts[-1]
+        ends_inside = sum(1 for cycle in lasts if interval_from < cycle < interval_to)
+        starts_inside = sum(1 for cycle in firsts if interval_from < cycle < interval_to)
+        blocks = sum(1 for cycles in per_job for cycle in cycles if interval_from < cycle <= interval_to)
+        span = interval_to - interval_from
+        if span <= 0 or ends_inside < slots:
+            self.result(label, False, f"only {ends_inside} job ends fall inside the interval, fewer than "
+                        f"the {slots} slots")
+            return
+        rate_t = blocks * check["t_len"] / span * clock_ghz
+        rate_payload = blocks * check["payload_bits"] / span * clock_ghz
+        total = sum(len(cycles) for cycles in per_job)
+        whole = max(lasts) - start
+        whole_t = total * check["t_len"] / whole * clock_ghz
+        whole_payload = total * check["payload_bits"] / whole * clock_ghz
+        print(f"{label}: interval from cycle {interval_from} to {interval_to}, {ends_inside} job ends and "
+              f"{starts_inside} job starts inside, {blocks} blocks, {span / blocks * slots:.0f} cycles per block "
+              f"per slot")
+        print(f"{label}: interval {rate_t:.3f} Gb/s of T bits, {rate_payload:.3f} Gb/s of payload bits at "
+              f"{check['clock_mhz']:.0f} MHz")
+        print(f"{label}: whole run, first doorbell to last status write, {total} blocks in {whole} cycles: "
+              f"{whole_t:.3f} Gb/s of T bits, {whole_payload:.3f} Gb/s of payload bits")
+        if check.get("target_gbps") is None:
+            self.result(label, True, f"interval {rate_t:.3f} Gb/s of T bits, reported without a target")
+        else:
+            self.result(label, rate_t >= check["target_gbps"],
+                        f"interval {rate_t:.3f} Gb/s of T bits against the {check['target_gbps']} Gb/s target")
+
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)

@@ -15,9 +15,10 @@ from hnlmodel import dump  # noqa: E402
 from hnlmodel import job_model as jm  # noqa: E402
 from hnlmodel.channel import Channel, front_end, seed_of  # noqa: E402
 from hnlmodel.constants import BLK_STOP_CRC, BLK_STOP_NO_CHANGE  # noqa: E402
-from hnlmodel.decoder import decode  # noqa: E402
+from hnlmodel.decoder import decode, run_call  # noqa: E402
 from hnlmodel.encoder import encode  # noqa: E402
 from hnlmodel.profile import ChainLayout, default_profile  # noqa: E402
+from hnlmodel.taps import build_taps, closest_taps  # noqa: E402
 
 FILL = 0xC3
 GUARD = 64
@@ -35,16 +36,19 @@ class RecordingModel(jm.JobModel):
 
     def __init__(self, num_cores=8):
         self.calls = {}
+        self.decoded = {}
         super().__init__(num_cores)
 
     def _decode(self, job, profile, record, record_addr, sizes):
         captured = []
         plain = jm.decode
 
-        # Run the model's own decode with the call dump on
-        def recording(*args, **kwargs):
-            kwargs["dump"] = True
-            result = plain(*args, **kwargs)
+        # Run the model's own decode with the call dump on, once for each distinct input
+        def recording(p, systematic, parity, early=False, **kwargs):
+            key = (repr(p), np.asarray(systematic).tobytes(), np.asarray(parity).tobytes(), early)
+            if key not in self.decoded:
+                self.decoded[key] = plain(p, systematic, parity, early=early, dump=True, **kwargs)
+            result = self.decoded[key]
             captured.append(result.records)
             return result
 
@@ -1212,6 +1216,264 @@ def case_throughput(case, length=12):
     return 3_000_000
 
 
+def zero_votes(case, tags):
+    """Written positions whose vote sums to exactly zero, over the model's calls of these jobs."""
+    zeros = 0
+    for tag in tags:
+        for profile, records in case.model.calls.get(tag, []):
+            for record in records:
+                result = run_call(profile, record.channel, record.apriori, record.known, record.parity)
+                zeros += int(((result.flags.vote == 0) & result.flags.written).sum())
+    return zeros
+
+
+def side_profiles():
+    """Profiles at the edges of the specification's limits, one per profile slot."""
+    k1_taps, k1_m = build_taps(1, 4, seed=0)
+    k3_taps, k3_m = build_taps(3, 4, seed=0)
+    k4_taps, k4_m, _ = closest_taps(4, 6, seed=0)
+    return [
+        ("m_sc 2 at w 3", default_profile(msc=2, w=3, t_len=192, ih=3)),
+        ("k 1", default_profile(k=1, m=k1_m, taps=k1_taps, t_len=256)),
+        ("k 3, CRC-24", default_profile(k=3, m=k3_m, taps=k3_taps, crc_len=24)),
+        ("k 4, J 6, CRC-32, I_V 2", default_profile(k=4, m=k4_m, j=6, taps=k4_taps, t_len=256, w=4, iv=2, ih=3,
+                                                     crc_len=32, offset=2, scale=11)),
+        ("T 1024 at w 4", default_profile(t_len=1024, w=4, ih=2, crc_len=32)),
+        ("w 6 and I_H 8", default_profile(t_len=672, w=6, ih=8, min_sweeps=2, crc_len=24)),
+        ("I_V 2 and I_H 8", default_profile(iv=2, ih=8, min_sweeps=3)),
+        ("parity punctured to one in eight", default_profile(punct_period=8, punct_mask=(0x01, 0x11))),
+    ]
+
+
+def case_profiles(case):
+    """Decode jobs on eight profiles at the limits, two profiles on each core at once."""
+    profiles = side_profiles()
+    bring_up(case)
+    for slot, (label, profile) in enumerate(profiles):
+        assert not jm.validate(profile), (label, jm.validate(profile))
+        case.echo(f"profile slot {slot}: {label}")
+        case.load_profile(slot, profile)
+    cpl0 = case.setup_queue(0, desc_log2=4, cpl_log2=4, irq_count=0)
+    record_checks(case, 0, cpl0, 4)
+
+    # Jobs posted in pairs land on one core, a free slot of an awake core going first
+    case.echo("decode jobs in pairs of different profiles")
+    plan = [(0, 1, 3.5, False), (1, 3, 3.0, True), (0, 2, 4.0, True), (2, 3, 3.0, False),
+            (3, 2, 4.0, False), (4, 2, 3.5, False), (5, 2, 3.0, True), (6, 3, 1.0, False),
+            (7, 3, 6.0, True), (6, 2, 3.0, True)]
+    decodes = [case.decode_job(profiles[slot][1], slot, length, tag=0x9D00 + index, ebn0=ebn0, early=early,
+                               skew=(5 * index) % 32)
+               for index, (slot, length, ebn0, early) in enumerate(plan)]
+    case.post(0, decodes)
+    case.settle()
+    case.emit("MIXED_SLOTS 1")
+    zeros = zero_votes(case, [d.tag for d in decodes])
+    assert zeros > 0, "no vote sums to zero"
+    case.echo(f"the model's calls hold {zeros} written positions whose votes sum to zero")
+    return 1_500_000
+
+
+def case_encode_profiles(case):
+    """Encode jobs on the eight profiles at the limits, one at a time."""
+    profiles = side_profiles()
+    bring_up(case)
+    for slot, (label, profile) in enumerate(profiles):
+        case.load_profile(slot, profile)
+    cpl_base = case.setup_queue(1, desc_log2=4, cpl_log2=4, irq_count=0)
+    record_checks(case, 1, cpl_base, 4)
+    for slot, (label, profile) in enumerate(profiles):
+        for length in ((1, 2) if profile.msc == 2 else (2,)):
+            case.echo(f"encode {length} blocks on profile slot {slot}: {label}")
+            case.post(1, [case.encode_job(profile, slot, length, tag=0x9E00 + 16 * slot + length,
+                                          skew=(3 * slot + length) % 32)])
+            case.settle()
+    return 1_000_000
+
+
+def case_abort_window(case):
+    """Abort two decode jobs in the middle of their chains, one on m_sc 2 at the smallest window."""
+    short = default_profile(msc=2, w=3, t_len=192, ih=3)
+    bring_up(case)
+    case.load_profile(0, default_profile())
+    case.load_profile(1, short)
+    cpl_base = case.setup_queue(0, desc_log2=3, cpl_log2=3, irq_count=0)
+    record_checks(case, 0, cpl_base, 3)
+    jobs = [case.decode_job(short, 1, 8, tag=0xA800, ebn0=3.5, skew=3),
+            case.decode_job(default_profile(), 0, 8, tag=0xA801, ebn0=3.5, skew=9),
+            case.decode_job(short, 1, 2, tag=0xA802, ebn0=3.5, skew=12)]
+    case.post(0, jobs)
+    case.poll(jm.REG_SLOT_BUSY, 3, 3, 20_000)
+
+    # A block of the short profile takes about 18 calls of 15 cycles, so the abort falls
+    # while both windows hold target blocks not yet written
+    case.echo("abort with both windows holding unfinished target blocks")
+    case.wait(1800)
+    case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
+    case.settle()
+    for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
+        case.check(jm.queue_reg(0, offset))
+
+    case.echo("the slots take a job after the abort")
+    case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE)
+    case.ack(0)
+    case.post(0, [case.decode_job(short, 1, 2, tag=0xA810, ebn0=4.0, skew=1),
+                  case.decode_job(default_profile(), 0, 2, tag=0xA811, ebn0=4.0, skew=2)])
+    case.settle()
+    return 500_000
+
+
+def case_reset_activity(case):
+    """Reset during an encode, during decode loads, during a completion write and during a
+    commit, each followed by a register access in the first cycle after it."""
+    profile = default_profile()
+    long_profile = default_profile(t_len=1024, w=4)
+
+    def start(q, jobs, label):
+        case.echo(label)
+        bring_up(case)
+        case.load_profile(0, profile)
+        cpl_base = case.setup_queue(q, irq_count=1)
+        case.dont_care.append((cpl_base, 16 * jm.CPL_BYTES))
+        for d in jobs:
+            case.dont_care.append((d.out_addr, d.out_len))
+            if d.op == jm.OP_DECODE:
+                case.dont_care.append((d.status_addr, d.status_len))
+        case.post(q, jobs)
+        return cpl_base
+
+    def after_reset(mode, q):
+        if mode == 1:
+            case.emit("RESET 6 1")
+            case.model.reset()
+        else:
+            case.emit(f"RESET 6 2 {jm.queue_reg(q, jm.Q_IRQ_COUNT):x} 15")
+            case.model.reset()
+            case.model.write(jm.queue_reg(q, jm.Q_IRQ_COUNT), 0x15)
+        case.emit("CLEAR_ALLOW")
+        for addr in (jm.REG_CTRL, jm.REG_STATUS, jm.REG_CORE_AWAKE, jm.REG_SLOT_BUSY, jm.REG_PROFILE_VALID,
+                     jm.REG_COMMIT_STATUS):
+            case.check(addr)
+        for offset in (jm.Q_CTRL, jm.Q_STATUS, jm.Q_DESC_HEAD, jm.Q_CPL_HEAD, jm.Q_IRQ_COUNT):
+            case.check(jm.queue_reg(q, offset))
+
+    # Encode in progress
+    jobs = [case.encode_job(profile, 0, 30, tag=0xC500)]
+    start(0, jobs, "reset while the encoder runs")
+    case.poll(jm.REG_STATUS, STATUS_ENCODER_BUSY, STATUS_ENCODER_BUSY, 20_000)
+    case.wait(300)
+    after_reset(1, 0)
+
+    # Decode input reads in flight
+    jobs = [case.decode_job(profile, 0, 4, tag=0xC510 + i, ebn0=3.5, skew=i) for i in range(3)]
+    start(1, jobs, "reset while decode loads are in flight")
+    lo = jobs[1].in_addr
+    case.emit(f"WAIT_AR {lo:x} {lo + jobs[1].in_len:x} 40000")
+    after_reset(2, 1)
+
+    # Completion record writes in flight
+    jobs = [case.decode_job(profile, 0, 1, tag=0xC520 + i, ebn0=4.0, skew=i) for i in range(4)]
+    cpl_base = start(2, jobs, "reset while a completion record is written")
+    case.emit(f"WAIT_AW {cpl_base + jm.CPL_BYTES:x} {cpl_base + 16 * jm.CPL_BYTES:x} 200000")
+    after_reset(1, 2)
+
+    # Commit in progress
+    case.echo("reset while a commit runs")
+    bring_up(case)
+    for addr, value in jm.profile_writes(long_profile):
+        case.write(addr, value)
+    case.emit("AXIL_DELAY 0")
+    case.write(jm.REG_COMMIT, 4)
+    case.check(jm.REG_COMMIT_STATUS, jm.COMMIT_STATUS_BUSY)
+    after_reset(2, 3)
+    case.emit("AXIL_DELAY 2")
+
+    case.echo("a decode job from the reset state")
+    bring_up(case)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(3, irq_count=1)
+    record_checks(case, 3, cpl_base, 4)
+    case.post(3, [case.decode_job(profile, 0, 2, tag=0xC530, ebn0=3.5, early=True)])
+    case.settle()
+    case.irq_wait(3, 1)
+    return 800_000
+
+
+DISTINCT_INPUTS = 8
+
+
+def turnover_jobs(case, profile, jobs_per_slot, length, tag_base, harq=False):
+    """Decode jobs spread over the four queues, more of them than there are slots."""
+    slots = jm.NUM_SLOTS * case.model.num_cores
+    count = jobs_per_slot * slots
+    per_queue = -(-count // jm.NUM_QUEUES)
+    log2 = max(2, (per_queue - 1).bit_length())
+    sizes = jm.chain_sizes(profile, length)
+    jobs = {q: [] for q in range(jm.NUM_QUEUES)}
+
+    # Eight distinct inputs take turns, so that the model decodes each once
+    inputs = []
+    for index in range(DISTINCT_INPUTS):
+        payload = case.payload(profile, length)
+        bits = encode(profile, payload).bits
+        llr = Channel(3.5, ChainLayout(profile, length).rate).transmit(bits, f"{case.name}-input{index}")
+        inputs.append((llr, case.rng.integers(-40, 41, sizes["harq"]).astype(np.int8).tobytes()))
+    for index in range(count):
+        llr, held = inputs[index % DISTINCT_INPUTS]
+        descriptor = case.decode_job(profile, 0, length, tag=tag_base + index, early=False, llr=llr,
+                                     skew=index % 32)
+        if harq:
+            stored = case.alloc(sizes["harq"], 64, (index * 3) % 32)
+            case.load(stored, held)
+            descriptor.harq_combine = descriptor.harq_store = True
+            descriptor.harq_in_addr = stored
+            descriptor.harq_out_addr = case.alloc(sizes["harq"], 64, (index * 5) % 32)
+            descriptor.harq_len = sizes["harq"]
+            case.allow(descriptor.harq_out_addr, sizes["harq"])
+        jobs[index % jm.NUM_QUEUES].append(descriptor)
+    for q in range(jm.NUM_QUEUES):
+        case.setup_queue(q, desc_log2=log2, cpl_log2=log2, irq_count=0, irq=False)
+    case.mark("start")
+    for q in range(jm.NUM_QUEUES):
+        case.post(q, jobs[q])
+    case.settle(4_000_000)
+    case.mark("done")
+    return slots, [d for q in range(jm.NUM_QUEUES) for d in jobs[q]]
+
+
+def case_turnover(case, jobs_per_slot=3, length=50):
+    """Three jobs a slot of 50 blocks each, so that job ends and starts fall in the measured span."""
+    profile = default_profile()
+    case.emit("LATENCY c8 c8")
+    case.emit("STALL 1e")
+    case.emit("REORDER 1")
+    case.write(jm.REG_CTRL, 1)
+    case.load_profile(0, profile, check=False)
+    slots, jobs = turnover_jobs(case, profile, jobs_per_slot, length, 0x7100)
+    case.checks.append({
+        "type": "turnover", "label": "throughput under job turnover", "slots": slots, "t_len": profile.t_len,
+        "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": 2.0,
+        "status": [{"addr": d.status_addr, "blocks": d.chain_length} for d in jobs],
+    })
+    return 6_000_000
+
+
+def case_harq_throughput(case, jobs_per_slot=2, length=24):
+    """The turnover run with HARQ combining and storing on every job, reported without a target."""
+    profile = default_profile()
+    case.emit("LATENCY c8 c8")
+    case.emit("STALL 1e")
+    case.emit("REORDER 1")
+    case.write(jm.REG_CTRL, 1)
+    case.load_profile(0, profile, check=False)
+    slots, jobs = turnover_jobs(case, profile, jobs_per_slot, length, 0x7400, harq=True)
+    case.checks.append({
+        "type": "turnover", "label": "HARQ throughput", "slots": slots, "t_len": profile.t_len,
+        "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": None,
+        "status": [{"addr": d.status_addr, "blocks": d.chain_length} for d in jobs],
+    })
+    return 6_000_000
+
+
 CASES = {
     "encode_default": case_encode_default,
     "decode_default": case_decode_default,
@@ -1230,6 +1492,12 @@ CASES = {
     "harq_store_raw": case_harq_store_raw,
     "random_init": case_random_init,
     "throughput": case_throughput,
+    "turnover": case_turnover,
+    "profiles": case_profiles,
+    "encode_profiles": case_encode_profiles,
+    "abort_window": case_abort_window,
+    "reset_activity": case_reset_activity,
+    "harq_throughput": case_harq_throughput,
 }
 
 

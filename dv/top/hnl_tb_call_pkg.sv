@@ -57,6 +57,7 @@ package hnl_tb_call_pkg;
   class slot_state;
     bit active;
     logic [31:0] tag;
+    int profile;
     job_calls job;
     int starts;
     int calls;
@@ -84,6 +85,7 @@ package hnl_tb_call_pkg;
   longint unsigned beats_checked = 0;
   int jobs_loaded = 0;
   int jobs_whole = 0;
+  int mixed_dispatches = 0;
   bit whole_seen[logic [31:0]];
 
   function automatic void fail(string message);
@@ -123,11 +125,16 @@ package hnl_tb_call_pkg;
     return $sformatf("core %0d slot %0d", core.index, slot);
   endfunction
 
-  function automatic void dispatch(core_state core, int slot, logic [31:0] tag);
+  function automatic void dispatch(core_state core, int slot, logic [31:0] tag, int profile);
     slot_state state;
     job_calls job;
     state = core.slot[slot];
     if (state.active) fail($sformatf("%s: job %h dispatched over job %h", slot_name(core, slot), tag, state.tag));
+
+    // Count jobs that start beside a job of another profile on the same core
+    foreach (core.slot[other]) begin
+      if (other != slot && core.slot[other].active && core.slot[other].profile != profile) mixed_dispatches++;
+    end
     if (case_dir == "" && !$value$plusargs("case_dir=%s", case_dir)) fail("no +case_dir for the model's calls");
     job = new();
     job.tag = tag;
@@ -135,6 +142,7 @@ package hnl_tb_call_pkg;
     else job = null;
     state.active = 1'b1;
     state.tag = tag;
+    state.profile = profile;
     state.job = job;
     state.starts = 0;
     state.calls = 0;
@@ -304,8 +312,9 @@ package hnl_tb_call_pkg;
     end
     if (cores.size() == 0) fail("no core tracker was bound");
     if (listed > 0 && calls_checked == 0) fail("no call was checked");
-    $display("call monitor: %0d cores, %0d jobs with model calls, %0d calls and %0d beats checked, %0d of %0d listed jobs whole, %0d errors",
-             cores.size(), jobs_loaded, calls_checked, beats_checked, whole_seen.size(), listed, errors);
+    $display("call monitor: %0d cores, %0d jobs with model calls, %0d calls and %0d beats checked, %0d of %0d listed jobs whole, %0d started beside another profile, %0d errors",
+             cores.size(), jobs_loaded, calls_checked, beats_checked, whole_seen.size(), listed, mixed_dispatches,
+             errors);
     return errors;
   endfunction
 

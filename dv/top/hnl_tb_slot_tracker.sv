@@ -25,7 +25,7 @@ module hnl_tb_slot_tracker
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         if (i_done_valid[slot] && i_done_ready[slot]) hnl_tb_call_pkg::done(core, slot, i_done[slot]);
         if (i_dispatch_valid[slot] && i_slot_free[slot])
-          hnl_tb_call_pkg::dispatch(core, slot, i_dispatch_job.tag);
+          hnl_tb_call_pkg::dispatch(core, slot, i_dispatch_job.tag, int'(i_dispatch_job.profile));
       end
     end
   end

@@ -113,6 +113,10 @@ def beat_words(records, t_len):
     return [[bytes(packed[call, group]).hex() for group in range(groups)] for call in range(len(records))]
 
 
+# Text of the call files already written, by the call lists they came from
+_JOB_TEXT = {}
+
+
 def write_job_calls(path, variants):
     """Write every call's output beats of one decode job, for each profile it may run with.
 
@@ -123,10 +127,16 @@ def write_job_calls(path, variants):
     if len(groups) != 1:
         raise ValueError("the variants of one job must share T")
     t_len = groups.pop()
-    with open(path, "w") as out:
-        out.write(f"{len(variants):x} {t_len // pkg.LANES:x}\n")
+    key = tuple(id(records) for _, records in variants)
+    if key not in _JOB_TEXT:
+        lines = [f"{len(variants):x} {t_len // pkg.LANES:x}"]
         for _, records in variants:
-            out.write(f"{len(records):x}\n")
+            lines.append(f"{len(records):x}")
             for record, beats in zip(records, beat_words(records, t_len) if records else []):
-                out.write(f"{record.component:x} {record.target:x} {record.column:x}\n")
-                out.write("\n".join(beats) + "\n")
+                lines.append(f"{record.component:x} {record.target:x} {record.column:x}")
+                lines += beats
+
+        # Keep the call lists alive, so that their ids stay theirs
+        _JOB_TEXT[key] = (variants, "\n".join(lines) + "\n")
+    with open(path, "w") as out:
+        out.write(_JOB_TEXT[key][1])
