@@ -8,48 +8,78 @@ package hnl_tb_call_pkg;
 
   typedef logic [BEAT_BITS-1:0] beat_t;
 
-  // Calls of one job under one profile
+  // Calls of one job under one profile. The queues hold calls first .. first+size-1.
   class variant_calls;
+    int count;
+    int first;
     int component[$];
     int target[$];
     int column[$];
     beat_t beats[$];
   endclass
 
-  // Calls of one job as the model ran it
+  // Calls of one job as the model ran it. A job with one profile is read a call at a
+  // time as its beats arrive, so that no time step reads a whole file.
   class job_calls;
     logic [31:0] tag;
     int groups;
+    int fd;
+    bit found;
     variant_calls variant[$];
     bit alive[$];
 
-    function bit load(string path);
-      int fd;
-      int variants;
-      int count;
+    function bit read_call(variant_calls calls);
       int values[3];
       beat_t word;
+      if ($fscanf(fd, "%h %h %h", values[0], values[1], values[2]) != 3) return 1'b0;
+      calls.component.push_back(values[0]);
+      calls.target.push_back(values[1]);
+      calls.column.push_back(values[2]);
+      for (int g = 0; g < groups; g++) begin
+        if ($fscanf(fd, "%h", word) != 1) return 1'b0;
+        calls.beats.push_back(word);
+      end
+      return 1'b1;
+    endfunction
+
+    function bit load(string path);
+      int variants;
       fd = $fopen(path, "r");
+      found = fd != 0;
       if (fd == 0) return 1'b0;
-      void'($fscanf(fd, "%h %h", variants, groups));
+      if ($fscanf(fd, "%h %h", variants, groups) != 2 || variants < 1 || groups < 1) return 1'b0;
       for (int v = 0; v < variants; v++) begin
         automatic variant_calls calls = new();
-        void'($fscanf(fd, "%h", count));
-        for (int c = 0; c < count; c++) begin
-          void'($fscanf(fd, "%h %h %h", values[0], values[1], values[2]));
-          calls.component.push_back(values[0]);
-          calls.target.push_back(values[1]);
-          calls.column.push_back(values[2]);
-          for (int g = 0; g < groups; g++) begin
-            void'($fscanf(fd, "%h", word));
-            calls.beats.push_back(word);
-          end
+        if ($fscanf(fd, "%h", calls.count) != 1) return 1'b0;
+        calls.first = 0;
+        if (variants > 1) begin
+          for (int c = 0; c < calls.count; c++) if (!read_call(calls)) return 1'b0;
         end
         variant.push_back(calls);
         alive.push_back(1'b1);
       end
-      $fclose(fd);
-      return variants > 0 && groups > 0;
+      if (variants > 1) begin
+        $fclose(fd);
+        fd = 0;
+      end
+      return 1'b1;
+    endfunction
+
+    // Make call c of a streamed job the one held
+    function bit hold(variant_calls calls, int c);
+      if (c >= calls.first && c < calls.first + calls.component.size()) return 1'b1;
+      if (fd == 0 || c != calls.first + calls.component.size()) return 1'b0;
+      calls.first = c;
+      calls.component.delete();
+      calls.target.delete();
+      calls.column.delete();
+      calls.beats.delete();
+      return read_call(calls);
+    endfunction
+
+    function void close();
+      if (fd != 0) $fclose(fd);
+      fd = 0;
     endfunction
   endclass
 
@@ -136,10 +166,15 @@ package hnl_tb_call_pkg;
       if (other != slot && core.slot[other].active && core.slot[other].profile != profile) mixed_dispatches++;
     end
     if (case_dir == "" && !$value$plusargs("case_dir=%s", case_dir)) fail("no +case_dir for the model's calls");
+    if (state.job != null) state.job.close();
     job = new();
     job.tag = tag;
     if (job.load($sformatf("%s/calls/%08h.hex", case_dir, tag))) jobs_loaded++;
-    else job = null;
+    else begin
+      if (job.found) fail($sformatf("%s: cannot read the model's calls of job %h", slot_name(core, slot), tag));
+      job.close();
+      job = null;
+    end
     state.active = 1'b1;
     state.tag = tag;
     state.profile = profile;
@@ -192,22 +227,27 @@ package hnl_tb_call_pkg;
       automatic logic [LANES-1:0] want_written;
       automatic logic [LANES-1:0] want_xhat;
       automatic int lanes_off = 0;
+      automatic int held;
       if (!job.alive[v]) continue;
-      if (state.calls >= calls.component.size()) begin
+      if (state.calls >= calls.count) begin
         job.alive[v] = 1'b0;
-        if (detail == "")
-          detail = $sformatf("call %0d is past the model's %0d calls", state.calls, calls.component.size());
+        if (detail == "") detail = $sformatf("call %0d is past the model's %0d calls", state.calls, calls.count);
         continue;
       end
-      if (calls.component[state.calls] != component) begin
+      if (!job.hold(calls, state.calls)) begin
+        job.alive[v] = 1'b0;
+        if (detail == "") detail = $sformatf("call %0d cannot be read from the model's file", state.calls);
+        continue;
+      end
+      held = state.calls - calls.first;
+      if (calls.component[held] != component) begin
         job.alive[v] = 1'b0;
         if (detail == "")
           detail = $sformatf("call %0d is component %0d, model %0d (target %0d column %0d)", state.calls,
-                             component, calls.component[state.calls], calls.target[state.calls],
-                             calls.column[state.calls]);
+                             component, calls.component[held], calls.target[held], calls.column[held]);
         continue;
       end
-      want = calls.beats[state.calls*job.groups+state.beats];
+      want = calls.beats[held*job.groups+state.beats];
       want_written = want[BEAT_BITS-1-:LANES];
       want_xhat = want[BEAT_BITS-LANES-1-:LANES];
       for (int lane = 0; lane < LANES; lane++) begin
@@ -219,8 +259,8 @@ package hnl_tb_call_pkg;
         job.alive[v] = 1'b0;
         if (detail == "") begin
           detail = $sformatf("call %0d (target %0d column %0d component %0d) group %0d: %0d lanes differ",
-                             state.calls, calls.target[state.calls], calls.column[state.calls], component,
-                             state.beats, lanes_off);
+                             state.calls, calls.target[held], calls.column[held], component, state.beats,
+                             lanes_off);
           for (int lane = 0; lane < LANES; lane++) begin
             detail = {detail, $sformatf("\n  lane %2d: written %0d/%0d ext %4d/%4d xhat %0d/%0d", lane,
                                         written[lane], want_written[lane], $signed(ext[lane]),
@@ -264,6 +304,7 @@ package hnl_tb_call_pkg;
       return;
     end
     state.active = 1'b0;
+    if (job != null) job.close();
     if (state.failed) return;
     if (state.beats != 0 || state.starts != state.calls)
       fail($sformatf("%s, job %h: ends with %0d calls started, %0d finished and %0d beats of the next",
@@ -274,11 +315,11 @@ package hnl_tb_call_pkg;
     if (result.status != JOB_OK || job == null) return;
     model_calls = -1;
     foreach (job.variant[v]) begin
-      if (job.alive[v] && job.variant[v].component.size() == state.calls) model_calls = state.calls;
+      if (job.alive[v] && job.variant[v].count == state.calls) model_calls = state.calls;
     end
     if (model_calls < 0) begin
       fail($sformatf("%s, job %h: completed OK after %0d calls, model %0d", slot_name(core, slot), state.tag,
-                     state.calls, job.variant[0].component.size()));
+                     state.calls, job.variant[0].count));
       return;
     end
     whole_seen[state.tag] = 1'b1;
@@ -287,6 +328,7 @@ package hnl_tb_call_pkg;
 
   function automatic void reset_core(core_state core);
     foreach (core.slot[s]) begin
+      if (core.slot[s].job != null) core.slot[s].job.close();
       core.slot[s].active = 1'b0;
       core.slot[s].job = null;
     end
