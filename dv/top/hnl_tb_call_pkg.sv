@@ -339,23 +339,26 @@ package hnl_tb_call_pkg;
     int fd;
     logic [31:0] tag;
     int listed;
+    int listed_whole;
     string path;
     if (case_dir == "" && !$value$plusargs("case_dir=%s", case_dir)) fail("no +case_dir for the model's calls");
     path = {case_dir, "/calls/whole.txt"};
     fd = $fopen(path, "r");
     listed = 0;
+    listed_whole = 0;
     if (fd == 0) fail({"cannot open ", path});
     else begin
       while ($fscanf(fd, "%h", tag) == 1) begin
         listed++;
-        if (!whole_seen.exists(tag)) fail($sformatf("job %h ran whole in the model but not at an engine", tag));
+        if (whole_seen.exists(tag)) listed_whole++;
+        else fail($sformatf("job %h ran whole in the model but not at an engine", tag));
       end
       $fclose(fd);
     end
     if (cores.size() == 0) fail("no core tracker was bound");
     if (listed > 0 && calls_checked == 0) fail("no call was checked");
     $display("call monitor: %0d cores, %0d jobs with model calls, %0d calls and %0d beats checked, %0d of %0d listed jobs whole, %0d started beside another profile, %0d errors",
-             cores.size(), jobs_loaded, calls_checked, beats_checked, whole_seen.size(), listed, mixed_dispatches,
+             cores.size(), jobs_loaded, calls_checked, beats_checked, listed_whole, listed, mixed_dispatches,
              errors);
     return errors;
   endfunction
