@@ -21,6 +21,7 @@ class Observed:
         self.strobed = []
         self.dumps = {}
         self.marks = {}
+        self.slots = []
         self.end = None
         with open(path) as handle:
             for line in handle:
@@ -46,6 +47,8 @@ class Observed:
                         memory[addr + offset] = value
                 elif kind == "MARK":
                     self.marks[" ".join(words[2:])] = int(words[1])
+                elif kind == "SLOT":
+                    self.slots.append((int(words[1]), int(words[2]), int(words[3]), words[4], int(words[5], 16)))
                 elif kind == "END":
                     self.end = int(words[1])
                 elif kind != "REG":
@@ -413,11 +416,52 @@ class Checker:
               f"{check['clock_mhz']:.0f} MHz")
         print(f"{label}: whole run, first doorbell to last status write, {total} blocks in {whole} cycles: "
               f"{whole_t:.3f} Gb/s of T bits, {whole_payload:.3f} Gb/s of payload bits")
+        self.turnover_costs(label, check)
         if check.get("target_gbps") is None:
             self.result(label, True, f"interval {rate_t:.3f} Gb/s of T bits, reported without a target")
         else:
             self.result(label, rate_t >= check["target_gbps"],
                         f"interval {rate_t:.3f} Gb/s of T bits against the {check['target_gbps']} Gb/s target")
+
+    def turnover_costs(self, label, check):
+        """Where a slot's cycles go around a job change, from its core's dispatch and completion
+        ports, the engine's first call and the job's first and last block status writes."""
+        blocks = {}
+        for job in check["status"]:
+            cycles = sorted(cycle for cycle, first, end in self.written(job["addr"], 4 * job["blocks"]))
+            blocks[job["tag"]] = (cycles[0], cycles[-1]) if cycles else None
+        events = {}
+        for cycle, core, slot, event, tag in self.observed.slots:
+            events.setdefault((core, slot), []).append((cycle, event, tag))
+        idle, to_call, to_block, after_block, block_gap = [], [], [], [], []
+        for history in events.values():
+            starts = {tag: cycle for cycle, event, tag in history if event == "start"}
+            calls = {tag: cycle for cycle, event, tag in history if event == "call"}
+            dones = [(cycle, tag) for cycle, event, tag in history if event == "done"]
+            for tag, start in starts.items():
+                if tag in calls:
+                    to_call.append(calls[tag] - start)
+                if blocks.get(tag):
+                    to_block.append(blocks[tag][0] - start)
+            for cycle, tag in dones:
+                if blocks.get(tag):
+                    after_block.append(cycle - blocks[tag][1])
+                later = sorted((start, next_tag) for next_tag, start in starts.items() if start >= cycle)
+                if later:
+                    idle.append(later[0][0] - cycle)
+                    if blocks.get(tag) and blocks.get(later[0][1]):
+                        block_gap.append(blocks[later[0][1]][0] - blocks[tag][1])
+        if not events:
+            print(f"{label}: no slot events were recorded")
+            return
+
+        def mean(values):
+            return f"{sum(values) / len(values):.0f}" if values else "none"
+
+        print(f"{label}: per job change, mean cycles: slot idle between completion and next dispatch "
+              f"{mean(idle)} ({len(idle)} changes), dispatch to first engine call {mean(to_call)}, dispatch "
+              f"to first block status {mean(to_block)}, last block status to completion {mean(after_block)}, "
+              f"last block of one job to first block of the next {mean(block_gap)}")
 
 
 def main():

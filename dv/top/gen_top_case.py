@@ -1452,7 +1452,7 @@ def case_turnover(case, jobs_per_slot=3, length=50):
     case.checks.append({
         "type": "turnover", "label": "throughput under job turnover", "slots": slots, "t_len": profile.t_len,
         "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": 2.0,
-        "status": [{"addr": d.status_addr, "blocks": d.chain_length} for d in jobs],
+        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag} for d in jobs],
     })
     return 6_000_000
 
@@ -1469,7 +1469,7 @@ def case_harq_throughput(case, jobs_per_slot=2, length=24):
     case.checks.append({
         "type": "turnover", "label": "HARQ throughput", "slots": slots, "t_len": profile.t_len,
         "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": None,
-        "status": [{"addr": d.status_addr, "blocks": d.chain_length} for d in jobs],
+        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag} for d in jobs],
     })
     return 6_000_000
 

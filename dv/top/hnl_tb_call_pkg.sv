@@ -116,6 +116,10 @@ package hnl_tb_call_pkg;
   int jobs_loaded = 0;
   int jobs_whole = 0;
   int mixed_dispatches = 0;
+
+  // Slot events go to the run record when the testbench gives its file
+  int log_fd = 0;
+  longint unsigned cycle = 0;
   bit whole_seen[logic [31:0]];
 
   function automatic void fail(string message);
@@ -178,6 +182,7 @@ package hnl_tb_call_pkg;
     state.active = 1'b1;
     state.tag = tag;
     state.profile = profile;
+    if (log_fd != 0) $fdisplay(log_fd, "SLOT %0d %0d %0d start %h", cycle, core.index, slot, tag);
     state.job = job;
     state.starts = 0;
     state.calls = 0;
@@ -192,6 +197,8 @@ package hnl_tb_call_pkg;
       fail($sformatf("%s: call start with no job", slot_name(core, slot)));
       return;
     end
+    if (state.starts == 0 && log_fd != 0)
+      $fdisplay(log_fd, "SLOT %0d %0d %0d call %h", cycle, core.index, slot, state.tag);
     state.starts++;
   endfunction
 
@@ -304,6 +311,7 @@ package hnl_tb_call_pkg;
       return;
     end
     state.active = 1'b0;
+    if (log_fd != 0) $fdisplay(log_fd, "SLOT %0d %0d %0d done %h", cycle, core.index, slot, state.tag);
     if (job != null) job.close();
     if (state.failed) return;
     if (state.beats != 0 || state.starts != state.calls)

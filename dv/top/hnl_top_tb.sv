@@ -19,7 +19,10 @@ module hnl_top_tb;
   // Clock of 425 MHz, period rounded to 2.352 ns
   always #1.176 clk = ~clk;
 
-  always @(posedge clk) cycle++;
+  always @(posedge clk) begin
+    cycle++;
+    hnl_tb_call_pkg::cycle = cycle;
+  end
 
   // Register port
   logic [AXIL_ADDR_W-1:0] axil_awaddr;
@@ -537,6 +540,7 @@ module hnl_top_tb;
     observed_fd = $fopen(observed_path, "w");
     if (observed_fd == 0) $fatal(1, "tb: cannot write %s", observed_path);
     u_mem.set_log(observed_fd);
+    hnl_tb_call_pkg::log_fd = observed_fd;
     u_irq.set_log(observed_fd);
     $display("tb: case %s", case_name);
 
@@ -554,6 +558,7 @@ module hnl_top_tb;
                      u_mem.writes_outstanding));
 
     $fdisplay(observed_fd, "END %0d", cycle);
+    hnl_tb_call_pkg::log_fd = 0;
     $fclose(observed_fd);
     $display("tb: %0d read and %0d write bursts, peak outstanding %0d reads and %0d writes",
              u_mem.read_bursts, u_mem.write_bursts, u_mem.reads_outstanding_peak,
