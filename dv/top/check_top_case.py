@@ -385,8 +385,9 @@ class Checker:
             self.result(label, False, "the start mark was not recorded")
             return
         slots = check["slots"]
-        if len(per_job) < 3 * slots:
-            self.result(label, False, f"{len(per_job)} jobs for {slots} slots, fewer than three a slot")
+        if len(per_job) < check["jobs_per_slot"] * slots:
+            self.result(label, False, f"{len(per_job)} jobs for {slots} slots, fewer than "
+                        f"{check['jobs_per_slot']} a slot")
             return
         clock_ghz = check["clock_mhz"] / 1e3
 

@@ -1450,7 +1450,8 @@ def case_turnover(case, jobs_per_slot=3, length=50):
     case.load_profile(0, profile, check=False)
     slots, jobs = turnover_jobs(case, profile, jobs_per_slot, length, 0x7100)
     case.checks.append({
-        "type": "turnover", "label": "throughput under job turnover", "slots": slots, "t_len": profile.t_len,
+        "type": "turnover", "label": "throughput under job turnover", "slots": slots, "jobs_per_slot": jobs_per_slot,
+        "t_len": profile.t_len,
         "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": 2.0,
         "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag} for d in jobs],
     })
@@ -1467,7 +1468,8 @@ def case_harq_throughput(case, jobs_per_slot=2, length=24):
     case.load_profile(0, profile, check=False)
     slots, jobs = turnover_jobs(case, profile, jobs_per_slot, length, 0x7400, harq=True)
     case.checks.append({
-        "type": "turnover", "label": "HARQ throughput", "slots": slots, "t_len": profile.t_len,
+        "type": "turnover", "label": "HARQ throughput", "slots": slots, "jobs_per_slot": jobs_per_slot,
+        "t_len": profile.t_len,
         "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": None,
         "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag} for d in jobs],
     })
