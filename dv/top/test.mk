@@ -23,7 +23,13 @@ TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator
 TOP_VERILATOR := $(TOP_VERILATOR_DIR)/Vhnl_top_tb
 TOP_VERILATOR_FLAGS := --unroll-count 4 -fno-dfg -CFLAGS -O0
 
+# Cases that failed on a seed of their own run again on it
+TOP_SEEDED_CASES := harq_punctured:39
+
 TESTS += top top_verilator top_throughput top_turnover top_harq_throughput $(TOP_SOLO_CASES:%=top_%)
+TESTS += $(foreach pair,$(TOP_SEEDED_CASES),top_$(subst :,_seed,$(pair)))
+$(foreach pair,$(TOP_SEEDED_CASES),$(eval top_$(subst :,_seed,$(pair))_CMD = \
+	$$(MAKE) test-top-seeded CASE=$(word 1,$(subst :, ,$(pair))) SEED=$(word 2,$(subst :, ,$(pair)))))
 top_CMD = $(MAKE) test-top
 top_verilator_CMD = $(MAKE) test-top-verilator
 top_throughput_CMD = $(MAKE) test-throughput
@@ -31,7 +37,8 @@ top_turnover_CMD = $(MAKE) test-turnover
 top_harq_throughput_CMD = $(MAKE) test-harq-throughput
 $(foreach name,$(TOP_SOLO_CASES),$(eval top_$(name)_CMD = $$(MAKE) test-top-case-$(name)))
 
-.PHONY: test-top test-top-verilator test-throughput test-turnover test-harq-throughput top-verilator
+.PHONY: test-top test-top-verilator test-throughput test-turnover test-harq-throughput test-top-seeded \
+	top-verilator
 
 # $(call top_sim_case,CASE,SEED,RUN,OPTIONS) runs one case in the simulator and checks
 # what it recorded. The checker runs after a failed run too, and either failure counts.
@@ -83,6 +90,15 @@ test-top-case-%:
 	@$(TOP_GEN) $*
 	@passed=0; failed=0; \
 	$(call top_tally,$(call top_sim_case,$*,51,sim),$*,$(TOP_BUILD)/$*/sim.log); \
+	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# One case on a given seed in the simulator
+test-top-seeded:
+	@echo "top: generating case $(CASE)"
+	@$(TOP_GEN) $(CASE)
+	@passed=0; failed=0; \
+	$(call top_tally,$(call top_sim_case,$(CASE),$(SEED),seed_$(SEED)),$(CASE) seed $(SEED),$(TOP_BUILD)/$(CASE)/seed_$(SEED).log); \
 	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
