@@ -4,6 +4,9 @@
 SIM := poppy sim
 SIM_FLAGS := --timescale 1ns/1ps
 
+# Netlists run with the cell models untimed
+SIM_NETLIST_FLAGS := -nospecify
+
 # $(call sim_run,SOURCES,TOP,SEED,PLUSARGS)
 sim_run = $(SIM) $(SIM_FLAGS) $(1) --top $(2) --seed $(3) $(4)
 
