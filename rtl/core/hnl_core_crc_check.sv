@@ -33,6 +33,7 @@ module hnl_core_crc_check
   logic [T_W-1:0] payload_bits_r;
   logic [5:0] crc_len_r;
   logic [CRC_W-1:0] poly_r;
+  logic [LANES-1:0] lookahead_r;
   logic [CRC_W-1:0] crc_r;
   logic [CRC_W-1:0] received_r;
   logic finish_r;
@@ -41,7 +42,7 @@ module hnl_core_crc_check
   logic [CRC_W-1:0] crc_nxt;
   logic [CRC_W-1:0] received_nxt;
 
-  assign crc_nxt = crc_row(crc_r, i_rd_bits, data_kind_r, poly_r);
+  assign crc_nxt = crc_row_lookahead(crc_r, i_rd_bits, data_kind_r, poly_r, lookahead_r);
   assign received_nxt = crc_collect(received_r, i_rd_bits, data_kind_r);
 
   // Read one row a cycle and fold it in a cycle later
@@ -56,6 +57,7 @@ module hnl_core_crc_check
       payload_bits_r <= '0;
       crc_len_r <= '0;
       poly_r <= '0;
+      lookahead_r <= LANES'(1);
       crc_r <= '0;
       received_r <= '0;
       finish_r <= 1'b0;
@@ -63,6 +65,7 @@ module hnl_core_crc_check
       pass_r <= 1'b0;
     end else begin
       done_r <= 1'b0;
+      lookahead_r <= crc_lookahead(poly_r);
       finish_r <= data_valid_r && data_last_r;
       data_valid_r <= busy_r;
       data_last_r <= busy_r && (row_r == i_groups - GROUP_W'(1));
@@ -107,6 +110,12 @@ module hnl_core_crc_check
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r && !data_valid_r)
   else $error("%m: check started while one runs");
+
+  a_lookahead_fold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_valid_r |-> crc_nxt == crc_row(
+      crc_r, i_rd_bits, data_kind_r, poly_r
+  ))
+  else $error("%m: lookahead CRC fold differs from the bit-serial one");
 
   a_crc_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -70,6 +70,7 @@ module hnl_core_output
   logic [LANES-1:0] row_bits;
   hnl_row_kind_e data_kind_r;
   logic [CRC_W-1:0] crc_r;
+  logic [LANES-1:0] lookahead_r;
   logic [CRC_W-1:0] received_r;
   logic [CRC_W-1:0] crc_nxt;
   logic [CRC_W-1:0] received_nxt;
@@ -113,7 +114,7 @@ module hnl_core_output
   assign row_bits = i_rd_bits[slot_r];
 
   // Fold each arriving row into the CRC and the beat
-  assign crc_nxt = crc_row(crc_r, row_bits, data_kind_r, block_r.crc_poly);
+  assign crc_nxt = crc_row_lookahead(crc_r, row_bits, data_kind_r, block_r.crc_poly, lookahead_r);
   assign received_nxt = crc_collect(received_r, row_bits, data_kind_r);
   assign beat_full = data_valid_r && (data_row_r + 1'b1 == beat_end_r);
   assign rows_done = data_valid_r && (data_row_r + 1'b1 == block_r.groups);
@@ -130,6 +131,7 @@ module hnl_core_output
       data_row_r <= '0;
       data_kind_r <= ROW_PAYLOAD;
       crc_r <= '0;
+      lookahead_r <= LANES'(1);
       received_r <= '0;
       crc_pass_r <= 1'b0;
       finish_r <= 1'b0;
@@ -137,6 +139,7 @@ module hnl_core_output
     end else begin
       data_valid_r <= reading;
       finish_r <= rows_done;
+      lookahead_r <= crc_lookahead(block_r.crc_poly);
       if (reading) begin
         row_r <= row_r + 1'b1;
         data_row_r <= row_r;
@@ -307,6 +310,12 @@ module hnl_core_output
   end
 
   // Assertions
+  a_lookahead_fold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_valid_r |-> crc_nxt == crc_row(
+      crc_r, row_bits, data_kind_r, block_r.crc_poly
+  ))
+  else $error("%m: lookahead CRC fold differs from the bit-serial one");
+
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_resp_valid |-> tags_valid)
   else $error("%m: write response without a request");

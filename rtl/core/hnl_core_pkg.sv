@@ -150,6 +150,88 @@ package hnl_core_pkg;
     endcase
   endfunction
 
+  // Multiply two polynomials over GF(2), modulo x^LANES
+  function automatic logic [LANES-1:0] lane_poly_multiply(logic [LANES-1:0] left,
+                                                          logic [LANES-1:0] right);
+    logic [LANES-1:0] product;
+    product = '0;
+    for (int term = 0; term < LANES; term++) begin
+      if (left[term]) begin
+        product ^= right << term;
+      end
+    end
+    return product;
+  endfunction
+
+  // Square a polynomial over GF(2), modulo x^LANES
+  function automatic logic [LANES-1:0] lane_poly_square(logic [LANES-1:0] value);
+    logic [LANES-1:0] square;
+    square = '0;
+    for (int term = 0; 2 * term < LANES; term++) begin
+      square[2*term] = value[term];
+    end
+    return square;
+  endfunction
+
+  // Feedback bits of a row solve a triangular recurrence on the polynomial's
+  // top bits C. Keep its inverse 1 / (1 + C) as a product of (1 + C^(2^i)),
+  // because squaring is wiring, and the row fold then needs no serial chain.
+  function automatic logic [LANES-1:0] crc_lookahead(logic [CRC_W-1:0] poly);
+    logic [LANES-1:0] taps;
+    logic [LANES-1:0] inverse;
+    taps = '0;
+    for (int distance = 1; distance < LANES; distance++) begin
+      taps[distance] = poly[CRC_W-distance];
+    end
+    inverse = LANES'(1);
+    for (int power = 1; power < LANES; power *= 2) begin
+      inverse = lane_poly_multiply(inverse, taps ^ LANES'(1));
+      taps = lane_poly_square(taps);
+    end
+    return inverse;
+  endfunction
+
+  // Fold a row as crc_row does, from the lookahead of the same polynomial
+  function automatic logic [CRC_W-1:0] crc_row_lookahead(
+      logic [CRC_W-1:0] state, logic [LANES-1:0] bits, hnl_row_kind_e kind, logic [CRC_W-1:0] poly,
+      logic [LANES-1:0] lookahead);
+    logic [LANES-1:0] inputs;
+    logic [LANES-1:0] feedback;
+    logic [CRC_W-1:0] full;
+    logic [CRC_W-1:0] half;
+
+    // Combine each data bit with the state bit it meets
+    for (int lane = 0; lane < LANES; lane++) begin
+      inputs[lane] = bits[lane] ^ state[CRC_W-1-lane];
+    end
+
+    // Solve for every feedback bit at once
+    feedback = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int source = 0; source <= lane; source++) begin
+        feedback[lane] ^= lookahead[lane-source] & inputs[source];
+      end
+    end
+
+    // Add the shifted polynomial for each feedback bit
+    full = state << LANES;
+    half = state << (LANES / 2);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (feedback[lane]) begin
+        full ^= poly << (LANES - 1 - lane);
+      end
+      if ((lane < LANES / 2) && feedback[lane]) begin
+        half ^= poly << (LANES / 2 - 1 - lane);
+      end
+    end
+
+    case (kind)
+      ROW_PAYLOAD: return full;
+      ROW_SPLIT: return half;
+      default: return state;
+    endcase
+  endfunction
+
   // Shift the received CRC bits of a row in, first position most significant
   function automatic logic [CRC_W-1:0] crc_collect(logic [CRC_W-1:0] state, logic [LANES-1:0] bits,
                                                    hnl_row_kind_e kind);
