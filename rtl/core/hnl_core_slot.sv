@@ -105,6 +105,13 @@ module hnl_core_slot
   logic [32:0] harq_parity_r;
   logic lengths_ok;
 
+  // Shift-and-add multiplier of the length check, one multiplier bit a cycle
+  localparam int MULTIPLY_BITS = CHAIN_W + 1;
+  logic [MULTIPLY_BITS-1:0] chain_bits_r;
+  logic [MULTIPLY_BITS-1:0] coded_bits_r;
+  logic [STEP_W:0] kept_sum_r;
+  logic [$clog2(MULTIPLY_BITS)-1:0] multiply_step_r;
+
   // Job counters
   logic [COUNT_W-1:0] calls_r;
   logic [COUNT_W-1:0] accesses_r;
@@ -162,6 +169,10 @@ module hnl_core_slot
       systematic_bytes_r <= '0;
       parity_bytes_r <= '0;
       harq_parity_r <= '0;
+      chain_bits_r <= '0;
+      coded_bits_r <= '0;
+      kept_sum_r <= '0;
+      multiply_step_r <= '0;
       calls_r <= '0;
       accesses_r <= '0;
       blocks_r <= '0;
@@ -236,19 +247,36 @@ module hnl_core_slot
         S_COPY_PERM: begin
           if (i_copy_perm_valid && i_copy_perm.last) begin
             state_r <= S_MULTIPLY;
+            chain_bits_r <= MULTIPLY_BITS'(job_r.chain_len);
+            coded_bits_r <= MULTIPLY_BITS'(job_r.chain_len) + MULTIPLY_BITS'(profile_r.fields.msc);
+            kept_sum_r <= (STEP_W + 1)'(profile_r.derived.kept[0])
+                + (STEP_W + 1)'(profile_r.derived.kept[1]);
+            multiply_step_r <= '0;
+            systematic_bytes_r <= '0;
+            parity_bytes_r <= '0;
+            harq_parity_r <= '0;
+            output_bytes_r <= '0;
           end
         end
         S_MULTIPLY: begin
-          systematic_bytes_r <= 33'(job_r.chain_len) * 33'(profile_r.fields.t_len);
-          parity_bytes_r <= (33'(job_r.chain_len) + 33'(profile_r.fields.msc))
-              * (33'(profile_r.derived.kept[0]) + 33'(profile_r.derived.kept[1]));
-          harq_parity_r <= (33'(job_r.chain_len) + 33'(profile_r.fields.msc))
-              * (33'(profile_r.derived.n_par) << 1);
-          output_bytes_r <= 33'(job_r.chain_len) * 33'(payload_bytes);
+          // Take the multiplier bits from the top, doubling the sums each cycle
+          systematic_bytes_r <= (systematic_bytes_r << 1)
+              + (chain_bits_r[MULTIPLY_BITS-1] ? 33'(profile_r.fields.t_len) : 33'(0));
+          output_bytes_r <= (output_bytes_r << 1)
+              + (chain_bits_r[MULTIPLY_BITS-1] ? 33'(payload_bytes) : 33'(0));
+          parity_bytes_r <= (parity_bytes_r << 1)
+              + (coded_bits_r[MULTIPLY_BITS-1] ? 33'(kept_sum_r) : 33'(0));
+          harq_parity_r <= (harq_parity_r << 1)
+              + (coded_bits_r[MULTIPLY_BITS-1] ? 33'(profile_r.derived.n_par) << 1 : 33'(0));
+          chain_bits_r <= chain_bits_r << 1;
+          coded_bits_r <= coded_bits_r << 1;
+          multiply_step_r <= multiply_step_r + 1'b1;
           status_bytes_r <= 33'(job_r.chain_len) << 2;
           call_accesses_r <= ACCESS_W'(profile_r.derived.groups << 1)
               + ACCESS_W'(profile_r.derived.par_words);
-          state_r <= S_CHECK;
+          if (multiply_step_r == ($clog2(MULTIPLY_BITS))'(MULTIPLY_BITS - 1)) begin
+            state_r <= S_CHECK;
+          end
         end
         S_CHECK: begin
           input_bytes_r <= systematic_bytes_r + parity_bytes_r;
@@ -444,6 +472,11 @@ module hnl_core_slot
   a_no_calls_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_call_valid |-> state_r == S_RUN)
   else $error("%m: call requested outside a run");
+
+  a_multiplier_consumed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == S_CHECK |-> chain_bits_r == '0 && coded_bits_r == '0)
+  else $error("%m: length check left multiplier bits unused");
 
   a_done_after_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
