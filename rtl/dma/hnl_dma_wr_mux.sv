@@ -42,6 +42,7 @@ module hnl_dma_wr_mux
   localparam int REQ_W = $bits(hnl_dma_wreq_t);
 
   logic [N-1:0] request;
+  logic [N-1:0] request_r;
   logic arb_valid;
   logic [IDX_W-1:0] arb_index;
   logic [N-1:0] arb_grant;
@@ -59,10 +60,20 @@ module hnl_dma_wr_mux
   logic [IDX_W-1:0] resp_core_r;
   hnl_dma_wresp_t resp_r;
 
-  // Grant a core while both order queues have room
+  // Arbitrate among the requests of the cycle before, so that no core's ready
+  // waits on another core's valid. A request holds until it is taken, so a
+  // registered one is still there, unless it was taken in that cycle.
   for (genvar core = 0; core < N; core++) begin : g_request
-    assign request[core] = i_req_valid[core];
+    assign request[core] = i_req_valid[core] && !o_req_ready[core];
     assign o_req_ready[core] = grant && arb_grant[core];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      request_r <= '0;
+    end else begin
+      request_r <= request;
+    end
   end
 
   hnl_dma_arbiter #(
@@ -70,7 +81,7 @@ module hnl_dma_wr_mux
   ) u_arbiter (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_request(request),
+      .i_request(request_r),
       .i_advance(grant),
       .o_valid(arb_valid),
       .o_index(arb_index),
@@ -163,6 +174,10 @@ module hnl_dma_wr_mux
   end
 
   // Assertions
+  a_granted_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |-> i_req_valid[arb_index])
+  else $error("%m: block write request withdrawn before it was taken");
+
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resp_valid |-> !resp_empty)
   else $error("%m: block write response with no request waiting");
