@@ -38,3 +38,5 @@ synth:
 	fi;,\
 	echo "synth $(top): no such build"; failed="$$failed $(top)";)) \
 	if [ -n "$$failed" ]; then echo "synth failed:$$failed"; exit 1; fi
+
+include syn/netlist.mk
