@@ -25,6 +25,13 @@ export GDS_ALLOW_EMPTY = fake.*
 # 2.4 um channels.
 export MACRO_PLACE_HALO = 10 10
 
+# Units with thousands of ports, such as the front end, need more pin
+# positions than two layers at every second track give on their die. Put
+# pins on every track of four layers.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Floorplan and placement
 export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
