@@ -9,6 +9,7 @@ SYNTH_CONTROL_UNITS := hnl_regs hnl_profile_store hnl_job_mgr hnl_power_ctrl
 SYNTH_UNITS := hnl_engine hnl_core hnl_dma hnl_front_end hnl_encoder $(SYNTH_CONTROL_UNITS)
 
 SYNTH_LIST_hnl_scpcc_top := rtl/hnl_scpcc_top.f
+SYNTH_LIST_hnl_scpcc_top_1core := lint/hnl_scpcc_top_1core.f
 SYNTH_LIST_hnl_core := rtl/hnl_core.f
 SYNTH_LIST_hnl_engine := rtl/engine/hnl_engine.f
 SYNTH_LIST_hnl_dma := rtl/dma/hnl_dma.f
