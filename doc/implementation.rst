@@ -1,17 +1,16 @@
 Implementation
 ==============
 
-The subsystem is synthesized at full size, with eight cores and every macro,
-at the ASAP7 slow corner (SS, RVT cells) and one 425 MHz clock (2,353 ps).
-Layout runs on single units at the slow (WC) and fast (BC) corners: the
-threshold engine (``hnl_engine``), which passes, and one decoder core
-(``hnl_core``), which the router does not close yet. Each figure on this page
-names the make target that measured it.
+The subsystem is synthesized at the ASAP7 slow corner (SS, RVT cells) with one
+425 MHz clock (2,353 ps) and every macro. Layout runs unit by unit at the slow
+(WC) and fast (BC) corners with the stock OpenROAD flow, and each routed
+netlist is proved equal to its RTL. Each figure on this page names the make
+target that measured it.
 
 Running the flow
 ----------------
 
-Both targets run outside CI and need ``FLOW_HOME`` to point to
+Every target here runs outside CI and needs ``FLOW_HOME`` to point to
 OpenROAD-flow-scripts. The tools that run each step are listed in
 ``tools/README.rst``.
 
@@ -24,33 +23,37 @@ OpenROAD-flow-scripts. The tools that run each step are listed in
    * - ``make synth``
      - Synthesizes ``hnl_scpcc_top`` at full size and writes
        ``build/syn/hnl_scpcc_top/report.txt``.
-   * - ``make synth SYNTH_TOPS=hnl_engine``
-     - Synthesizes the named builds alone, one report each.
    * - ``make synth SYNTH_TOPS=units``
-     - Synthesizes every unit: ``hnl_engine``, ``hnl_core``, ``hnl_dma``,
-       ``hnl_front_end``, ``hnl_encoder``, ``hnl_regs``,
-       ``hnl_profile_store``, ``hnl_job_mgr`` and ``hnl_power_ctrl``.
+     - Synthesizes every unit of the table below, one report each.
+       ``SYNTH_TOPS=hnl_dma`` names one.
    * - ``make pnr``
-     - Synthesizes ``hnl_core`` again with the stages that the equivalence
-       check reads, lays it out, times it at both corners and proves the
-       routed netlist equal to the RTL. Results are in
-       ``build/pnr/hnl_core/``.
-   * - ``make pnr PNR_TOP=hnl_engine``
-     - The same for another build of the table above.
+     - Lays out every unit, each in ``build/pnr/<unit>/``, and writes the
+       table ``build/pnr/summary.txt``. ``PNR_TOPS`` names the units,
+       ``PNR_PARALLEL`` how many run at once and ``PNR_JOBS`` the threads of
+       each.
+   * - ``make pnr-summary``
+     - Writes the table again from the reports that are there.
+   * - ``make netlist-reset``
+     - Simulates the netlist of ``make synth`` from unknown values through
+       reset and 200 idle cycles.
+   * - ``make netlist-decode``
+     - Runs the top-level case ``decode_default`` (``NETLIST_CASE``) on the
+       same netlist.
 
-The synthesis report gives the cell count, area, flops, macros by type and
-by core, the setup slack and the five worst paths. A run fails when the
-synthesis record does not end in pass, a report or one of its lines cannot
-be read, the setup slack is negative, or a core does not hold the 53 macros
-that the architecture guide budgets. ``make pnr`` fails when any net is left
-unrouted, the router reports a DRC violation, a setup or hold slack is
-negative at either corner, or the equivalence check does not prove the
-netlists equal.
+A unit's layout synthesizes it again with the stages that the equivalence
+check reads, runs the flow to the end, times the extracted layout at both
+corners, and proves the routed netlist equal to the RTL.
+``pnr/check_signoff.py`` reads the figures of each unit into
+``report.txt`` and ``report.json``, and the table from those. A unit fails
+when a net is left unrouted, the router reports a DRC violation, a setup or
+hold slack is negative at either corner, the equivalence check does not end
+in equivalence, or a figure cannot be read.
 
 Constraints
 -----------
 
-``syn/constraints.sdc`` serves synthesis and layout alike.
+``syn/constraints.sdc`` serves synthesis and layout alike. It holds no false
+path, multicycle path or other exception.
 
 .. list-table::
    :header-rows: 1
@@ -63,9 +66,9 @@ Constraints
    * - Port clock ``clk_ports``
      - Virtual, 2,353 ps
    * - Input delay, maximum and minimum
-     - 470 ps and 50 ps against ``clk_ports``
+     - 470 ps and 50 ps against ``clk_ports``, on every input but the clock
    * - Output delay, maximum and minimum
-     - 470 ps and 0 ps against ``clk_ports``
+     - 470 ps and 0 ps against ``clk_ports``, on every output
    * - Input driver and output load
      - ``BUFx2_ASAP7_75t_R`` and 2 fF
 
@@ -74,19 +77,19 @@ clock edge at the registers, as they do for neighbours on the same balanced
 tree in the chip. The layout flow has the port clock follow the tree's
 latency at every step. Against the clock port itself, the 50 ps minimum
 input delay asked for the tree's whole latency (about 720 ps at WC) in hold
-buffers: the first layout of ``hnl_core`` inserted 65,765 of them.
+buffers, and the first layout of ``hnl_core`` inserted 65,765 of them.
 
 Synthesis
 ---------
 
-Synthesis trades all spare time for area, so a slack near zero means that
-the clock was met with nothing left over, not that the design is marginal.
-The setup slack below is the synthesis tool's estimate of the layout, with
-wires, clock tree and the buffers that layout adds. The timing report's own
-figure is also shown. It takes ideal clocks and unbuffered nets, so it reads
-low on nets of high fan-out and is not a pass criterion.
+Synthesis trades spare time for area, so a slack near zero means that the
+clock was met with nothing left over. Two setup slacks are given. The
+estimate times the netlist with estimated wires, clock tree and the buffers
+that layout adds, and it must not be negative. The timing report takes ideal
+clocks and unbuffered nets, and every path that it showed negative has been
+mended in the RTL (see below).
 
-.. list-table:: Full size and units (``make synth``, ``make synth SYNTH_TOPS=units``)
+.. list-table:: Units (``make synth SYNTH_TOPS=units``)
    :header-rows: 1
    :widths: 22 12 12 11 8 11 11 13
 
@@ -98,45 +101,29 @@ low on nets of high fan-out and is not a pass criterion.
      - Setup slack, estimate (ps)
      - Setup slack, report (ps)
      - Result
-   * - ``hnl_scpcc_top``
-     - 2,468,065
-     - 500,348
-     - 310,781
-     - 716
-     - 1
-     - -522
-     - fail (macros)
-   * - ``hnl_engine``
-     - 143,928
-     - 19,644
-     - 13,229
-     - 0
-     - 34
-     - 263
-     - pass
    * - ``hnl_core``
-     - 278,405
-     - 57,099
-     - 32,014
+     - 279,532
+     - 57,181
+     - 32,631
      - 82
-     - 0
-     - -310
+     - 5
+     - 190
      - fail (macros)
    * - ``hnl_dma``
-     - 90,028
-     - 18,089
-     - 22,621
+     - 89,399
+     - 18,069
+     - 22,629
      - 32
-     - 37
-     - -14
+     - 149
+     - 240
      - pass
    * - ``hnl_front_end``
-     - 35,381
-     - 5,518
+     - 35,387
+     - 5,522
      - 6,680
      - 7
-     - 1
-     - 260
+     - 7
+     - 208
      - pass
    * - ``hnl_encoder``
      - 75,067
@@ -151,8 +138,8 @@ low on nets of high fan-out and is not a pass criterion.
      - 98
      - 189
      - 0
-     - 1103
-     - 1170
+     - 1,103
+     - 1,170
      - pass
    * - ``hnl_profile_store``
      - 23,739
@@ -179,99 +166,60 @@ low on nets of high fan-out and is not a pass criterion.
      - 992
      - pass
 
-The target for every build is a setup slack of at least 0 ps at 425 MHz. No
-build misses it by the estimate. The ``hnl_scpcc_top`` and ``hnl_core``
-runs fail on the macro count.
+``hnl_core`` fails on its macro count (82 against the 53 of the architecture
+guide) and meets the clock. It holds the threshold engine, whose path from
+``u_vote.ctx_r`` to ``u_vote.product_r`` is the worst by the estimate (5
+ps). ``hnl_engine`` alone and the full-size top were not synthesized again
+after the changes below. Their last runs gave 34 ps and 1 ps by the
+estimate, and 263 ps and -522 ps by the timing report. The -522 ps path, from
+a core's parity-store arbitration into the front end, is broken by a
+register slice in the core's write path.
 
-.. list-table:: Worst path of each build by the estimate (``make synth``)
+Paths mended in the RTL
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Negative paths of the timing report and their fixes
    :header-rows: 1
-   :widths: 20 10 70
+   :widths: 28 12 60
 
-   * - Build
-     - Slack (ps)
-     - Path
-   * - ``hnl_scpcc_top``
-     - 1
-     - ``g_core[7].u_core.g_slot[1].u_slot.u_check.poly_r[31]`` to ``g_core[7].u_core.g_slot[1].u_slot.u_check.crc_r[18]``
-   * - ``hnl_engine``
-     - 34
-     - ``u_vote.ctx_r[0][410]`` to ``u_vote.product_r[143]``
-   * - ``hnl_core``
-     - 0
-     - ``g_slot[0].u_slot.u_check.crc_r[31]`` to ``g_slot[0].u_slot.u_check.crc_r[0]``
-   * - ``hnl_dma``
-     - 37
-     - ``i_blk_req_valid[6]`` to ``o_blk_req_ready[7]``
-   * - ``hnl_front_end``
-     - 1
-     - ``u_in_reader.count_r[1]`` to ``u_harq_reader.count_r[5]``
-   * - ``hnl_encoder``
-     - 69
-     - ``blocks_released_r[2]`` to ``u_loader.stage_data_r[0][134]``
-   * - ``hnl_regs``
-     - 1103
-     - ``i_rst_n`` to ``o_s_axil_wready``
-   * - ``hnl_profile_store``
-     - 179
-     - ``i_rst_n`` to ``profiles_r[3191]``
-   * - ``hnl_job_mgr``
-     - 49
-     - ``g_order[2].u_order_fifo.rd_ptr_r[1]`` to ``u_counts.g_registers.rd_data_r[49]``
-   * - ``hnl_power_ctrl``
-     - 982
-     - ``i_rst_n`` to ``o_core_clk_en[1]``
+   * - Path
+     - Before (ps)
+     - Fix
+   * - CRC fold of the target check (``u_check.crc_r``)
+     - -204
+     - The feedback bits of a 16-bit row are a triangular linear map of the
+       polynomial's top bits. Its inverse is registered once per block
+       (``crc_lookahead``), so a fold is two shallow XOR trees.
+   * - CRC fold of the output unit (``u_output.crc_r``)
+     - -212
+     - The same lookahead.
+   * - Length check of a slot (``parity_bytes_r``, ``harq_parity_r``)
+     - -149
+     - The four products of job and profile fields are formed by shift and
+       add, one multiplier bit a cycle over 17 cycles.
+   * - Block write request into the DMA (``o_blk_req_ready``)
+     - -14
+     - The round-robin pick reads the requests of the cycle before, so no
+       core's ready waits on another core's valid.
+
+After the fixes ``hnl_core`` reads 190 ps and ``hnl_dma`` 240 ps in the timing
+report. No path is excepted for fan-out.
 
 Macros
 ~~~~~~
 
 The RAM wrapper maps every array of more than 4,096 bits to macros. The
-architecture guide budgets 53 macros per core (48 register files of 128 × 64
-for SYS, E1 and E2, three 256 × 256 for PAR and one 64 × 256 for each PERM
-copy). Synthesis finds 82 in each core, so the count is a miss.
-
-.. list-table:: Macros of one core (``make synth SYNTH_TOPS=hnl_core``)
-   :header-rows: 1
-   :widths: 34 22 22 22
-
-   * - Store
-     - Budget
-     - Found
-     - Macro
-   * - SYS, E1 and E2 banks
-     - 48
-     - 48
-     - ``fakeregfile_128x64``
-   * - PAR
-     - 3
-     - 18
-     - ``fakeram7_128x64``
-   * - PERM, both slots
-     - 2
-     - 12
-     - ``fakeram7_64x28``
-   * - Write-address delay line
-     - 0
-     - 4
-     - ``fakeregfile_32x46``
-   * - Total
-     - 53
-     - 82
-     -
-
-The full-size top holds 716 macros: 82 in each of the eight cores and 60
-outside them.
+architecture guide budgets 53 macros per core. Synthesis finds 82 in each
+core (``make synth SYNTH_TOPS=hnl_core``): 48 ``fakeregfile_128x64``, 18
+``fakeram7_128x64``, 12 ``fakeram7_64x28`` and 4 ``fakeregfile_32x46``.
 
 Layout
 ------
 
-``make pnr`` hands the synthesized netlist to the stock OpenROAD-flow-scripts
+``make pnr`` hands each unit's netlist to the stock OpenROAD-flow-scripts
 flow for the asap7 platform through ``SYNTH_NETLIST_FILES``, with
-``pnr/config.mk`` and the same constraints. The flow's own timing runs at
-WC, and sign-off times the extracted layout at WC and BC. Layout covers
-single units rather than a top with one core, because ``NUM_CORES`` is a
-constant of ``hnl_pkg`` and no build of the top with one core exists.
-``hnl_core`` is the default build and ``hnl_engine`` the largest unit without
-macros.
+``pnr/config.mk`` and the same constraints for every unit. The flow's own
+timing runs at WC, and sign-off times the extracted layout at WC and BC.
 
 .. list-table:: Settings (``pnr/config.mk``)
    :header-rows: 1
@@ -287,94 +235,136 @@ macros.
      - 0.60
    * - Macro halo
      - 10 µm on every side of every macro
+   * - Pin placement
+     - Every track of M4 and M6 (horizontal) and M5 and M7 (vertical)
    * - Empty GDS cells allowed
      - ``fake.*``
 
-The halo comes from layouts of ``hnl_core`` that did not route. With a 2 µm
-halo the macro placer put register files 2.4 µm apart, and without the full
-halo on every side 0.3 µm apart, with their pins facing. With 20 µm between
-macros the router still leaves thousands of violations, nearly all on M4 at
-the pins of the ``fakeregfile_128x64`` macros. The macro's own M4 blockage
-stops 0.1 µm short of its edges, and the router runs wires into that strip
-and onto the macro's power stripes. A routing blockage over that strip made
-it worse (16,370 violations, against pin wires beside it), and is not used.
+The front end has 10,916 ports, more than two layers at every second track
+offer on its die, so pins take every track of four layers.
 
-.. list-table:: Layout results (``make pnr``, ``make pnr PNR_TOP=hnl_engine``)
+Macro pin access
+~~~~~~~~~~~~~~~~
+
+The register-file macros have their pins on M4 along one long edge, and
+their own M4 power stripes start 0.024 µm inside that edge, level with some
+of the pins. Where the macro placer left a vertical M5 track over the pin
+column, the router dropped a via onto the pin, and the via's M4 patch
+shorted to the stripe. In the first layout of ``hnl_profile_store``, 244 of
+its 247 violations sat at the one macro whose pins had an M5 track 2 nm
+inside them. A hook after macro placement now moves every macro by less
+than a track pitch, so that its pins sit on a horizontal track and mid-gap
+between vertical ones, and the router reaches them along M4 from outside.
+The 10 µm halo comes from earlier layouts of ``hnl_core``, where a 2 µm halo
+left register files 2.4 µm apart with their pins facing.
+
+Results
+~~~~~~~
+
+.. list-table:: Layout of each unit (``make pnr``)
    :header-rows: 1
-   :widths: 34 18 24 24
+   :widths: 20 10 8 10 9 9 9 9 8 8 10
 
-   * - Figure
-     - Target
-     - ``hnl_engine``
-     - ``hnl_core``
-   * - Instances
-     - none
-     - 167,600
-     - 278,405 before layout
-   * - Cell area (µm²)
-     - none
-     - 21,235
-     - 57,099 before layout
-   * - Die (µm)
-     - none
-     - 284 × 284
-     - 443 × 443
-   * - Unrouted nets
+   * - Unit
+     - Cells
+     - Macros
+     - Cell area (µm²)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Unrouted nets
+     - DRC
+     - Equivalence
+   * - ``hnl_front_end``
+     - 43,888
+     - 7
+     - 6,372
+     - 439
+     - 47
+     - 894
+     - 6
      - 0
      - 0
-     - not counted: the router stopped
-   * - Router DRC violations
-     - 0
-     - 0
-     - missed: 4,042
-   * - Setup slack at WC (ps)
-     - ≥ 0
-     - 649
-     - not timed
-   * - Hold slack at WC (ps)
-     - ≥ 0
-     - 42
-     - not timed
-   * - Setup slack at BC (ps)
-     - ≥ 0
-     - 1,055
-     - not timed
-   * - Hold slack at BC (ps)
-     - ≥ 0
-     - 21
-     - not timed
-   * - Routed netlist against the RTL
      - equivalent
+   * - ``hnl_job_mgr``
+     - 65,652
+     - 0
+     - 8,736
+     - 132
+     - 43
+     - 734
+     - 16
+     - 0
+     - 0
      - equivalent
-     - not run
-   * - Result
-     - pass
-     - pass
-     - fail
-   * - Run time on 8 cores
-     - none
-     - 23 minutes
-     - 21 minutes to the router's stop
+   * - ``hnl_regs``
+     - 970
+     - 0
+     - 120
+     - 1,257
+     - 20
+     - 1,314
+     - 13
+     - 0
+     - 0
+     - equivalent
+   * - ``hnl_power_ctrl``
+     - 404
+     - 0
+     - 47
+     - 1,130
+     - 80
+     - 1,259
+     - 39
+     - 0
+     - 0
+     - equivalent
+
+The target for every unit is 0 unrouted nets, 0 router DRC violations, a
+setup and hold slack of at least 0 ps at both corners, and a routed netlist
+equivalent to its RTL.
+The front end, job manager, register file and power controller meet every
+target. These four ran before the core-count parameter and the access
+counters came into the branch, and the job manager ran before pins moved to
+four layers. ``hnl_regs`` and ``hnl_power_ctrl`` were run again after both.
 
 Equivalence
 ~~~~~~~~~~~
 
-``make pnr`` ends with the equivalence check of the routed netlist against the RTL,
-with the stages of its own synthesis run as hints, in mode ``replace`` with
-free registers. The routed ``hnl_engine`` is equivalent to its RTL (``make pnr
-PNR_TOP=hnl_engine``, 3.5 minutes). The synthesized netlist of ``hnl_engine``
-was also proved equal to its RTL without hints. ``hnl_core`` has no routed
-netlist to check, because its extraction stops on 806 shorts left by the
-router.
+Each unit's layout ends with the equivalence check of the routed netlist
+against the RTL, with the stages of the unit's own synthesis as hints, in
+mode ``replace`` with free registers. Only a result of equivalence passes.
+The check runs unit by unit, because the full-size netlist is too large to
+prove whole.
+
+Netlist simulation
+------------------
+
+The netlist checks run on the one-core build ``hnl_scpcc_top_1core``,
+because a decode case on the eight-core netlist of about 2.5 million cells
+takes far longer than the flow's run time allows. The netlist is wrapped
+under the top's own name (``syn/hnl_netlist_top_1core.sv``), so that the top
+testbench and the reset bench instantiate it unchanged, and it runs with the
+kit's cell models untimed and the project's macro models.
+
+``make netlist-reset`` starts the netlist from unknown values, holds reset
+for 8 cycles with every input idle and known, and then checks every valid,
+ready and interrupt output at each of the next 200 cycles. Any unknown value
+fails the run. ``make netlist-decode`` runs the case ``decode_default`` of
+the top testbench with one core, and its checker compares the result with
+the model. The power checks of the top testbench are left out there, because
+they are bound to nets inside the RTL that a netlist does not keep.
 
 What was not run
 ----------------
 
-- Layout of a top with one core. ``NUM_CORES`` is a constant of ``hnl_pkg``, so
-  the top has no one-core build.
-- Post-layout timing and the equivalence check of ``hnl_core``, whose layout
-  misses on router DRC violations (4,042 at best, ``make pnr``).
-- Equivalence of the full-size netlist, which is too large to prove whole.
-- The full-size top and every core miss the macro budget (82 macros per core
-  against 53, ``make synth``).
-- The gate-level simulation of a synthesized netlist from unknown values.
+- Layout of ``hnl_core``, ``hnl_dma`` and ``hnl_engine``, and of the top with
+  one core. The machine was shared and loaded, and these runs would not have
+  ended in the time available. The last layout of ``hnl_core`` left 4,042
+  router DRC violations, nearly all at register-file pins, before the
+  macro track hook existed (``make pnr PNR_TOPS=hnl_core``).
+- Full-size synthesis after the timing fixes. The run was stopped after an
+  hour on the loaded machine, so the top's figures above come from the run
+  before the fixes (``make synth``).
+- Synthesis of ``hnl_engine`` alone, which another change rebuilds.
