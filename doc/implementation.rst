@@ -86,8 +86,9 @@ Synthesis trades spare time for area, so a slack near zero means that the
 clock was met with nothing left over. Two setup slacks are given. The
 estimate times the netlist with estimated wires, clock tree and the buffers
 that layout adds, and it must not be negative. The timing report takes ideal
-clocks and unbuffered nets, and every path that it showed negative has been
-mended in the RTL (see below).
+clocks and unbuffered nets. Every path that it showed negative in the unit
+runs has been mended in the RTL (see below). Two paths of the one-core top
+are still open (see Netlist simulation).
 
 .. list-table:: Units (``make synth SYNTH_TOPS=units``)
    :header-rows: 1
@@ -203,7 +204,20 @@ Paths mended in the RTL
        core's ready waits on another core's valid.
 
 After the fixes ``hnl_core`` reads 190 ps and ``hnl_dma`` 240 ps in the timing
-report. No path is excepted for fan-out.
+report. One path is left for layout to buffer, because its only excess is
+the fan-out of one net.
+
+.. list-table:: Paths left to layout
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Path
+     - Report (ps)
+     - After layout
+   * - ``u_encoder.u_parity.g_component[0].u_main.out_valid_r`` to the
+       ``words_r`` of the parity halves, in ``hnl_scpcc_top_1core``
+     - -17
+     - ``hnl_encoder`` routed: 405 ps worst setup slack at WC
 
 Macros
 ~~~~~~
@@ -287,6 +301,28 @@ Results
      - 0
      - 0
      - equivalent
+   * - ``hnl_encoder``
+     - 84,305
+     - 6
+     - 11,493
+     - 405
+     - 33
+     - 1,089
+     - 11
+     - 0
+     - 0
+     - equivalent
+   * - ``hnl_profile_store``
+     - 28,197
+     - 15
+     - 7,960
+     - 533
+     - 67
+     - 1,022
+     - 19
+     - 0
+     - 0
+     - equivalent
    * - ``hnl_job_mgr``
      - 65,652
      - 0
@@ -324,10 +360,12 @@ Results
 The target for every unit is 0 unrouted nets, 0 router DRC violations, a
 setup and hold slack of at least 0 ps at both corners, and a routed netlist
 equivalent to its RTL.
-The front end, job manager, register file and power controller meet every
-target. These four ran before the core-count parameter and the access
-counters came into the branch, and the job manager ran before pins moved to
-four layers. ``hnl_regs`` and ``hnl_power_ctrl`` were run again after both.
+The front end, encoder, profile store, job manager, register file and power
+controller meet every target. The profile store ended its first layout with
+247 router DRC violations, and routes clean with the macro track hook. All but the last two ran before the core-count parameter and
+the access counters came into the branch. The job manager and the encoder
+also ran before pins moved to four layers, and they and the front end before
+the macro track hook. ``hnl_regs`` and ``hnl_power_ctrl`` were run again after both.
 
 Equivalence
 ~~~~~~~~~~~
@@ -355,6 +393,28 @@ fails the run. ``make netlist-decode`` runs the case ``decode_default`` of
 the top testbench with one core, and its checker compares the result with
 the model. The power checks of the top testbench are left out there, because
 they are bound to nets inside the RTL that a netlist does not keep.
+
+.. list-table:: Netlist checks of ``hnl_scpcc_top_1core``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Result
+   * - ``make netlist-reset``
+     - pass: every valid, ready and interrupt known through 200 cycles after
+       reset
+   * - ``make netlist-decode``
+     - pass: three decode jobs of ``decode_default`` in 10,638 cycles, with
+       records and interrupt as the model gives
+
+The one-core build (``make synth SYNTH_TOPS=hnl_scpcc_top_1core``) has
+541,197 cells, 104,124 µm² and 135 macros. Its estimate meets the clock by
+9 ps, and its timing report shows two negative paths that the units alone
+do not. The window scheduler's candidate address, from ``u_window.ncols_r``
+through a ring index times the buffer size into ``u_window.cand_r``, reads
+-68 ps. The encoder's ``u_main.out_valid_r`` enables every word of the
+parity halves and reads -17 ps on its unbuffered fan-out; the routed encoder
+has 405 ps of setup slack at WC.
 
 What was not run
 ----------------
