@@ -81,7 +81,8 @@ module hnl_core
   logic [NUM_SLOTS-1:0] load_done;
   logic [NUM_SLOTS-1:0] load_error;
   logic [NUM_SLOTS-1:0] load_arrived;
-  logic [NUM_SLOTS-1:0] load_wait_r;
+  localparam int LOAD_WAIT_W = 2;
+  logic [LOAD_WAIT_W-1:0] load_waits_r[NUM_SLOTS];
   logic [NUM_SLOTS-1:0] load_error_r;
   logic par_writes_idle;
   logic [NUM_SLOTS-1:0] call_valid;
@@ -263,20 +264,24 @@ module hnl_core
     );
 
     // Hold a load's end until its last parity words have left the write slice, so that
-    // no call reads a parity word that is still on its way into the store.
+    // no call reads a parity word that is still on its way into the store. Count the
+    // held ends, because the next load can end while parity writes are still busy.
     assign load_arrived[slot] = i_load_done_valid && (i_load_done_slot == 1'(slot));
-    assign load_done[slot] = (load_arrived[slot] || load_wait_r[slot]) && par_writes_idle;
-    assign load_error[slot] = load_wait_r[slot] ? load_error_r[slot] : i_load_done_error;
+    assign load_done[slot] = (load_arrived[slot] || (load_waits_r[slot] != '0)) && par_writes_idle;
+    assign load_error[slot] = load_error_r[slot] || (load_arrived[slot] && i_load_done_error);
 
     always_ff @(posedge core_clk) begin
       if (!i_rst_n) begin
-        load_wait_r[slot]  <= 1'b0;
+        load_waits_r[slot] <= '0;
         load_error_r[slot] <= 1'b0;
-      end else if (load_done[slot]) begin
-        load_wait_r[slot] <= 1'b0;
-      end else if (load_arrived[slot]) begin
-        load_wait_r[slot]  <= 1'b1;
-        load_error_r[slot] <= i_load_done_error;
+      end else begin
+        load_waits_r[slot] <= load_waits_r[slot] + LOAD_WAIT_W'(load_arrived[slot])
+            - LOAD_WAIT_W'(load_done[slot]);
+        if (load_done[slot] && (load_waits_r[slot] == LOAD_WAIT_W'(!load_arrived[slot]))) begin
+          load_error_r[slot] <= 1'b0;
+        end else if (load_arrived[slot] && i_load_done_error) begin
+          load_error_r[slot] <= 1'b1;
+        end
       end
     end
   end
@@ -563,9 +568,12 @@ module hnl_core
       i_sys_wr_valid |-> slot_busy[i_sys_wr.slot])
   else $error("%m: store write for an idle slot");
 
-  a_load_end_once :
-  assert property (@(posedge core_clk) disable iff (!i_rst_n) (load_arrived & load_wait_r) == '0)
-  else $error("%m: a load ended while the previous end still waited");
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_load_end_checks
+    a_load_ends_held :
+    assert property (@(posedge core_clk) disable iff (!i_rst_n)
+        load_waits_r[slot] == '1 |-> !load_arrived[slot] || load_done[slot])
+    else $error("%m: more load ends held than the count takes");
+  end
 
   a_load_done_expected :
   assert property (@(posedge core_clk) disable iff (!i_rst_n)
