@@ -428,3 +428,8 @@ What was not run
   hour on the loaded machine, so the top's figures above come from the run
   before the fixes (``make synth``).
 - Synthesis of ``hnl_engine`` alone, which another change rebuilds.
+- The top-level tests after the timing fixes. The fixes were checked with
+  the core and DMA tests and with the one-core netlist case above.
+- A fix of the window scheduler's candidate address (-68 ps in the one-core
+  top). Registering each ring index's base, stepped by accumulation when the
+  index moves, takes the multiply off the path.
