@@ -33,9 +33,12 @@ OpenROAD-flow-scripts. The tools that run each step are listed in
        each.
    * - ``make pnr-summary``
      - Writes the table again from the reports that are there.
+   * - ``make synth SYNTH_TOPS=hnl_scpcc_top_1core``
+     - Synthesizes the top with one core, the netlist of the two checks
+       below.
    * - ``make netlist-reset``
-     - Simulates the netlist of ``make synth`` from unknown values through
-       reset and 200 idle cycles.
+     - Simulates that netlist from unknown values through reset and 200 idle
+       cycles.
    * - ``make netlist-decode``
      - Runs the top-level case ``decode_default`` (``NETLIST_CASE``) on the
        same netlist.
@@ -360,12 +363,15 @@ Results
 The target for every unit is 0 unrouted nets, 0 router DRC violations, a
 setup and hold slack of at least 0 ps at both corners, and a routed netlist
 equivalent to its RTL.
+
 The front end, encoder, profile store, job manager, register file and power
 controller meet every target. The profile store ended its first layout with
-247 router DRC violations, and routes clean with the macro track hook. All but the last two ran before the core-count parameter and
-the access counters came into the branch. The job manager and the encoder
-also ran before pins moved to four layers, and they and the front end before
-the macro track hook. ``hnl_regs`` and ``hnl_power_ctrl`` were run again after both.
+247 router DRC violations, and routes clean with the macro track hook. The
+first four ran before the core-count parameter, the access counters and the
+counted load ends came into the branch. The job manager and the encoder
+also ran before pins moved to four layers, and they and the front end ran
+before the macro track hook. ``hnl_regs`` and ``hnl_power_ctrl`` were laid
+out again after all of these.
 
 Equivalence
 ~~~~~~~~~~~
