@@ -413,7 +413,8 @@ they are bound to nets inside the RTL that a netlist does not keep.
      - pass: three decode jobs of ``decode_default`` in 10,638 cycles, with
        records and interrupt as the model gives
 
-The one-core build (``make synth SYNTH_TOPS=hnl_scpcc_top_1core``) has
+The netlist of both checks was synthesized before the core counted its
+held load ends. The one-core build (``make synth SYNTH_TOPS=hnl_scpcc_top_1core``) has
 541,197 cells, 104,124 µm² and 135 macros. Its estimate meets the clock by
 9 ps, and its timing report shows two negative paths that the units alone
 do not. The window scheduler's candidate address, from ``u_window.ncols_r``
