@@ -4,9 +4,10 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported faults they could show. A
 second reading of the plan against the requirements added cases R11 to R16, and R17
-was found in the RTL when the macro models stopped holding their read data. Each row
-gives the failing case, its severity, the fix now in the design, and the test or run
-that covers it. A test that is not written yet says so.
+was found in the RTL when the macro models stopped holding their read data. R18 was
+found by a top-level encode test. Each row gives the failing case, its severity, the
+fix now in the design, and the test or run that covers it. A test that is not written
+yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -151,3 +152,15 @@ that covers it. A test that is not written yet says so.
      - ``make test TESTS='dma fe'`` (each failed in a run started before the fix);
        ``make test TESTS='ram_sim ram_sim_macros'`` (X after an idle cycle, and the
        held port)
+   * - R18
+     - When the whole bytes of an encoder write request filled its last beat exactly
+       (64 bytes in the middle of a 160-byte stream for k = 4, J = 6, T = 256, CRC-32,
+       L = 2), the packer sent that beat before the column's end marker and left its
+       last flag clear. The DMA write client's ``a_last_beat_marked`` assertion fired,
+       although the bytes and WLAST were right.
+     - Client protocol violation
+     - The packer holds a full beat until a byte follows it or the column closes, and
+       its accumulator is one byte wider to make room.
+     - ``make test TESTS=enc`` (cases ``k4_j6_whole_beat_column``, 160 bytes at byte
+       offset 13, and ``whole_beat_columns``, every request a whole number of beats;
+       both failed before the fix); ``make test TESTS=top_encode_profiles``

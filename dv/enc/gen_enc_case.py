@@ -27,6 +27,7 @@ def case_list():
     k1_taps, k1_m = taps.build_taps(1, 4)
     j6_taps, j6_m = taps.build_taps(2, 6)
     k3j4_taps, k3j4_m = taps.build_taps(3, 4)
+    k4j6_taps, k4j6_m, _ = taps.closest_taps(4, 6, seed=0)
     return [
         ("default", {}, 12, {}),
         ("crc0", {"crc_len": 0}, 6, {}),
@@ -63,6 +64,10 @@ def case_list():
         ("write_error", {}, 12, {"write_error": 3, "expect": "BUS_ERROR"}),
         ("reset_mid_job", {}, 12, {"reset_at": 300, "expect": "RESET"}),
         ("after_reset", {"crc_len": 24, "msc": 2}, 9, {}),
+        ("k4_j6_whole_beat_column", {"k": 4, "j": 6, "m": k4j6_m, "taps": k4j6_taps, "t_len": 256, "w": 4,
+                                     "iv": 2, "ih": 3, "crc_len": 32}, 2, {"out_offset": 13}),
+        ("whole_beat_columns", {"t_len": 256, "punct_period": 16, "punct_mask": (0xDFFF, 0xF6FF)}, 3,
+         {"exact_out": 1}),
     ]
 
 
@@ -133,7 +138,7 @@ def write_case(directory, index, name, changes, chain_length, options):
         "job_id": index % 32,
         "chain_len": chain_length,
         "in_addr": 0x1_0000_0003 + 0x40 * index,
-        "out_addr": 0x2_0000_0005 + 0x20 * index,
+        "out_addr": 0x2_0000_0000 + options.get("out_offset", 5) + 0x20 * index,
         "in_len": in_len,
         "out_len": out_len,
         "in_bytes": packed_input.size,

@@ -23,6 +23,7 @@ module hnl_enc_packer
 
   localparam int BYTES_LEFT_W = ENC_FILL_W - 2;
   localparam int CARRY_BYTES = BEAT_BYTES + 1;
+  localparam int SEND_FILL = AXI_DATA_W + 8;
 
   logic [ENC_PACK_W-1:0] acc_r;
   logic [ENC_FILL_W-1:0] fill_r;
@@ -41,9 +42,12 @@ module hnl_enc_packer
   // Close a column with its whole bytes and the stream with its partial last byte
   assign bytes_left = stream_end_r ? BYTES_LEFT_W'((fill_r + ENC_FILL_W'(7)) >> 3)
       : BYTES_LEFT_W'(fill_r >> 3);
-  assign beat_valid = fill_r >= ENC_FILL_W'(AXI_DATA_W) || (end_r && (bytes_left != '0));
   assign beat_last = end_r && (bytes_left <= BYTES_LEFT_W'(BEAT_BYTES));
-  assign o_chunk_ready = !end_r && (fill_r < ENC_FILL_W'(AXI_DATA_W));
+
+  // Hold a full beat until a byte follows it or the column closes. A column that ends on a
+  // beat boundary would otherwise send its last beat before the end marker arrives, unmarked.
+  assign beat_valid = fill_r >= ENC_FILL_W'(SEND_FILL) || (end_r && (bytes_left != '0));
+  assign o_chunk_ready = !end_r && (fill_r < ENC_FILL_W'(SEND_FILL));
   assign take = i_chunk_valid && o_chunk_ready;
   assign fire = beat_valid && i_wr_data_ready;
 

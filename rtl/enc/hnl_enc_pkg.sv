@@ -42,7 +42,7 @@ package hnl_enc_pkg;
   localparam int ENC_WR_PTR_W = 4;
   localparam int ENC_WR_COUNT_W = 5;
   localparam int ENC_INCR_W = 2;
-  localparam int ENC_PACK_W = AXI_DATA_W + ENC_WORD_W;
+  localparam int ENC_PACK_W = AXI_DATA_W + 8 + ENC_WORD_W;
   localparam int ENC_FILL_W = 9;
 
   // Group of 16 column positions on its way to the component encoders
