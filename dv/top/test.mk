@@ -3,7 +3,7 @@
 TOP_BUILD := build/top
 TOP_RTL_LIST ?= rtl/hnl_scpcc_top.f
 TOP_TB := -f $(TOP_RTL_LIST) dv/top/hnl_axil_master_bfm.sv dv/top/hnl_axi_mem_bfm.sv \
-	dv/top/hnl_irq_monitor.sv dv/top/hnl_top_tb.sv
+	dv/top/hnl_irq_monitor.sv dv/top/hnl_top_tb.sv dv/top/hnl_order_checks.sv
 TOP_GEN := python3 dv/top/gen_top_case.py --out $(TOP_BUILD)
 TOP_CHECK := python3 dv/top/check_top_case.py
 TOP_CASES := encode_default decode_default two_queues noiseless commit_errors job_errors abort \
