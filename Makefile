@@ -49,11 +49,13 @@ KNOWN_ISSUES := dv/known_issues.txt
 include tools/flow.mk
 include $(sort $(wildcard dv/*/test.mk))
 include dv/model/study.mk syn/synth.mk pnr/pnr.mk
+include formal/formal.mk
 
 .PHONY: ci lint test elab synth clean help list-tests run-tests FORCE
 
 help:
-	@echo "make ci       lint, elab, mutants and test, as CI runs them"
+	@echo "make ci       lint, elab, mutants, formal and test, as CI runs them"
+	@echo "make formal   the ordering proofs of the job manager and the DMA"
 	@echo "make lint     Verilator and slang on every build, both views"
 	@echo "make elab     synthesis elaboration check on every build, both views"
 	@echo "make test     every test in TESTS (TESTS='a b' for some)"
@@ -73,6 +75,7 @@ ci:
 	$(MAKE) elab || status=1; \
 	$(MAKE) mutants || status=1; \
 	$(MAKE) mutant-proofs || status=1; \
+	$(MAKE) formal || status=1; \
 	$(MAKE) test || status=1; \
 	exit $$status
 

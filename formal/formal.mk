@@ -1,0 +1,42 @@
+# Proofs of the job manager's and the DMA's ordering
+
+FORMAL_DIR := build/formal
+FORMAL_TASKS := dma_page dma_outstanding dma_match dma_bounds job_once job_order job_bound
+FORMAL_JOBS ?= 7
+FORMAL_TIMEOUT ?= 900
+FORMAL_KNOWN := formal/known_issues.txt
+
+FORMAL_DMA_RTL := $(shell grep -v '^$$' rtl/dma/hnl_dma.f)
+FORMAL_JOB_RTL := rtl/hnl_pkg.sv rtl/ctrl/hnl_ctrl_pkg.sv rtl/common/hnl_ram_1r1w.sv \
+	rtl/common/hnl_sync_fifo.sv rtl/ctrl/hnl_job_queue_regs.sv rtl/ctrl/hnl_job_fetch.sv \
+	rtl/ctrl/hnl_job_cpl_writer.sv rtl/ctrl/hnl_job_mgr.sv
+
+.PHONY: formal formal-sources formal-run
+
+formal:
+	@$(MAKE) formal-sources
+	@rm -f $(FORMAL_TASKS:%=$(FORMAL_DIR)/%.seconds)
+	@$(MAKE) -j $(FORMAL_JOBS) formal-run || true
+	@python3 formal/summary.py --dir $(FORMAL_DIR) --known $(FORMAL_KNOWN) $(FORMAL_TASKS)
+
+# The proof reader takes only one-expression assertions, so it gets copies of the
+# RTL without each module's closing assertion section
+formal-sources:
+	@mkdir -p $(FORMAL_DIR)
+	@python3 formal/strip_assertions.py --out $(FORMAL_DIR)/rtl --list $(FORMAL_DIR)/dma.f \
+		$(FORMAL_DMA_RTL) > $(FORMAL_DIR)/strip.log
+	@python3 formal/strip_assertions.py --out $(FORMAL_DIR)/rtl --list $(FORMAL_DIR)/job.f \
+		$(FORMAL_JOB_RTL) >> $(FORMAL_DIR)/strip.log
+
+formal-run: $(FORMAL_TASKS:%=$(FORMAL_DIR)/%.seconds)
+
+# Each proof runs in its own folder, and a time-out leaves no status, so it fails
+$(FORMAL_DIR)/%.seconds: FORMAL_FORCE
+	@echo "formal $*: started"
+	@sby_file=formal/$(firstword $(subst _, ,$*)).sby; start=$$(date +%s); \
+	( cd formal && timeout $(FORMAL_TIMEOUT) sby -f $(notdir $$sby_file) $* -d ../$(FORMAL_DIR)/$* \
+	  > ../$(FORMAL_DIR)/$*.log 2>&1 ) || true; \
+	echo $$(( $$(date +%s) - start )) > $@; \
+	echo "formal $*: finished, $$(cat $(FORMAL_DIR)/$*/status 2>/dev/null || echo 'no status')"
+
+FORMAL_FORCE:

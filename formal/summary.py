@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+"""Print one line per proof and fail unless every proof passed or is a listed known issue."""
+
+import argparse
+import pathlib
+import re
+import sys
+
+
+def read_config(path):
+    """Mode, depth and engine from the task's own copy of its sby file."""
+    mode, depth, engine = None, None, None
+    section = None
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = re.fullmatch(r"\[(\w+)\]", line)
+        if match:
+            section = match.group(1)
+            continue
+        if section == "options":
+            words = line.split()
+            if words[0] == "mode":
+                mode = words[1]
+            elif words[0] == "depth":
+                depth = int(words[1])
+        elif section == "engines" and engine is None:
+            engine = line
+    return mode, depth, engine
+
+
+def read_known(path):
+    known = {}
+    if not path.exists():
+        sys.exit(f"formal: {path} is missing")
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        known[name] = reason.strip()
+    return known
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True, help="folder holding one sby work folder per proof")
+    parser.add_argument("--known", required=True, help="known issues, one proof a line")
+    parser.add_argument("tasks", nargs="+")
+    args = parser.parse_args()
+
+    known = read_known(pathlib.Path(args.known))
+    passed = failed = listed = 0
+    for task in args.tasks:
+        work = pathlib.Path(args.dir) / task
+        status_file = work / "status"
+        config_file = work / "config.sby"
+        seconds_file = pathlib.Path(args.dir) / f"{task}.seconds"
+        status = status_file.read_text().split()[0] if status_file.exists() else "MISSING"
+        if config_file.exists():
+            mode, depth, engine = read_config(config_file)
+        else:
+            mode, depth, engine = None, None, None
+        seconds = seconds_file.read_text().strip() if seconds_file.exists() else "?"
+
+        # A bounded check passes only up to its depth, and only prove mode is unbounded
+        if mode == "prove":
+            reach = "unbounded"
+        elif mode == "bmc" and depth is not None:
+            reach = f"bounded, depth {depth}"
+        else:
+            reach = "mode unknown"
+            status = "ERROR" if status == "PASS" else status
+        detail = f"{reach}, {engine or 'engine unknown'}, {seconds} s"
+
+        if status == "PASS":
+            passed += 1
+            print(f"formal {task}: pass ({detail})")
+            if task in known:
+                print(f"formal {task} passes but is listed as a known issue")
+        elif task in known:
+            listed += 1
+            print(f"formal {task}: known issue, {status.lower()} ({detail}): {known[task]}")
+        else:
+            failed += 1
+            print(f"formal {task}: FAIL, {status.lower()} ({detail}), see {work}/logfile.txt")
+    print(f"formal: {passed} passed, {failed} failed, {listed} known issues")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
