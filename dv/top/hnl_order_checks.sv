@@ -5,7 +5,7 @@ module hnl_order_job_checks
   import hnl_pkg::*;
   import hnl_ctrl_pkg::*;
 #(
-    parameter int BOUND = 24
+    parameter int BOUND = 15
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -56,6 +56,7 @@ module hnl_order_job_checks
   logic older_unwritten;
   logic [NUM_QUEUES-1:0] head_ready;
   logic stalled;
+  int records_seen;
 
   assign record_fire = i_wdata_valid && i_wdata_ready;
   assign record_ring_idx = i_wdata.data[CPL_STATUS*8+CPL_STATUS_RING_IDX_LSB+:RING_IDX_W];
@@ -96,7 +97,9 @@ module hnl_order_job_checks
       ring_r <= '0;
       seq_r <= '0;
       next_seq_r <= '0;
+      records_seen <= 0;
     end else begin
+      records_seen <= records_seen + int'(record_fire);
       for (int e = 0; e < CPL_ENTRIES; e++) begin
         if (live_r[e] && may_drop[e]) begin
           excused_r[e] <= 1'b1;
@@ -147,6 +150,9 @@ module hnl_order_job_checks
       end
     end
   end
+
+  // Report what was followed
+  final $display("%m: %0d completion records checked", records_seen);
 
   // Assertions
   a_record_once :
@@ -251,6 +257,8 @@ module hnl_order_dma_checks
 
   int rd_total;
   int wr_total;
+  int bursts_seen;
+  int answers_seen;
   logic ar_fire;
   logic aw_fire;
   logic r_end;
@@ -294,7 +302,10 @@ module hnl_order_dma_checks
       entry_valid <= '0;
       rd_total <= 0;
       wr_total <= 0;
+      bursts_seen = 0;
+      answers_seen = 0;
     end else begin
+      bursts_seen += int'(ar_fire) + int'(aw_fire);
       rd_total <= rd_total + int'(ar_fire) - int'(r_end);
       wr_total <= wr_total + int'(aw_fire) - int'(b_fire);
 
@@ -308,7 +319,7 @@ module hnl_order_dma_checks
         automatic int c = int'(i_arid);
         automatic bit found = 0;
         if (c < NUM_RD_CLIENTS) begin
-          foreach (rd_open[c][k]) begin
+          for (int k = 0; k < rd_open[c].size(); k++) begin
             if (!found && rd_open[c][k].seen < rd_open[c][k].beats) begin
               found = 1;
               if (END_W'(i_araddr) < rd_open[c][k].first || END_W'(i_araddr)
@@ -326,7 +337,7 @@ module hnl_order_dma_checks
       if (r_end && int'(i_rid) < NUM_RD_CLIENTS) begin
         automatic int c = int'(i_rid);
         automatic bit found = 0;
-        foreach (rd_open[c][k]) begin
+        for (int k = 0; k < rd_open[c].size(); k++) begin
           if (!found && rd_open[c][k].answered < rd_open[c][k].bursts) begin
             found = 1;
             rd_open[c][k].answered++;
@@ -335,6 +346,7 @@ module hnl_order_dma_checks
       end
       for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
         if (i_rd_data_valid[c] && i_rd_data_ready[c] && i_rd_data[c].last) begin
+          answers_seen++;
           if (rd_open[c].size() == 0) begin
             answer_orphan <= 1'b1;
           end else begin
@@ -359,7 +371,7 @@ module hnl_order_dma_checks
         automatic int c = int'(i_awid) - int'(WR_CLIENT_CPL);
         automatic bit found = 0;
         if (c >= 0 && c < NUM_WR_ENGINE) begin
-          foreach (wr_open[c][k]) begin
+          for (int k = 0; k < wr_open[c].size(); k++) begin
             if (!found && wr_open[c][k].in_bounds && wr_open[c][k].seen < wr_open[c][k].beats) begin
               found = 1;
               if (END_W'(i_awaddr) < wr_open[c][k].first || END_W'(i_awaddr)
@@ -378,7 +390,7 @@ module hnl_order_dma_checks
         automatic int c = int'(i_bid) - int'(WR_CLIENT_CPL);
         automatic bit found = 0;
         if (c >= 0 && c < NUM_WR_ENGINE) begin
-          foreach (wr_open[c][k]) begin
+          for (int k = 0; k < wr_open[c].size(); k++) begin
             if (!found && wr_open[c][k].answered < wr_open[c][k].bursts) begin
               found = 1;
               wr_open[c][k].answered++;
@@ -389,6 +401,7 @@ module hnl_order_dma_checks
       end
       for (int c = 0; c < NUM_WR_ENGINE; c++) begin
         if (i_wr_resp_valid[c]) begin
+          answers_seen++;
           if (wr_open[c].size() == 0) begin
             answer_orphan <= 1'b1;
           end else begin
@@ -409,7 +422,7 @@ module hnl_order_dma_checks
         entry_base[index] <= i_bounds_wr.base;
         entry_limit[index] <= END_W'(i_bounds_wr.base) + END_W'(i_bounds_wr.bytes);
         for (int c = 0; c < NUM_WR_ENGINE; c++) begin
-          foreach (wr_open[c][k]) begin
+          for (int k = 0; k < wr_open[c].size(); k++) begin
             if (wr_open[c][k].index == index) begin
               bounds_under_write <= 1'b1;
             end
@@ -418,6 +431,9 @@ module hnl_order_dma_checks
       end
     end
   end
+
+  // Report what was followed
+  final $display("%m: %0d bursts and %0d client answers checked", bursts_seen, answers_seen);
 
   // Assertions
   a_ar_page :
