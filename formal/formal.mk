@@ -1,7 +1,8 @@
 # Proofs of the job manager's and the DMA's ordering
 
 FORMAL_DIR := build/formal
-FORMAL_TASKS := dma_page dma_outstanding dma_match dma_bounds job_once job_order job_bound
+FORMAL_TASKS := dma_rd_page dma_rd_limit dma_rd_match dma_wr_page dma_wr_limit dma_wr_match \
+	dma_wr_bounds job_once job_order job_bound
 FORMAL_JOBS ?= 7
 FORMAL_TIMEOUT ?= 900
 FORMAL_KNOWN := formal/known_issues.txt
