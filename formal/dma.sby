@@ -14,13 +14,13 @@ dma_rd_limit: depth 20
 dma_rd_match: mode bmc
 dma_rd_match: depth 10
 dma_wr_page: mode bmc
-dma_wr_page: depth 20
+dma_wr_page: depth 24
 dma_wr_limit: mode bmc
-dma_wr_limit: depth 20
+dma_wr_limit: depth 28
 dma_wr_match: mode bmc
-dma_wr_match: depth 20
+dma_wr_match: depth 24
 dma_wr_bounds: mode bmc
-dma_wr_bounds: depth 20
+dma_wr_bounds: depth 24
 
 [engines]
 dma_rd_page: abc pdr
@@ -29,7 +29,7 @@ dma_rd_match: abc bmc3
 dma_wr_page: abc bmc3
 dma_wr_limit: abc bmc3
 dma_wr_match: abc bmc3
-dma_wr_bounds: smtbmc yices
+dma_wr_bounds: smtbmc bitwuzla
 
 [script]
 dma_rd_page: read_slang -D HNL_FV_PAGE -f dma.f hnl_fv_dma_rd.sv --top hnl_fv_dma_rd

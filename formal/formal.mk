@@ -31,12 +31,13 @@ formal-sources:
 
 formal-run: $(FORMAL_TASKS:%=$(FORMAL_DIR)/%.seconds)
 
-# Each proof runs in its own folder, and a time-out leaves no status, so it fails
+# Each proof runs in its own, new folder, and a time-out leaves no status, so it fails
 $(FORMAL_DIR)/%.seconds: FORMAL_FORCE
 	@echo "formal $*: started"
-	@sby_file=formal/$(firstword $(subst _, ,$*)).sby; start=$$(date +%s); \
-	( cd formal && timeout $(FORMAL_TIMEOUT) sby -f $(notdir $$sby_file) $* -d ../$(FORMAL_DIR)/$* \
-	  > ../$(FORMAL_DIR)/$*.log 2>&1 ) || true; \
+	@rm -rf $(FORMAL_DIR)/$*
+	@start=$$(date +%s); \
+	( cd formal && timeout $(FORMAL_TIMEOUT) sby -f $(firstword $(subst _, ,$*)).sby $* \
+	  -d ../$(FORMAL_DIR)/$* > ../$(FORMAL_DIR)/$*.log 2>&1 ) || true; \
 	echo $$(( $$(date +%s) - start )) > $@; \
 	echo "formal $*: finished, $$(cat $(FORMAL_DIR)/$*/status 2>/dev/null || echo 'no status')"
 

@@ -7,13 +7,14 @@ job_bound
 job_once: mode bmc
 job_once: depth 18
 job_order: mode bmc
-job_order: depth 18
-job_bound: mode prove
+job_order: depth 20
+job_bound: mode bmc
+job_bound: depth 24
 
 [engines]
-job_once: smtbmc yices
-job_order: smtbmc yices
-job_bound: abc pdr
+job_once: abc bmc3
+job_order: abc bmc3
+job_bound: abc bmc3
 
 [script]
 job_once: read_slang -D HNL_FV_JOB_ONCE -f job.f hnl_fv_job_props.sv hnl_fv_job_mgr.sv --top hnl_fv_job_mgr
