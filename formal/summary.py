@@ -57,7 +57,7 @@ def main():
         status_file = work / "status"
         config_file = work / "config.sby"
         seconds_file = pathlib.Path(args.dir) / f"{task}.seconds"
-        status = status_file.read_text().split()[0] if status_file.exists() else "MISSING"
+        status = status_file.read_text().split()[0] if status_file.exists() else "NO-STATUS"
         if config_file.exists():
             mode, depth, engine = read_config(config_file)
         else:
@@ -81,10 +81,12 @@ def main():
                 print(f"formal {task} passes but is listed as a known issue")
         elif task in known:
             listed += 1
-            print(f"formal {task}: known issue, {status.lower()} ({detail}): {known[task]}")
+            print(f"formal {task}: known issue, {status.lower().replace('-', ' ')} ({detail}): "
+                  f"{known[task]}")
         else:
             failed += 1
-            print(f"formal {task}: FAIL, {status.lower()} ({detail}), see {work}/logfile.txt")
+            print(f"formal {task}: FAIL, {status.lower().replace('-', ' ')} ({detail}), "
+                  f"see {work}/logfile.txt")
     print(f"formal: {passed} passed, {failed} failed, {listed} known issues")
     return 1 if failed else 0
 
