@@ -122,11 +122,54 @@ bank Π(p) mod 16, row Π(p) div 16 of its block buffer, and a crossbar returns 
 bank's entry to lane p mod 16. Write-back uses the same addresses, carried in an
 ordered queue beside the engine rather than read from the permutation memory twice.
 
-The engine's code memory (the member history and the per-tap message delay lines) is a
-circular buffer of registers that advances one row a cycle. Each tap's row offset and
-lane rotation are loaded at call start, so the wide select is off the timing path.
-Steps before a call's first step read as known zeros, because the buffers still hold
-the other call's rows.
+The engine's code memory holds the member history, which syndrome formation reads at
+n−b for every tap, and the check history, which takes the place of the per-tap message
+delay lines because each tap reads its check m−b steps after it was formed. Each
+history is a ring of eight rows of eight steps (``hnl_engine_ring``), 320 bits a row
+for the members and 160 bits for the checks. A row is written into one slot at a
+one-hot write pointer while the other slots hold. The pointer restarts at slot 0 with
+every call, so a tap's slot depends on its delay alone.
+
+Each tap has a registered one-hot select of the slot that holds the older of the two
+rows its window spans, and the newer row is the next slot or the incoming row. The
+select is loaded from the tap's delay at call start and rotated with every row,
+together with a lane rotation that holds for the call. A read is therefore an AND-OR
+of ring slots selected by flops, and no decoded pointer enters the read path. The
+vote's member row is selected the same way. Together with the incoming row a ring
+shows 72 steps, which covers the m+8 steps of the depth rule for m ≤ 63. Each ring is
+read in the stage that writes it, so the pipeline latency adds no rows even though two
+calls with different taps are in flight. Steps before a call's first step read as
+known zeros, because the ring still holds the other call's rows.
+
+The requirements speak of SRAM circular buffers, but the code memory stays in
+registers. Every tap reads its own row in every cycle, which would need at least 24
+read ports on each ring, and a ring holds 2,560 or 1,280 bits, well below the 4,096
+bits at which the RAM wrapper maps an array to a macro. The rings load one row where
+the shift registers they replace loaded all eight:
+
+.. list-table:: Code memory activity per row
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Flops
+     - Shift registers
+     - Rings
+     - Source
+   * - History flops loaded
+     - 3,840
+     - 480
+     - RTL row widths
+   * - Pointer and select flops loaded
+     - 0
+     - 408
+     - RTL row widths
+   * - Bits that change value, all code memory flops
+     - 915.6
+     - 241.2
+     - ``make test TESTS=engine``
+
+The last row is averaged over the 1,835 rows of the engine test's twelve cases. The 49
+selects and two pointers change two bits each per row, about 100 of the 241 changes.
 
 A call streams ceil(N/8) cycles, 27 for the default profile, and its last write lands a
 fixed pipeline depth after its last read. A slot's next call waits for that write, so
@@ -173,10 +216,15 @@ share a word with a live buffer.
      - 1RW
      - engine reads a word every fourth cycle, front end writes in the others
    * - PERM
-     - slot
-     - 64 rows × 16 entries × 10 bits
-     - 1RW
-     - profile copy writes while the slot is idle, lower calls read
+     - core
+     - 2 slots × 64 rows × 16 entries × 10 bits
+     - 1R1W
+     - profile copy writes a slot while it is idle, lower calls read
+   * - Write addresses
+     - core
+     - 32 tags of 180 bits (16 permutation entries and the store bases of a group)
+     - 1R1W
+     - read path writes, write path reads
    * - Decisions
      - slot
      - 16 banks × 320 rows × 1 bit, registers
@@ -184,7 +232,7 @@ share a word with a live buffer.
      - front end initialises, lower calls read and write, output drains
    * - Code memory
      - core
-     - member history and message delay lines for m ≤ 63, registers
+     - member and check history rings of eight rows for m ≤ 63, registers
      - registers
      - engine
 
@@ -200,8 +248,82 @@ rows. The front end writes the channel hard decision when it loads a block. Lowe
 calls read the old decision for the no-change rule and write the new one. The output
 unit drains block t−1 while window t runs.
 
-Each SYS, E1 and E2 bank is one 128 × 64 register-file macro, PAR takes three
-256 × 256 one-port macros and each PERM copy one 64 × 256, so a core has 53 macros.
+Macro budget
+~~~~~~~~~~~~
+
+The RAM wrappers map an array of more than 4,096 bits to the PDK's macros and keep
+smaller arrays in registers. A macro's read data is valid only in the cycle after the
+read, because the macros do not hold their output. Every user takes the word in that
+cycle, except the front end's slot contexts, whose wrapper keeps the last word read in
+a hold register. The simulation models drive X on the read port after any cycle
+without a read, so a later use fails a test.
+
+A wrapper tiles its array with the macro shape of least footprint, counting for every
+macro the 10 µm halo that the layout keeps around it. The halo makes each extra macro
+costly, so a few large macros win over many small ones of about the same area. Fewer
+macros also save leakage and clock energy, which the PDK's Liberty gives every macro
+alike whatever its size.
+
+Each core must hold exactly the macros in the table below. ``make synth`` reads this
+table and fails when a core's count of any memory differs or a macro belongs to none.
+
+.. _macro-budget:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 18 8 36
+
+   * - Memory
+     - Instance
+     - Macro
+     - Count
+     - Reason
+   * - SYS
+     - u_stores.g_bank[*].u_sys
+     - fakeregfile_128x64
+     - 16
+     - One per bank holds 112 words of eight entries.
+   * - E1
+     - u_stores.g_bank[*].u_e1
+     - fakeregfile_128x64
+     - 16
+     - E1 and E2 are separate memories because of R11 in :doc:`design_review`. Each
+       holds both slots, so together they take the 32 macros of the planned per-slot
+       EXT store.
+   * - E2
+     - u_stores.g_bank[*].u_e2
+     - fakeregfile_128x64
+     - 16
+     - As E1.
+   * - PAR
+     - u_par.u_ram
+     - fakeram7_256x256
+     - 3
+     - 680 words of 192 bits. Eighteen 128 × 64 macros would take 65 % more
+       footprint with their halos, and a read would enable three macros, not one.
+   * - PERM
+     - u_perm.u_ram
+     - fakeregfile_128x64
+     - 3
+     - Both slots share one 1R1W memory of 128 rows × 160 bits, so one slot's copy can
+       be written while the other slot's lower call reads. It takes 826 µm² of macro
+       area and 4,560 µm² with halos, against 3,035 µm² and 7,114 µm² for the planned
+       64 × 256 macro per slot, at the cost of one more macro.
+   * - Write addresses
+     - u_delay.u_ram
+     - fakeregfile_32x46
+     - 4
+     - 5,760 bits, which would be about 5,800 flops as a register ring. The four
+       macros take 330 µm² of macro area.
+   * - Total
+     -
+     -
+     - 58
+     - The plan had 53. PERM adds one and the write addresses four.
+
+The decision store (5,120 bits a slot) is also past the threshold but stays in
+registers, because R11 moved it there. A lower call reads and writes decisions of one
+word in the same cycle, which a 1R1W macro does not guarantee.
 
 Jobs and memory traffic
 -----------------------
@@ -254,6 +376,6 @@ Budgets
    * - Bytes in flight at 200-cycle latency
      - about 2 KB, within 16 bursts of up to 16 beats
    * - Macros per core
-     - 53
+     - 58, memory by memory in the macro budget above
    * - Code memory tap selects
      - about 1,100 two-input multiplexers per tap, up to 48 taps

@@ -8,7 +8,7 @@ FORMAL_TIMEOUT ?= 900
 FORMAL_KNOWN := formal/known_issues.txt
 
 FORMAL_DMA_RTL := $(shell grep -v '^$$' rtl/dma/hnl_dma.f)
-FORMAL_JOB_RTL := rtl/hnl_pkg.sv rtl/ctrl/hnl_ctrl_pkg.sv rtl/common/hnl_ram_1r1w.sv \
+FORMAL_JOB_RTL := rtl/hnl_pkg.sv rtl/ctrl/hnl_ctrl_pkg.sv rtl/common/hnl_ram_pkg.sv rtl/common/hnl_ram_1r1w.sv \
 	rtl/common/hnl_sync_fifo.sv rtl/ctrl/hnl_job_queue_regs.sv rtl/ctrl/hnl_job_fetch.sv \
 	rtl/ctrl/hnl_job_cpl_writer.sv rtl/ctrl/hnl_job_mgr.sv
 

@@ -15,12 +15,28 @@ from hnlmodel import job_model as jm  # noqa: E402
 IRQ_SLACK = 16
 
 
+def access_problems(record, expected, job):
+    """A decode record that did not complete: its memory access count.
+
+    A record with the expected code of an exact job (a length error, say) matches
+    the model. A job that stopped did part of its full run, so its count is at
+    most the model's count for the whole job.
+    """
+    if job["exact"] and record.code == expected.code:
+        if record.mem_accesses != expected.mem_accesses:
+            return [f"{record.mem_accesses} memory accesses, expected {expected.mem_accesses}"]
+    elif record.mem_accesses > expected.mem_accesses:
+        return [f"{record.mem_accesses} memory accesses, more than the whole job's {expected.mem_accesses}"]
+    return []
+
+
 class Observed:
     def __init__(self, path):
         self.events = []
         self.strobed = []
         self.dumps = {}
         self.marks = {}
+        self.slots = []
         self.end = None
         with open(path) as handle:
             for line in handle:
@@ -46,6 +62,8 @@ class Observed:
                         memory[addr + offset] = value
                 elif kind == "MARK":
                     self.marks[" ".join(words[2:])] = int(words[1])
+                elif kind == "SLOT":
+                    self.slots.append((int(words[1]), int(words[2]), int(words[3]), words[4], int(words[5], 16)))
                 elif kind == "END":
                     self.end = int(words[1])
                 elif kind != "REG":
@@ -163,8 +181,7 @@ class Checker:
                 low, high = sum(calls[:done]), sum(calls[:done + 2])
                 if not low <= record.calls <= high:
                     problems.append(f"{record.calls} calls, allowed {low}..{high}")
-                if record.mem_accesses != record.calls * job["per_call"]:
-                    problems.append(f"{record.mem_accesses} memory accesses for {record.calls} calls")
+                problems += access_problems(record, expected_record, job)
             if job["harq"] is not None and state(job["harq"]) == "wrong":
                 problems.append("HARQ output holds bytes that are neither expected nor original")
         else:
@@ -364,6 +381,102 @@ class Checker:
               f"{span} cycles: {whole_t:.3f} Gb/s of T bits, {whole_payload:.3f} Gb/s of payload bits (not judged)")
         self.result("throughput", steady_t >= check["target_gbps"],
                     f"steady state {steady_t:.3f} Gb/s of T bits against the {check['target_gbps']} Gb/s target")
+
+    def turnover(self, check):
+        """Rate over the span in which every slot is busy or changing jobs, with jobs queued."""
+        per_job = []
+        for job in check["status"]:
+            cycles = []
+            for cycle, first, end in self.written(job["addr"], 4 * job["blocks"]):
+                cycles += [cycle] * (-(-(end - first) // 4))
+            per_job.append(sorted(cycles))
+        label = check["label"]
+        if any(len(cycles) != job["blocks"] for cycles, job in zip(per_job, check["status"])):
+            self.result(label, False, "not every block status write was seen")
+            return
+        start = self.observed.marks.get("start")
+        if start is None:
+            self.result(label, False, "the start mark was not recorded")
+            return
+        slots = check["slots"]
+        if len(per_job) < check["jobs_per_slot"] * slots:
+            self.result(label, False, f"{len(per_job)} jobs for {slots} slots, fewer than "
+                        f"{check['jobs_per_slot']} a slot")
+            return
+        clock_ghz = check["clock_mhz"] / 1e3
+
+        # From the first block of the last job of the first wave to the first block of the
+        # last job: every slot holds a job or is between two, and jobs wait in the rings
+        firsts = sorted(cycles[0] for cycles in per_job)
+        lasts = [cycles[-1] for cycles in per_job]
+        interval_from, interval_to = firsts[slots - 1], firsts[-1]
+        ends_inside = sum(1 for cycle in lasts if interval_from < cycle < interval_to)
+        starts_inside = sum(1 for cycle in firsts if interval_from < cycle < interval_to)
+        blocks = sum(1 for cycles in per_job for cycle in cycles if interval_from < cycle <= interval_to)
+        span = interval_to - interval_from
+        if span <= 0 or ends_inside < slots:
+            self.result(label, False, f"only {ends_inside} job ends fall inside the interval, fewer than "
+                        f"the {slots} slots")
+            return
+        rate_t = blocks * check["t_len"] / span * clock_ghz
+        rate_payload = blocks * check["payload_bits"] / span * clock_ghz
+        total = sum(len(cycles) for cycles in per_job)
+        whole = max(lasts) - start
+        whole_t = total * check["t_len"] / whole * clock_ghz
+        whole_payload = total * check["payload_bits"] / whole * clock_ghz
+        print(f"{label}: interval from cycle {interval_from} to {interval_to}, {ends_inside} job ends and "
+              f"{starts_inside} job starts inside, {blocks} blocks, {span / blocks * slots:.0f} cycles per block "
+              f"per slot")
+        print(f"{label}: interval {rate_t:.3f} Gb/s of T bits, {rate_payload:.3f} Gb/s of payload bits at "
+              f"{check['clock_mhz']:.0f} MHz")
+        print(f"{label}: whole run, first doorbell to last status write, {total} blocks in {whole} cycles: "
+              f"{whole_t:.3f} Gb/s of T bits, {whole_payload:.3f} Gb/s of payload bits")
+        self.turnover_costs(label, check)
+        if check.get("target_gbps") is None:
+            self.result(label, True, f"interval {rate_t:.3f} Gb/s of T bits, reported without a target")
+        else:
+            self.result(label, rate_t >= check["target_gbps"],
+                        f"interval {rate_t:.3f} Gb/s of T bits against the {check['target_gbps']} Gb/s target")
+
+    def turnover_costs(self, label, check):
+        """Where a slot's cycles go around a job change, from its core's dispatch and completion
+        ports, the engine's first call and the job's first and last block status writes."""
+        blocks = {}
+        for job in check["status"]:
+            cycles = sorted(cycle for cycle, first, end in self.written(job["addr"], 4 * job["blocks"]))
+            blocks[job["tag"]] = (cycles[0], cycles[-1]) if cycles else None
+        events = {}
+        for cycle, core, slot, event, tag in self.observed.slots:
+            events.setdefault((core, slot), []).append((cycle, event, tag))
+        idle, to_call, to_block, after_block, block_gap = [], [], [], [], []
+        for history in events.values():
+            starts = {tag: cycle for cycle, event, tag in history if event == "start"}
+            calls = {tag: cycle for cycle, event, tag in history if event == "call"}
+            dones = [(cycle, tag) for cycle, event, tag in history if event == "done"]
+            for tag, start in starts.items():
+                if tag in calls:
+                    to_call.append(calls[tag] - start)
+                if blocks.get(tag):
+                    to_block.append(blocks[tag][0] - start)
+            for cycle, tag in dones:
+                if blocks.get(tag):
+                    after_block.append(cycle - blocks[tag][1])
+                later = sorted((start, next_tag) for next_tag, start in starts.items() if start >= cycle)
+                if later:
+                    idle.append(later[0][0] - cycle)
+                    if blocks.get(tag) and blocks.get(later[0][1]):
+                        block_gap.append(blocks[later[0][1]][0] - blocks[tag][1])
+        if not events:
+            print(f"{label}: no slot events were recorded")
+            return
+
+        def mean(values):
+            return f"{sum(values) / len(values):.0f}" if values else "none"
+
+        print(f"{label}: per job change, mean cycles: slot idle between completion and next dispatch "
+              f"{mean(idle)} ({len(idle)} changes), dispatch to first engine call {mean(to_call)}, dispatch "
+              f"to first block status {mean(to_block)}, last block status to completion {mean(after_block)}, "
+              f"last block of one job to first block of the next {mean(block_gap)}")
 
 
 def main():

@@ -1,19 +1,23 @@
 # Top-level tests
 
-TOP_BUILD := build/top
+# Core count of the subsystem under test, for example TOP_CORES=1 for quick runs
+TOP_CORES ?= 8
+TOP_BUILD := build/top$(if $(filter-out 8,$(TOP_CORES)),_$(TOP_CORES)cores)
 TOP_RTL_LIST ?= rtl/hnl_scpcc_top.f
-TOP_TB := -f $(TOP_RTL_LIST) dv/top/hnl_axil_master_bfm.sv dv/top/hnl_axi_mem_bfm.sv \
-	dv/top/hnl_irq_monitor.sv dv/top/hnl_top_tb.sv dv/top/hnl_order_checks.sv
-TOP_GEN := python3 dv/top/gen_top_case.py --out $(TOP_BUILD)
+TOP_TB := -f $(TOP_RTL_LIST) dv/ctrl/hnl_tb_axil_master.sv dv/top/hnl_axi_mem_bfm.sv \
+	dv/top/hnl_irq_monitor.sv dv/top/hnl_tb_call_pkg.sv dv/top/hnl_tb_slot_tracker.sv \
+	dv/top/hnl_tb_call_monitor.sv dv/top/hnl_power_core_checks.sv dv/top/hnl_power_checks.sv \
+	dv/top/hnl_top_tb.sv dv/top/hnl_order_checks.sv
+TOP_GEN := python3 dv/top/gen_top_case.py --out $(TOP_BUILD) --cores $(TOP_CORES)
 TOP_CHECK := python3 dv/top/check_top_case.py
 TOP_CASES := encode_default decode_default two_queues noiseless commit_errors job_errors abort \
 	reset_traffic harq_punctured votes_no_change commit_race desc_error_inflight harq_retry \
-	harq_saturation
+	harq_saturation power_waves profiles abort_window reset_activity
 TOP_RANDOM_STATES := 1 2
 
 # Cases that fail against the design run as tests of their own, top_<case>, so that
 # each can be listed as a known issue without hiding the others
-TOP_SOLO_CASES := harq_store_raw
+TOP_SOLO_CASES := harq_store_raw encode_profiles
 
 # The eight-core model is large. Loops of more than four passes stay loops, which
 # cuts the C++ to a third and the build from about five minutes to under two,
@@ -22,18 +26,27 @@ TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator
 TOP_VERILATOR := $(TOP_VERILATOR_DIR)/Vhnl_top_tb
 TOP_VERILATOR_FLAGS := --unroll-count 4 -fno-dfg -CFLAGS -O0
 
-TESTS += top top_verilator top_throughput $(TOP_SOLO_CASES:%=top_%)
+# Cases that failed on a seed of their own run again on it
+TOP_SEEDED_CASES := harq_punctured:39
+
+TESTS += top top_verilator top_throughput top_turnover top_harq_throughput $(TOP_SOLO_CASES:%=top_%)
+TESTS += $(foreach pair,$(TOP_SEEDED_CASES),top_$(subst :,_seed,$(pair)))
+$(foreach pair,$(TOP_SEEDED_CASES),$(eval top_$(subst :,_seed,$(pair))_CMD = \
+	$$(MAKE) test-top-seeded CASE=$(word 1,$(subst :, ,$(pair))) SEED=$(word 2,$(subst :, ,$(pair)))))
 top_CMD = $(MAKE) test-top
 top_verilator_CMD = $(MAKE) test-top-verilator
 top_throughput_CMD = $(MAKE) test-throughput
+top_turnover_CMD = $(MAKE) test-turnover
+top_harq_throughput_CMD = $(MAKE) test-harq-throughput
 $(foreach name,$(TOP_SOLO_CASES),$(eval top_$(name)_CMD = $$(MAKE) test-top-case-$(name)))
 
-.PHONY: test-top test-top-verilator test-throughput top-verilator
+.PHONY: test-top test-top-verilator test-throughput test-turnover test-harq-throughput test-top-seeded \
+	top-verilator
 
 # $(call top_sim_case,CASE,SEED,RUN,OPTIONS) runs one case in the simulator and checks
 # what it recorded. The checker runs after a failed run too, and either failure counts.
 top_sim_case = ( rm -f $(TOP_BUILD)/$(1)/observed_$(3).txt; \
-	$(call sim_run,$(TOP_TB) $(4),hnl_top_tb,$(2),+case_dir=$(TOP_BUILD)/$(1) +case=$(1) \
+	$(call sim_run,$(TOP_TB) $(call sim_parameter,CORES,$(TOP_CORES)) $(4),hnl_top_tb,$(2),+case_dir=$(TOP_BUILD)/$(1) +case=$(1) \
 	+observed=$(TOP_BUILD)/$(1)/observed_$(3).txt) > $(TOP_BUILD)/$(1)/$(3).log 2>&1; run=$$?; \
 	$(TOP_CHECK) $(TOP_BUILD)/$(1) --observed $(TOP_BUILD)/$(1)/observed_$(3).txt \
 	>> $(TOP_BUILD)/$(1)/$(3).log 2>&1 && [ $$run -eq 0 ] )
@@ -83,11 +96,20 @@ test-top-case-%:
 	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
+# One case on a given seed in the simulator
+test-top-seeded:
+	@echo "top: generating case $(CASE)"
+	@$(TOP_GEN) $(CASE)
+	@passed=0; failed=0; \
+	$(call top_tally,$(call top_sim_case,$(CASE),$(SEED),seed_$(SEED)),$(CASE) seed $(SEED),$(TOP_BUILD)/$(CASE)/seed_$(SEED).log); \
+	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
 top-verilator:
 	@mkdir -p $(TOP_VERILATOR_DIR)
 	@echo "top: building the testbench in Verilator"
 	@start=$$(date +%s); \
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TOP_VERILATOR_FLAGS) $(TOP_TB) --top-module hnl_top_tb \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TOP_VERILATOR_FLAGS) -GCORES=$(TOP_CORES) $(TOP_TB) --top-module hnl_top_tb \
 	  -Mdir $(TOP_VERILATOR_DIR) > $(TOP_VERILATOR_DIR)/build.log 2>&1 || \
 	  { tail -n 40 $(TOP_VERILATOR_DIR)/build.log; exit 1; }; \
 	echo "top: Verilator build took $$(( $$(date +%s) - start )) s"
@@ -111,5 +133,29 @@ test-throughput:
 	@passed=0; failed=0; \
 	$(call top_tally,$(call top_sim_case,throughput,5,sim),throughput,$(TOP_BUILD)/throughput/sim.log); \
 	grep '^throughput:' $(TOP_BUILD)/throughput/sim.log || true; \
+	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# Long runs of their own, so that they run beside the other tests. Each reports its
+# interval rate and its whole-run rate.
+test-turnover:
+	@echo "top: generating the turnover case"
+	@$(TOP_GEN) turnover
+	@echo "top turnover: 48 jobs of 50 blocks on 16 slots, 200-cycle latency, 30 % ready stalls"
+	@passed=0; failed=0; start=$$(date +%s); \
+	$(call top_tally,$(call top_sim_case,turnover,7,sim),turnover,$(TOP_BUILD)/turnover/sim.log); \
+	grep -E '^(throughput under job turnover|call monitor):' $(TOP_BUILD)/turnover/sim.log || true; \
+	echo "top turnover: run took $$(( $$(date +%s) - start )) s"; \
+	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+test-harq-throughput:
+	@echo "top: generating the HARQ throughput case"
+	@$(TOP_GEN) harq_throughput
+	@echo "top harq_throughput: 32 jobs of 24 blocks, each combining and storing"
+	@passed=0; failed=0; start=$$(date +%s); \
+	$(call top_tally,$(call top_sim_case,harq_throughput,9,sim),harq_throughput,$(TOP_BUILD)/harq_throughput/sim.log); \
+	grep -E '^(HARQ throughput|call monitor):' $(TOP_BUILD)/harq_throughput/sim.log || true; \
+	echo "top harq_throughput: run took $$(( $$(date +%s) - start )) s"; \
 	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
