@@ -201,8 +201,11 @@ Measured by ``make formal FORMAL_JOBS=5 FORMAL_TIMEOUT=1500`` on a shared
 machine of eight cores whose load average stayed between 50 and 70, so the
 run times are far longer than on an idle machine. With the default limit of
 900 s, ``dma_rd_limit``, ``dma_wr_limit``, ``job_once`` and ``job_order``
-would have timed out in this run. The time on an idle machine has not been
-measured.
+would have timed out in this run. A second run, ``make formal FORMAL_JOBS=8
+FORMAL_TIMEOUT=660`` at a load average near 50, passed ``dma_rd_page``,
+``dma_wr_page``, ``dma_wr_match`` and ``job_bound`` and timed out on the
+other six, which then fail ``make formal``. The time on an idle machine has
+not been measured, so the default limit of 900 s may be too short for CI.
 
 .. list-table::
    :header-rows: 1
