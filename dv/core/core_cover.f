@@ -1,0 +1,2 @@
+dv/core/hnl_core_cover.sv
+dv/core/hnl_block_cover.sv

@@ -1,0 +1,1 @@
+dv/dma/hnl_dma_cover.sv
