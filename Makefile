@@ -49,14 +49,16 @@ KNOWN_ISSUES := dv/known_issues.txt
 include tools/flow.mk
 include $(sort $(wildcard dv/*/test.mk))
 include dv/model/study.mk syn/synth.mk pnr/pnr.mk
+include dv/coverage/coverage.mk
 
 .PHONY: ci lint test elab synth clean help list-tests run-tests FORCE
 
 help:
-	@echo "make ci       lint, elab, mutants and test, as CI runs them"
+	@echo "make ci       lint, elab, mutants, coverage and test, as CI runs them"
 	@echo "make lint     Verilator and slang on every build, both views"
 	@echo "make elab     synthesis elaboration check on every build, both views"
 	@echo "make test     every test in TESTS (TESTS='a b' for some)"
+	@echo "make coverage line, branch and cover-point coverage of the Verilator runs"
 	@echo "make synth    full-size synthesis at the slow corner (SYNTH_TOPS=units for each unit)"
 	@echo "make pnr      layout of one core at both corners, with the equivalence check"
 	@echo "make study-fixed, make study-et: the model studies"
@@ -73,6 +75,7 @@ ci:
 	$(MAKE) elab || status=1; \
 	$(MAKE) mutants || status=1; \
 	$(MAKE) mutant-proofs || status=1; \
+	$(MAKE) coverage || status=1; \
 	$(MAKE) test || status=1; \
 	exit $$status
 
