@@ -9,7 +9,9 @@ module hnl_core_cover
     input logic      [NUM_SLOTS-1:0] o_slot_free,
     input hnl_stop_e [NUM_SLOTS-1:0] i_slot_stop,
     input logic                      i_load_done_valid,
-    input logic                      i_load_done_error
+    input logic                      i_load_done_error,
+    input logic      [NUM_SLOTS-1:0] i_copy_head_valid,
+    input hnl_copy_head_t            i_copy_head
 );
 
   logic [NUM_SLOTS-1:0] stop_abort;
@@ -19,6 +21,35 @@ module hnl_core_cover
     for (int s = 0; s < NUM_SLOTS; s++) begin
       stop_abort[s] = !o_slot_free[s] && (i_slot_stop[s] == STOP_ABORT);
       stop_bus_error[s] = !o_slot_free[s] && (i_slot_stop[s] == STOP_BUS_ERROR);
+    end
+  end
+
+  // Fields of profiles that a slot copied for a decode job
+  covergroup profile_run_cg with function sample (hnl_profile_t profile);
+    k: coverpoint profile.k {bins min = {1}; bins max = {K_MAX};}
+    m: coverpoint profile.m {bins low = {[1 : 7]}; bins max = {M_MAX};}
+    j: coverpoint profile.j {bins four = {4}; bins six = {6};}
+    msc: coverpoint profile.msc {bins one = {1}; bins two = {2};}
+    w_min: coverpoint (4'(profile.w) - 4'(profile.msc)) {bins at_limit = {1};}
+    w_max: coverpoint profile.w {bins at_limit = {W_MAX};}
+    t_min: coverpoint (16'(profile.t_len) == 16'(LANES) * (16'(profile.msc) + 16'd1)) {
+      bins at_limit = {1'b1};
+    }
+    t_max: coverpoint profile.t_len {bins at_limit = {T_MAX};}
+    wt_max: coverpoint (16'(profile.w) * 16'(profile.t_len)) {bins at_limit = {WT_MAX};}
+    iv: coverpoint profile.iv {bins min = {1}; bins max = {IV_MAX};}
+    ih: coverpoint profile.ih {bins min = {1}; bins max = {IH_MAX};}
+    punct_period: coverpoint profile.punct_period {bins min = {1}; bins max = {PUNCT_PERIOD_MAX};}
+    crc: coverpoint profile.crc_sel {
+      bins none = {CRC_NONE}; bins crc16 = {CRC_16}; bins crc24 = {CRC_24}; bins crc32 = {CRC_32};
+    }
+  endgroup
+
+  profile_run_cg profile_run = new();
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && (i_copy_head_valid != '0) && !i_copy_head.empty) begin
+      profile_run.sample(i_copy_head.profile.fields);
     end
   end
 

@@ -1,7 +1,7 @@
 # Line, branch and cover-point coverage
 
 COVERAGE_DIR := build/coverage
-COVERAGE_JOBS ?= 4
+COVERAGE_JOBS ?= $(JOBS)
 COVERAGE_LIMIT ?= 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_POINTS := dv/coverage/cover_points.txt

@@ -8,18 +8,12 @@ module hnl_commit_cover
     input logic                                  i_rst_n,
     input hnl_commit_state_e                     commit_state_r,
     input logic              [COMMIT_ERROR_W-1:0] check_error_r,
-    input hnl_profile_t                          shadow_r,
-    input logic              [NUM_COPY_CLIENTS-1:0] o_copy_head_valid,
-    input hnl_copy_head_t                        o_copy_head
+    input hnl_profile_t                          shadow_r
 );
 
   logic commit_post;
-  logic copy_start;
-  hnl_profile_t copied;
 
   assign commit_post = i_rst_n && (commit_state_r == COMMIT_POST);
-  assign copy_start = i_rst_n && (o_copy_head_valid != '0) && !o_copy_head.empty;
-  assign copied = o_copy_head.profile.fields;
 
   // Result of every commit
   covergroup commit_code_cg;
@@ -71,41 +65,16 @@ module hnl_commit_cover
     scale: coverpoint profile.scale {bins min = {0}; bins max = {5'h1F};}
   endgroup
 
-  // Fields of profiles that jobs copied and ran
-  covergroup profile_run_cg with function sample (hnl_profile_t profile);
-    k: coverpoint profile.k {bins min = {1}; bins max = {K_MAX};}
-    m: coverpoint profile.m {bins low = {[1 : 7]}; bins max = {M_MAX};}
-    j: coverpoint profile.j {bins four = {4}; bins six = {6};}
-    msc: coverpoint profile.msc {bins one = {1}; bins two = {2};}
-    w_min: coverpoint (4'(profile.w) - 4'(profile.msc)) {bins at_limit = {1};}
-    w_max: coverpoint profile.w {bins at_limit = {W_MAX};}
-    t_min: coverpoint (16'(profile.t_len) == 16'(LANES) * (16'(profile.msc) + 16'd1)) {
-      bins at_limit = {1'b1};
-    }
-    t_max: coverpoint profile.t_len {bins at_limit = {T_MAX};}
-    wt_max: coverpoint (16'(profile.w) * 16'(profile.t_len)) {bins at_limit = {WT_MAX};}
-    iv: coverpoint profile.iv {bins min = {1}; bins max = {IV_MAX};}
-    ih: coverpoint profile.ih {bins min = {1}; bins max = {IH_MAX};}
-    punct_period: coverpoint profile.punct_period {bins min = {1}; bins max = {PUNCT_PERIOD_MAX};}
-    crc: coverpoint profile.crc_sel {
-      bins none = {CRC_NONE}; bins crc16 = {CRC_16}; bins crc24 = {CRC_24}; bins crc32 = {CRC_32};
-    }
-  endgroup
-
   commit_code_cg commit_code = new();
   profile_commit_cg profile_commit = new();
-  profile_run_cg profile_run = new();
 
-  // Sample at the end of each commit and at each profile copy
+  // Sample at the end of each commit
   always @(posedge i_clk) begin
     if (commit_post) begin
       commit_code.sample();
       if (check_error_r == COMMIT_OK) begin
         profile_commit.sample(shadow_r);
       end
-    end
-    if (copy_start) begin
-      profile_run.sample(copied);
     end
   end
 
