@@ -9,7 +9,7 @@ COVERAGE_POINTS := dv/coverage/cover_points.txt
 # Several builds run at once, so each compiles its C++ with two jobs, and the
 # top level, which takes longest, with four. Loops of more than four passes
 # stay loops and the C++ is not optimized, as in the top-level test, to keep
-# the builds short. Neither changes what is simulated or counted.
+# the builds short. Neither changes what is simulated.
 COVERAGE_FLAGS := --coverage-line --coverage-user -j 2 --unroll-count 4 -fno-dfg
 COVERAGE_FAST := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -59,7 +59,6 @@ COVERAGE_TOP_SOURCES = $(TOP_TB) -f dv/top/top_cover.f
 COVERAGE_TOP_CASES = $(TOP_CASES)
 
 COVERAGE_RUNS = $(COVERAGE_UNIT_NAMES) $(COVERAGE_TOP_CASES:%=top_%)
-COVERAGE_DATS = $(COVERAGE_RUNS:%=$(COVERAGE_DIR)/%.dat)
 
 # $(call coverage_build,NAME,TOP,SOURCES,OPTIONS) builds into NAME/obj
 coverage_build = mkdir -p $(COVERAGE_DIR)/$(1) && \

@@ -232,12 +232,18 @@ def main():
     hit = sum(1 for name, _ in points if user.get(name, 0) > 0)
 
     report.append("")
+    report.append("exclusions (database records, file, text, kind, reason)")
+    for exclusion in exclusions:
+        report.append(f"{exclusion['used']:6}  {exclusion['file']} | {exclusion['text']} |"
+                      f" {exclusion['kind']} | {exclusion['reason']}")
+
+    report.append("")
     report.append(f"line coverage {line_figure:.1f} %, branch coverage {branch_figure:.1f} %"
                   f" (limit {args.limit:g} %)")
     report.append(f"cover points: {hit} of {len(points)} hit, {unhit_known} unhit and listed"
                   " as known issues")
     report.append(f"exclusions: {len(exclusions)} rules, "
-                  f"{sum(exclusion['used'] for exclusion in exclusions)} points")
+                  f"{sum(exclusion['used'] for exclusion in exclusions)} database records")
     text = "\n".join(report)
     (args.out / "report.txt").write_text(text + "\n")
     print(text)

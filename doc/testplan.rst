@@ -1,0 +1,218 @@
+Test plan
+=========
+
+The design is verified by self-checking testbenches that compare every result
+with the reference model in ``dv/model`` or with the rules of
+:doc:`interface`. Each unit with its own testbench runs in Verilator and in the
+simulator, and the top-level testbench runs the whole subsystem against an
+AXI4 memory model and an AXI4-Lite master. This page lists the features, the
+tests that exercise each one and the cover points that show the tests reached
+its cases. ``make list-tests`` prints the test names, and ``make test
+TESTS=name`` runs one of them.
+
+Coverage
+--------
+
+``make coverage`` builds every Verilator testbench again with line coverage and
+cover points, in folders of its own under ``build/coverage``, and runs each of
+them once. The top-level testbench is built once and runs every case of the
+top-level test (``TOP_CASES`` in ``dv/top/test.mk``) with the top-level checker.
+Builds and runs go in parallel, one per core unless you set ``COVERAGE_JOBS``. The databases are
+merged by Verilator's coverage tool, and ``dv/coverage/coverage_report.py``
+writes ``build/coverage/report.txt`` and ``build/coverage/missed.txt``.
+
+The report counts the RTL under ``rtl/`` only. Verilator places a line point on
+each block of statements and a branch point on each arm of an ``if``, a
+``case`` or a conditional operator. A point of a module counts as hit when any
+instance of that module hit it. ``make coverage`` fails when:
+
+- line or branch coverage of the RTL is below 90 %;
+- a run fails, or leaves no database;
+- a cover point listed in ``dv/coverage/cover_points.txt`` was not hit and is not
+  listed in ``dv/known_issues.txt`` with its reason, or is missing from the data;
+- the data holds a cover point that the list does not name;
+- an exclusion matches no point.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line, each with the
+file, the source text or function it applies to, the kind of point and the
+reason. Tests that run only in the simulator (random start states, the macro
+view of the units and the throughput case) add nothing to these figures, because
+the simulator counts no coverage.
+
+Cover points
+~~~~~~~~~~~~
+
+Cover points are covergroups and ``cover property`` statements in modules bound
+into the design from ``dv/<unit>/*_cover.sv``. They read ports and registers of
+the bound module and never drive it. The lists ``dv/ctrl/ctrl_cover.f``,
+``dv/dma/dma_cover.f``, ``dv/core/core_cover.f`` and ``dv/top/top_cover.f`` add
+them to the coverage builds only, so the tests themselves are built as before.
+Because Verilator's ``get_coverage()`` returns 0, the counts are read from the
+coverage database. Covergroups are named per module, since Verilator merges
+instances of one covergroup type.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Module
+     - Bound into
+     - Cover points
+   * - ``hnl_commit_cover``
+     - ``hnl_profile_store``
+     - ``commit_code_cg``: every commit result code. ``profile_commit_cg``:
+       fields of accepted profiles at their limits.
+   * - ``hnl_queue_cover``
+     - ``hnl_job_queue_regs``
+     - Abort with jobs in flight, abort done, abort that discards posted
+       descriptors, both halt causes, ``Q_CTRL`` refused while stopping, enable
+       after a stop, a full descriptor ring and a refused doorbell.
+   * - ``hnl_fetch_cover``
+     - ``hnl_job_fetch``
+     - Fetch from each priority class, the high class winning over a ready low
+       queue, round robin inside a class, and fetches held back by a full
+       completion ring, the per-queue record limit or a full entry table.
+   * - ``hnl_dispatch_cover``
+     - ``hnl_job_mgr``
+     - The same priority cases at dispatch, staged jobs flushed by an abort or a
+       halt, and a sleeping core woken.
+   * - ``hnl_completion_cover``
+     - ``hnl_job_cpl_writer``
+     - ``job_status_cg``: every status code and operation of written records.
+   * - ``hnl_dma_cover``
+     - ``hnl_dma``
+     - Client requests that start or end inside a beat, are shorter than a beat,
+       cross a 4 KB boundary or need several bursts; bursts that end on a 4 KB
+       boundary or have 16 beats; partial write strobes; SLVERR and DECERR on
+       reads and writes; a write refused by the bounds check.
+   * - ``hnl_core_cover``
+     - ``hnl_core``
+     - ``profile_run_cg``: the profile limits in profiles that a slot copied
+       for a decode job. Both slots busy, abort and bus-error stops of a running
+       job, a failed load.
+   * - ``hnl_block_cover``
+     - ``hnl_core_output``
+     - ``block_status_cg``: every stop reason, one and eight sweeps, and each CRC
+       length of finished target blocks.
+
+Features
+--------
+
+The tests of each feature are named as ``make list-tests`` prints them. The top
+level cases are those of ``top`` and ``top_verilator``.
+
+Registers and profile commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Register access with partial strobes, the shadow lock while a commit runs, the
+commit checks in the order of their codes, derived values, and commits that meet
+profile copies of the same slot.
+
+- Tests: ``ctrl`` (profile testbench), top-level cases ``commit_errors`` and
+  ``commit_race``.
+- Cover points: ``commit_code_cg``, ``profile_commit_cg``.
+
+Profiles in use
+~~~~~~~~~~~~~~~
+
+Decoding and encoding with profiles at the limits of :doc:`interface`: k of 1
+and 4, J of 4 and 6, m_sc of 1 and 2 with the smallest and largest window,
+T from 16·(m_sc+1) to 1,024 with w·T of 4,096, I_V and I_H at both ends, and
+each CRC length.
+
+- Tests: ``core``, top-level cases. The ``engine`` test also runs k = 4, J = 6,
+  m = 63 with T = 1,024 and m_sc = 2 profiles, which the cover points do not
+  count because they watch the profile copies into the cores.
+- Cover points: ``profile_run_cg``.
+
+Queues and dispatch
+~~~~~~~~~~~~~~~~~~~
+
+Descriptor rings with doorbells, fetch within completion-ring room, two
+priority classes with round robin inside each, dispatch to awake cores before
+waking a sleeping one, and completion in ring order with interrupt coalescing.
+
+- Tests: ``ctrl`` (job testbench), top-level cases ``two_queues`` and
+  ``decode_default``.
+- Cover points: ``hnl_fetch_cover`` and ``hnl_dispatch_cover`` priority points,
+  ``c_dispatch_wake``.
+
+Queue full
+~~~~~~~~~~
+
+A descriptor ring holding all its entries, a doorbell past it, a completion ring
+with no room, the per-queue limit of the completion buffer and a full entry
+table.
+
+- Tests: ``ctrl`` (job testbench), top-level case ``two_queues``.
+- Cover points: ``c_desc_ring_full``, ``c_doorbell_refused``,
+  ``c_fetch_cpl_ring_full``, ``c_fetch_queue_cap``, ``c_fetch_entries_full``.
+
+Errors, aborts and halts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bus errors on reads and writes, descriptor read errors, completion write errors,
+bad descriptors, short buffers, empty profile slots, abort with jobs running
+and with descriptors posted, and reset in traffic.
+
+- Tests: ``ctrl`` (job testbench), ``dma``, top-level cases ``job_errors``,
+  ``abort``, ``desc_error_inflight``, ``reset_traffic`` and ``harq_retry``.
+- Cover points: ``job_status_cg``, ``hnl_queue_cover``, ``c_dispatch_flush``,
+  ``c_core_abort_running_job``, ``c_core_bus_error_running_job``.
+
+DMA
+~~~
+
+256-bit reads and writes at any byte address and length, splits at 4 KB and at
+16 beats, write strobes, outstanding limits, bounds checks and error responses.
+
+- Tests: ``dma``, ``fe``, top-level cases.
+- Cover points: ``hnl_dma_cover``.
+
+Encoder
+~~~~~~~
+
+Coupled source matrix, permutation, both component encoders with termination
+and puncturing, at 16 information bits a cycle.
+
+- Tests: ``enc``, top-level case ``encode_default``.
+- Cover points: line and branch coverage of ``rtl/enc``.
+
+Front end and HARQ
+~~~~~~~~~~~~~~~~~~
+
+Depuncturing, saturation on entry, HARQ combining and storing, and the loads
+into the cores' stores.
+
+- Tests: ``fe``, top-level cases ``harq_punctured``, ``harq_saturation`` and
+  ``harq_retry``.
+- Cover points: line and branch coverage of ``rtl/fe``.
+
+Threshold engine and decoder core
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bit-exact extrinsics of every call against the model, both slots interleaved,
+the window schedule, noiseless codewords, zero-sum votes and CRC checks.
+
+- Tests: ``engine``, ``engine_sim``, ``core``, top-level cases
+  ``decode_default``, ``noiseless`` and ``votes_no_change``.
+- Cover points: ``c_core_both_slots_busy``, ``c_core_load_error``.
+
+Early termination and output
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+CRC pass and no-change stops from the minimum sweep count, the stop reason and
+sweep count of each block status word, and payload packing.
+
+- Tests: ``core``, top-level cases ``decode_default``, ``noiseless`` and
+  ``votes_no_change``.
+- Cover points: ``block_status_cg``.
+
+Common blocks
+~~~~~~~~~~~~~
+
+RAM wrappers in register and macro form, and the synchronous FIFO.
+
+- Tests: ``ram_verilator``, ``ram_verilator_macros``, ``fifo_verilator`` and their
+  simulator runs.
+- Cover points: line and branch coverage of ``rtl/common``.
