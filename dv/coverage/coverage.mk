@@ -54,7 +54,8 @@ engine_COV_ARGS = +verilator+seed+11 +verilator+error+limit+1000 \
 fe_COV_ARGS = +seed=1 +cases=$(COVERAGE_DIR)/fe/cases.txt \
 	+throughput=$(COVERAGE_DIR)/fe/throughput.txt
 
-# The top level is built once and runs every case of the top-level test
+# The top level is built once, with the core count of the top-level test, and
+# runs every case of that test
 COVERAGE_TOP_SOURCES = $(TOP_TB) -f dv/top/top_cover.f
 COVERAGE_TOP_CASES = $(TOP_CASES)
 
@@ -106,8 +107,9 @@ $(COVERAGE_UNIT_NAMES:%=$(COVERAGE_DIR)/%.result): $(COVERAGE_DIR)/%.result: FOR
 $(COVERAGE_DIR)/top.built:
 	@echo "coverage top: writing cases and building"
 	@mkdir -p $(COVERAGE_DIR)/top
-	@if ( python3 dv/top/gen_top_case.py --out $(COVERAGE_DIR)/top $(COVERAGE_TOP_CASES) && \
-	  $(call coverage_build,top,hnl_top_tb,$(COVERAGE_TOP_SOURCES),$(TOP_VERILATOR_FLAGS) -j 4) ) \
+	@if ( python3 dv/top/gen_top_case.py --out $(COVERAGE_DIR)/top --cores $(TOP_CORES) \
+	    $(COVERAGE_TOP_CASES) && \
+	  $(call coverage_build,top,hnl_top_tb,$(COVERAGE_TOP_SOURCES),$(TOP_VERILATOR_FLAGS) $(TOP_PARAMS) -j 4) ) \
 	  > $(COVERAGE_DIR)/top.log 2>&1; then \
 	  echo pass > $@; \
 	else \

@@ -3,7 +3,9 @@
 module hnl_dispatch_cover
   import hnl_pkg::*;
   import hnl_ctrl_pkg::*;
-(
+#(
+    parameter int NUM_CORES_P = NUM_CORES
+) (
     input logic                                 i_clk,
     input logic                                 i_rst_n,
     input hnl_queue_view_t [NUM_QUEUES-1:0]     view,
@@ -11,7 +13,7 @@ module hnl_dispatch_cover
     input logic            [NUM_QUEUES-1:0]     run_pick,
     input logic                                 run_start,
     input logic            [NUM_QUEUES-1:0]     flush,
-    input logic            [   NUM_CORES-1:0]   wake_target
+    input logic            [ NUM_CORES_P-1:0]   wake_target
 );
 
   logic [NUM_QUEUES-1:0] high;
@@ -45,4 +47,4 @@ module hnl_dispatch_cover
 
 endmodule
 
-bind hnl_job_mgr hnl_dispatch_cover u_dispatch_cover (.*);
+bind hnl_job_mgr hnl_dispatch_cover #(.NUM_CORES_P(NUM_CORES_P)) u_dispatch_cover (.*);
