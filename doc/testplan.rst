@@ -5,10 +5,9 @@ The design is verified by self-checking testbenches that compare every result
 with the reference model in ``dv/model`` or with the rules of
 :doc:`interface`. Each unit with its own testbench runs in Verilator and in the
 simulator, and the top-level testbench runs the whole subsystem against an
-AXI4 memory model and an AXI4-Lite master. This page lists the features, the
-tests that exercise each one and the cover points that show the tests reached
-its cases. ``make list-tests`` prints the test names, and ``make test
-TESTS=name`` runs one of them.
+AXI4 memory model and an AXI4-Lite master. Cover points show that the tests
+reached the cases of each feature. ``make list-tests`` prints the test names,
+and ``make test TESTS=name`` runs one of them.
 
 Coverage
 --------
@@ -37,7 +36,8 @@ Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line, each with the
 file, the source text or function it applies to, the kind of point and the
 reason. Tests that run only in the simulator (random start states, the macro
 view of the units and the throughput case) add nothing to these figures, because
-the simulator counts no coverage.
+the simulator counts no coverage. Top-level cases that run on their own because
+they fail (``TOP_SOLO_CASES``) are left out too.
 
 Cover points
 ~~~~~~~~~~~~
