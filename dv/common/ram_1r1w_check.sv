@@ -4,6 +4,7 @@ module ram_1r1w_check #(
     parameter string NAME = "ram_1r1w",
     parameter int DEPTH = 32,
     parameter int WIDTH = 16,
+    parameter bit HOLD_READ = 1'b0,
     parameter int RANDOM_CYCLES = 2000,
     parameter bit EXPECT_MACROS = 1'b0,
     parameter int EXPECT_ROWS = 1,
@@ -29,7 +30,8 @@ module ram_1r1w_check #(
 
   hnl_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .HOLD_READ(HOLD_READ)
   ) u_dut (
       .i_clk    (i_clk),
       .i_rd_en  (rd_en),
@@ -95,10 +97,10 @@ module ram_1r1w_check #(
 
     @(posedge i_clk);
     #1;
-    if (do_read) begin
+    if (do_read || !HOLD_READ) begin
       expected = read_word;
-      expected_known = !collision;
-      expected_x = collision;
+      expected_known = do_read && !collision;
+      expected_x = !do_read || collision;
     end
     rd_en = 1'b0;
     wr_en = 1'b0;
@@ -106,8 +108,8 @@ module ram_1r1w_check #(
     if (expected_x && i_four_state) begin
       o_checks++;
       if (rd_data !== 'x) begin
-        $display("ERROR: %s: read of word %0d while written gave %h, expected all X", NAME,
-                 read_addr, rd_data);
+        $display("ERROR: %s: %0s gave %h, expected all X", NAME,
+                 do_read ? "read of a word while written" : "cycle without a read", rd_data);
         o_errors++;
       end
     end else if (expected_known) begin
@@ -145,7 +147,7 @@ module ram_1r1w_check #(
     end
     $display("%s: filled %0d words", NAME, DEPTH);
 
-    // Read back with idle cycles between, so the held data is checked too
+    // Read back with idle cycles between, which must leave the read port X or held
     for (int addr = 0; addr < DEPTH; addr++) begin
       access (1'b1, ADDR_W'(addr), 1'b0, '0, '0, '0);
       if (addr % 3 == 0) begin

@@ -109,7 +109,7 @@ $(COVERAGE_DIR)/top.built:
 	@mkdir -p $(COVERAGE_DIR)/top
 	@if ( python3 dv/top/gen_top_case.py --out $(COVERAGE_DIR)/top --cores $(TOP_CORES) \
 	    $(COVERAGE_TOP_CASES) && \
-	  $(call coverage_build,top,hnl_top_tb,$(COVERAGE_TOP_SOURCES),$(TOP_VERILATOR_FLAGS) $(TOP_PARAMS) -j 4) ) \
+	  $(call coverage_build,top,hnl_top_tb,$(COVERAGE_TOP_SOURCES),$(TOP_VERILATOR_FLAGS) -GCORES=$(TOP_CORES) -j 4) ) \
 	  > $(COVERAGE_DIR)/top.log 2>&1; then \
 	  echo pass > $@; \
 	else \
