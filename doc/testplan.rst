@@ -120,7 +120,7 @@ and 4, J of 4 and 6, m_sc of 1 and 2 with the smallest and largest window,
 T from 16·(m_sc+1) to 1,024 with w·T of 4,096, I_V and I_H at both ends, and
 each CRC length.
 
-- Tests: ``core``, top-level cases. The ``engine`` test also runs k = 4, J = 6,
+- Tests: ``core``, top-level case ``profiles``. The ``engine`` test also runs k = 4, J = 6,
   m = 63 with T = 1,024 and m_sc = 2 profiles, which the cover points do not
   count because they watch the profile copies into the cores.
 - Cover points: ``profile_run_cg``.
@@ -132,8 +132,8 @@ Descriptor rings with doorbells, fetch within completion-ring room, two
 priority classes with round robin inside each, dispatch to awake cores before
 waking a sleeping one, and completion in ring order with interrupt coalescing.
 
-- Tests: ``ctrl`` (job testbench), top-level cases ``two_queues`` and
-  ``decode_default``.
+- Tests: ``ctrl`` (job testbench), top-level cases ``two_queues``,
+  ``decode_default`` and ``power_waves``.
 - Cover points: ``hnl_fetch_cover`` and ``hnl_dispatch_cover`` priority points,
   ``c_dispatch_wake``.
 
@@ -156,7 +156,8 @@ bad descriptors, short buffers, empty profile slots, abort with jobs running
 and with descriptors posted, and reset in traffic.
 
 - Tests: ``ctrl`` (job testbench), ``dma``, top-level cases ``job_errors``,
-  ``abort``, ``desc_error_inflight``, ``reset_traffic`` and ``harq_retry``.
+  ``abort``, ``abort_window``, ``desc_error_inflight``, ``reset_traffic``,
+  ``reset_activity`` and ``harq_retry``.
 - Cover points: ``job_status_cg``, ``hnl_queue_cover``, ``c_dispatch_flush``,
   ``c_core_abort_running_job``, ``c_core_bus_error_running_job``.
 
