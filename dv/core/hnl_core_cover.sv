@@ -1,0 +1,70 @@
+// Core slot and block status cover points
+
+module hnl_core_cover
+  import hnl_pkg::*;
+  import hnl_core_pkg::*;
+(
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic      [NUM_SLOTS-1:0] o_slot_free,
+    input hnl_stop_e [NUM_SLOTS-1:0] i_slot_stop,
+    input logic                      i_load_done_valid,
+    input logic                      i_load_done_error,
+    input logic      [NUM_SLOTS-1:0] i_copy_head_valid,
+    input hnl_copy_head_t            i_copy_head
+);
+
+  logic [NUM_SLOTS-1:0] stop_abort;
+  logic [NUM_SLOTS-1:0] stop_bus_error;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      stop_abort[s] = !o_slot_free[s] && (i_slot_stop[s] == STOP_ABORT);
+      stop_bus_error[s] = !o_slot_free[s] && (i_slot_stop[s] == STOP_BUS_ERROR);
+    end
+  end
+
+  // Fields of profiles that a slot copied for a decode job
+  covergroup profile_run_cg with function sample (hnl_profile_t profile);
+    k: coverpoint profile.k {bins min = {1}; bins max = {K_MAX};}
+    m: coverpoint profile.m {bins low = {[1 : 7]}; bins max = {M_MAX};}
+    j: coverpoint profile.j {bins four = {4}; bins six = {6};}
+    msc: coverpoint profile.msc {bins one = {1}; bins two = {2};}
+    w_min: coverpoint (4'(profile.w) - 4'(profile.msc)) {bins at_limit = {1};}
+    w_max: coverpoint profile.w {bins at_limit = {W_MAX};}
+    t_min: coverpoint (16'(profile.t_len) == 16'(LANES) * (16'(profile.msc) + 16'd1)) {
+      bins at_limit = {1'b1};
+    }
+    t_max: coverpoint profile.t_len {bins at_limit = {T_MAX};}
+    wt_max: coverpoint (16'(profile.w) * 16'(profile.t_len)) {bins at_limit = {WT_MAX};}
+    iv: coverpoint profile.iv {bins min = {1}; bins max = {IV_MAX};}
+    ih: coverpoint profile.ih {bins min = {1}; bins max = {IH_MAX};}
+    punct_period: coverpoint profile.punct_period {bins min = {1}; bins max = {PUNCT_PERIOD_MAX};}
+    crc: coverpoint profile.crc_sel {
+      bins none = {CRC_NONE}; bins crc16 = {CRC_16}; bins crc24 = {CRC_24}; bins crc32 = {CRC_32};
+    }
+  endgroup
+
+  profile_run_cg profile_run = new();
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && (i_copy_head_valid != '0) && !i_copy_head.empty) begin
+      profile_run.sample(i_copy_head.profile.fields);
+    end
+  end
+
+  c_core_both_slots_busy :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_free == '0);
+
+  c_core_abort_running_job :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stop_abort != '0);
+
+  c_core_bus_error_running_job :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stop_bus_error != '0);
+
+  c_core_load_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_load_done_valid && i_load_done_error);
+
+endmodule
+
+bind hnl_core hnl_core_cover u_core_cover (.*);
