@@ -4,9 +4,10 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported faults they could show. A
 second reading of the plan against the requirements added cases R11 to R16, and R17
-was found in the RTL when the macro models stopped holding their read data. Each row
-gives the failing case, its severity, the fix now in the design, and the test or run
-that covers it. A test that is not written yet says so.
+was found in the RTL when the macro models stopped holding their read data. R18 was
+found by a top-level HARQ run. Each row gives the failing case, its severity, the fix
+now in the design, and the test or run that covers it. A test that is not written yet
+says so.
 
 .. list-table::
    :header-rows: 1
@@ -151,3 +152,16 @@ that covers it. A test that is not written yet says so.
      - ``make test TESTS='dma fe'`` (each failed in a run started before the fix);
        ``make test TESTS='ram_sim ram_sim_macros'`` (X after an idle cycle, and the
        held port)
+   * - R18
+     - A core held a load's end until no parity write was in its write slice or offered
+       to it. The front end reports a HARQ storing load only after its write response,
+       so the ends of two loads of one slot came two cycles apart while parity words of
+       later loads kept streaming in. The second end was lost, and the slot waited for
+       its transmission until the watchdog.
+     - Hang
+     - Each slot counts its waiting ends. An arriving end records how many parity words
+       are still in the slice or offered, and the slot lets its ends go, one a cycle,
+       once that many have been written.
+     - ``make test-core`` (load ends held back and let out in bursts while one slot
+       loads a punctured profile and the other starts its first call);
+       ``make test TESTS=top_harq_punctured_seed39``

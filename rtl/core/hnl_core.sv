@@ -81,9 +81,11 @@ module hnl_core
   logic [NUM_SLOTS-1:0] load_done;
   logic [NUM_SLOTS-1:0] load_error;
   logic [NUM_SLOTS-1:0] load_arrived;
-  logic [NUM_SLOTS-1:0] load_wait_r;
+  logic [NUM_SLOTS-1:0][LOAD_ENDS_W-1:0] load_ends_r;
+  logic [NUM_SLOTS-1:0][PAR_AHEAD_W-1:0] load_drain_r;
   logic [NUM_SLOTS-1:0] load_error_r;
-  logic par_writes_idle;
+  logic [PAR_AHEAD_W-1:0] par_writes_ahead;
+  logic par_write_stored;
   logic [NUM_SLOTS-1:0] call_valid;
   hnl_call_t [NUM_SLOTS-1:0] call;
   logic [NUM_SLOTS-1:0] call_grant;
@@ -250,21 +252,32 @@ module hnl_core
         .o_output_bits(output_rd_bits[slot])
     );
 
-    // Hold a load's end until its last parity words have left the write slice, so that
-    // no call reads a parity word that is still on its way into the store.
+    // Hold a load's end until every parity word sent before it is in the store, so that
+    // no call reads a word still on its way in. The front end must send an end after its
+    // load's last word, and ends of one slot can come a cycle apart, so they are counted.
     assign load_arrived[slot] = i_load_done_valid && (i_load_done_slot == 1'(slot));
-    assign load_done[slot] = (load_arrived[slot] || load_wait_r[slot]) && par_writes_idle;
-    assign load_error[slot] = load_wait_r[slot] ? load_error_r[slot] : i_load_done_error;
+    assign load_done[slot] = (load_ends_r[slot] != '0) && (load_drain_r[slot] == '0);
+    assign load_error[slot] = load_error_r[slot];
 
     always_ff @(posedge core_clk) begin
       if (!i_rst_n) begin
-        load_wait_r[slot]  <= 1'b0;
+        load_ends_r[slot]  <= '0;
+        load_drain_r[slot] <= '0;
         load_error_r[slot] <= 1'b0;
-      end else if (load_done[slot]) begin
-        load_wait_r[slot] <= 1'b0;
-      end else if (load_arrived[slot]) begin
-        load_wait_r[slot]  <= 1'b1;
-        load_error_r[slot] <= i_load_done_error;
+      end else begin
+        load_ends_r[slot] <= load_ends_r[slot] + LOAD_ENDS_W'(load_arrived[slot])
+            - LOAD_ENDS_W'(load_done[slot]);
+
+        // Count down the words ahead of the latest end
+        if (load_arrived[slot]) begin
+          load_drain_r[slot] <= par_writes_ahead - PAR_AHEAD_W'(par_write_stored);
+        end else if ((load_drain_r[slot] != '0) && par_write_stored) begin
+          load_drain_r[slot] <= load_drain_r[slot] - 1'b1;
+        end
+
+        // Pass an error on with the next end that leaves
+        load_error_r[slot] <= (load_error_r[slot] && !load_done[slot])
+            || (load_arrived[slot] && i_load_done_error);
       end
     end
   end
@@ -391,7 +404,8 @@ module hnl_core
       .i_wr_valid(i_par_wr_valid),
       .i_wr(i_par_wr),
       .o_wr_ready(o_par_wr_ready),
-      .o_wr_idle(par_writes_idle),
+      .o_wr_ahead(par_writes_ahead),
+      .o_wr_stored(par_write_stored),
       .o_ram_en(par_ram_en),
       .o_ram_addr(par_ram_addr)
   );
@@ -564,9 +578,12 @@ module hnl_core
       i_sys_wr_valid |-> slot_busy[i_sys_wr.slot])
   else $error("%m: store write for an idle slot");
 
-  a_load_end_once :
-  assert property (@(posedge core_clk) disable iff (!i_rst_n) (load_arrived & load_wait_r) == '0)
-  else $error("%m: a load ended while the previous end still waited");
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_load_end_checks
+    a_load_ends_room :
+    assert property (@(posedge core_clk) disable iff (!i_rst_n)
+        load_arrived[slot] |-> load_ends_r[slot] != '1)
+    else $error("%m: slot %0d holds too many load ends", slot);
+  end
 
   a_load_done_expected :
   assert property (@(posedge core_clk) disable iff (!i_rst_n)

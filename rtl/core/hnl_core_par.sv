@@ -19,10 +19,11 @@ module hnl_core_par
     input  logic         i_par_ready,
 
     // Front end writes
-    input  logic           i_wr_valid,
-    input  hnl_par_write_t i_wr,
-    output logic           o_wr_ready,
-    output logic           o_wr_idle,
+    input  logic                             i_wr_valid,
+    input  hnl_par_write_t                   i_wr,
+    output logic                             o_wr_ready,
+    output logic           [PAR_AHEAD_W-1:0] o_wr_ahead,
+    output logic                             o_wr_stored,
 
     // RAM port enable and address, for the access counts
     output logic                  o_ram_en,
@@ -50,6 +51,9 @@ module hnl_core_par
   // Front-end writes after the register slice
   logic wr_valid;
   hnl_par_write_t wr;
+  logic wr_push;
+  logic wr_pop;
+  logic [PAR_AHEAD_W-1:0] slice_words_r;
 
   logic enable;
   logic [PAR_ADDR_W-1:0] address;
@@ -90,7 +94,8 @@ module hnl_core_par
   assign queue_pop = !active_r && queue_valid;
   assign read = active_r && (pending_r < PENDING_W'(PAR_FIFO_DEPTH));
   assign engine_pop = o_par_valid && i_par_ready;
-  assign o_wr_idle = !wr_valid && !i_wr_valid;
+  assign wr_push = i_wr_valid && o_wr_ready;
+  assign wr_pop = wr_valid && !read;
   assign enable = (read || wr_valid) && i_mem_en;
   assign address = read ? addr_r : wr.addr;
 
@@ -119,6 +124,18 @@ module hnl_core_par
       pending_r <= pending_r + PENDING_W'(read) - PENDING_W'(engine_pop);
     end
   end
+
+  // Count the words the front end has sent that are not yet in the RAM
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slice_words_r <= '0;
+    end else begin
+      slice_words_r <= slice_words_r + PAR_AHEAD_W'(wr_push) - PAR_AHEAD_W'(wr_pop);
+    end
+  end
+
+  assign o_wr_ahead  = slice_words_r + PAR_AHEAD_W'(i_wr_valid);
+  assign o_wr_stored = wr_pop;
 
   hnl_ram_1rw #(
       .DEPTH(PAR_WORDS_PER_CORE),
@@ -172,6 +189,16 @@ module hnl_core_par
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (read || wr_valid) |-> int'(address) < PAR_WORDS_PER_CORE)
   else $error("%m: parity word %0d past the store", address);
+
+  a_slice_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(slice_words_r) <= PAR_WRITE_SLICE_DEPTH && ((slice_words_r != '0) == wr_valid))
+  else $error("%m: slice count %0d disagrees with the slice", slice_words_r);
+
+  a_read_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read |-> !(wr_valid && (wr.addr == addr_r)))
+  else $error("%m: parity word %0d read while its write waits in the slice", addr_r);
 
   a_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (read || wr_valid) |-> i_mem_en)

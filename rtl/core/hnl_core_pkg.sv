@@ -23,9 +23,13 @@ package hnl_core_pkg;
   localparam int IN_FIFO_DEPTH = 8;
   localparam int PAR_FIFO_DEPTH = 4;
   localparam int PAR_WRITE_SLICE_DEPTH = 2;
+  localparam int PAR_AHEAD_W = $clog2(PAR_WRITE_SLICE_DEPTH + 2);
   localparam int CALL_FIFO_DEPTH = 2;
   localparam int DELAY_DEPTH = 32;
   localparam int WRITE_TAGS = 8;
+
+  // Load ends a slot can hold, at most one a buffer of its ring
+  localparam int LOAD_ENDS_W = BUF_IDX_W + 1;
 
   // Job accounting
   localparam int SUBBLOCK_IDX_W = 2;
