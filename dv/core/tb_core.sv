@@ -373,21 +373,27 @@ module tb_core;
 
   // Serve loads in request order from the case data
 
+  typedef struct {
+    longint due;
+    logic   slot;
+    logic   error;
+  } load_end_t;
+
+  load_end_t end_queue[$];
+  bit hold_load_ends;
+
   task automatic load_server();
     hnl_load_req_t request;
     int slot;
     int transmission;
     int columns;
+    longint end_due;
     sys_wr_valid = 1'b0;
     sys_wr = '0;
     par_wr_valid = 1'b0;
     par_wr = '0;
-    load_done_valid = 1'b0;
-    load_done_slot = 1'b0;
-    load_done_error = 1'b0;
     forever begin
       @(negedge clk);
-      load_done_valid = 1'b0;
       if (rst_n && load_queue.size() != 0) begin
         request = load_queue.pop_front();
         slot = int'(request.slot_id) - CORE_ID * NUM_SLOTS;
@@ -439,9 +445,32 @@ module tb_core;
             par_wr_valid = 1'b0;
           end
         end
+        // Queue the end, held back behind a long write response now and then
+        if (hold_load_ends) begin
+          end_due = cycle + (chance(40) ? 120 + $urandom % 80 : 0);
+          if (end_queue.size() != 0 && end_queue[$].due > end_due) end_due = end_queue[$].due;
+        end else begin
+          end_due = cycle;
+        end
+        end_queue.push_back('{end_due, 1'(slot), transmission == load_error_transmission[slot]});
+      end
+    end
+  endtask
+
+  // Report load ends in order, at most one a cycle
+  task automatic end_server();
+    end_queue.delete();
+    load_done_valid = 1'b0;
+    load_done_slot  = 1'b0;
+    load_done_error = 1'b0;
+    forever begin
+      @(negedge clk);
+      load_done_valid = 1'b0;
+      if (rst_n && end_queue.size() != 0 && end_queue[0].due <= cycle) begin
+        automatic load_end_t load_end = end_queue.pop_front();
         load_done_valid = 1'b1;
-        load_done_slot  = 1'(slot);
-        load_done_error = (transmission == load_error_transmission[slot]);
+        load_done_slot  = load_end.slot;
+        load_done_error = load_end.error;
       end
     end
   endtask
@@ -846,6 +875,7 @@ module tb_core;
           fork
             copy_server();
             load_server();
+            end_server();
           join
         end
       join_none
@@ -895,6 +925,7 @@ module tb_core;
     dispatch_lock = 1'b0;
     measuring = 1'b0;
     measured_calls = 0;
+    hold_load_ends = 1'b0;
     dispatch_valid = '0;
     dispatch_job = '0;
     clk_en = 1'b1;
@@ -958,6 +989,24 @@ module tb_core;
     join
     wait_done(0);
     wait_done(1);
+
+    // Load ends held back and let out in bursts, as the front end reports loads that
+    // wait on their HARQ write responses, while parity words of later loads stream in.
+    // Slot 1 starts its first calls while slot 0 is still loading.
+    $display("[%0d] scenario: load ends in bursts beside a first call", cycle);
+    load_case(0, "mixed_a");
+    load_case(1, "pair_b");
+    hold_load_ends = 1'b1;
+    fork
+      start_job(0, JOB_OK, 0);
+      begin
+        repeat (4) @(negedge clk);
+        start_job(1, JOB_OK, 0);
+      end
+    join
+    wait_done(0);
+    wait_done(1);
+    hold_load_ends = 1'b0;
 
     // Abort at a call boundary in the middle of a window, the other slot running
     $display("[%0d] scenario: abort with unfinished target blocks", cycle);
