@@ -5,9 +5,9 @@ The architecture was reviewed before design work by reviewers who had no part in
 They worked concrete cases through the plan and reported faults they could show. A
 second reading of the plan against the requirements added cases R11 to R16, and R17
 was found in the RTL when the macro models stopped holding their read data. R18 was
-found by a top-level encode test. Each row gives the failing case, its severity, the
-fix now in the design, and the test or run that covers it. A test that is not written
-yet says so.
+found by a top-level encode test and R19 by a top-level HARQ run. Each row gives
+the failing case, its severity, the fix now in the design, and the test or run that
+covers it. A test that is not written yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -164,3 +164,16 @@ yet says so.
      - ``make test TESTS=enc`` (cases ``k4_j6_whole_beat_column``, 160 bytes at byte
        offset 13, and ``whole_beat_columns``, every request a whole number of beats;
        both failed before the fix); ``make test TESTS=top_encode_profiles``
+   * - R19
+     - A core held a load's end until no parity write was in its write slice or offered
+       to it. The front end reports a HARQ storing load only after its write response,
+       so the ends of two loads of one slot came two cycles apart while parity words of
+       later loads kept streaming in. The second end was lost, and the slot waited for
+       its transmission until the watchdog.
+     - Hang
+     - Each slot counts its waiting ends. An arriving end records how many parity words
+       are still in the slice or offered, and the slot lets its ends go, one a cycle,
+       once that many have been written.
+     - ``make test-core`` (load ends held back and let out in bursts while one slot
+       loads a punctured profile and the other starts its first call);
+       ``make test TESTS=top_harq_punctured_seed39``
