@@ -37,3 +37,11 @@ export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+
+# The DMA takes the block data of every core through 5,800 pins. At the common
+# settings the router left 370 violations beside one register file where those
+# buses cross, and a larger die with a lower density clears them.
+ifeq ($(DESIGN_NAME),hnl_dma)
+export CORE_UTILIZATION = 22
+export PLACE_DENSITY = 0.50
+endif
