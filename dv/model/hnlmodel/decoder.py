@@ -127,7 +127,7 @@ class CallRecord:
     parity: np.ndarray
     extrinsic: np.ndarray
     x_hat: np.ndarray
-    changed: bool
+    changed: bool           # a decision watched by the profile's no-change rule changed
 
 
 @dataclasses.dataclass
@@ -146,14 +146,43 @@ class DecodeResult:
             | (self.sweeps.astype(np.uint32) << pkg.BLK_SWEEPS_LSB) | (self.calls.astype(np.uint32) << pkg.BLK_CALLS_LSB)
 
 
+@dataclasses.dataclass(frozen=True)
+class StopRule:
+    """Early-termination settings of a window.
+
+    A profile sets min_sweeps, change_scope and crc_scope, each SCOPE_TARGET or
+    SCOPE_NEXT (the target and the next block). The rest serve the study only:
+    SCOPE_WINDOW watches every decision a lower call writes, a change_scope of
+    None leaves the no-change rule out, change_delay ignores the change flags of
+    the first sweeps, reverse_only takes verdicts after reverse sweeps alone, and
+    next_floor is the number of sweeps the next block must have received, over
+    every window it was in, before a verdict can stop.
+    """
+
+    min_sweeps: int = 1
+    change_scope: int = 0
+    change_delay: int = 0
+    crc_scope: int = 0
+    reverse_only: bool = False
+    next_floor: int = 0
+
+    @classmethod
+    def of(cls, profile):
+        return cls(**{f.name: getattr(profile, f.name) for f in dataclasses.fields(cls) if hasattr(profile, f.name)})
+
+
+SCOPE_TARGET = 0
+SCOPE_NEXT = 1
+SCOPE_WINDOW = 2
+
+
 class Decoder:
     """Sliding-window decoder of one profile and chain length, over a batch of chains.
 
-    no_change_rule=False leaves out the no-change stop, which the design always
-    applies, so that a study can weigh the rule.
+    rule overrides the profile's early-termination settings (studies only).
     """
 
-    def __init__(self, profile, chain_length, arithmetic="fixed", gain=QUANT_GAIN, no_change_rule=True):
+    def __init__(self, profile, chain_length, arithmetic="fixed", gain=QUANT_GAIN, rule=None):
         if arithmetic not in ("fixed", "float"):
             raise ValueError("arithmetic is fixed or float")
         self.profile = profile
@@ -161,7 +190,7 @@ class Decoder:
         self.columns = chain_length + profile.msc
         self.arithmetic = arithmetic
         self.gain = gain
-        self.no_change_rule = no_change_rule
+        self.rule = StopRule.of(profile) if rule is None else rule
         block, bit = column_sources(profile, chain_length)
         self.block = block
         self.valid = block >= 0
@@ -203,24 +232,23 @@ class Decoder:
 
         for target in range(self.chain_length):
             columns = self.window(target)
+            next_present = target + 1 < self.chain_length
+            next_received = sweeps[:, max(0, target + 2 - p.w):target].sum(axis=1)
             active = everyone
             for sweep in range(1, p.ih + 1):
-                order = columns if sweep % 2 else reversed(columns)
-                changed = np.zeros(active.size, bool)
+                order = reversed(columns) if self._reverse(sweep) else columns
+                changed = np.zeros((3, active.size), bool)
                 for column in order:
                     for exchange in range(p.iv):
                         self._call(active, target, sweep, column, exchange, pkg.COMP_UPPER)
                         changed |= self._call(active, target, sweep, column, exchange, pkg.COMP_LOWER)
                 sweeps[active, target] = sweep
 
-                # early termination on the target block
-                if early and sweep >= p.min_sweeps:
-                    passed = self._crc_pass(active, target) if p.crc_len else np.zeros(active.size, bool)
-                    unchanged = ~changed if self.no_change_rule else np.zeros(active.size, bool)
-                    stop[active, target] = np.where(passed, pkg.BLK_STOP_CRC,
-                                                    np.where(unchanged, pkg.BLK_STOP_NO_CHANGE,
-                                                             pkg.BLK_STOP_ALL_SWEEPS))
-                    active = active[~(passed | unchanged)]
+                # take the verdict
+                if early and self._verdict_due(sweep):
+                    stopping = self._verdict(active, target, sweep, changed, next_present, next_received)
+                    stop[active, target] = stopping
+                    active = active[stopping == pkg.BLK_STOP_ALL_SWEEPS]
                     if not active.size:
                         break
 
@@ -231,6 +259,29 @@ class Decoder:
                 crc[:, target] = np.where(self._crc_pass(everyone, target), pkg.BLK_CRC_PASS, pkg.BLK_CRC_FAIL)
 
         return DecodeResult(x_hat, x_hat[..., :p.payload_bits], crc, stop, sweeps, calls, self.records)
+
+    def _reverse(self, sweep):
+        return bool(sweep % 2 == 0) != bool(self.profile.first_reverse)
+
+    def _verdict_due(self, sweep):
+        rule = self.rule
+        return sweep >= rule.min_sweeps and not (rule.reverse_only and not self._reverse(sweep))
+
+    def _verdict(self, rows, target, sweep, changed, next_present, next_received):
+        """Stop reason of every row after a sweep, BLK_STOP_ALL_SWEEPS to go on."""
+        rule = self.rule
+        floor = next_received[rows] + sweep >= rule.next_floor if next_present else np.ones(rows.size, bool)
+        passed = np.zeros(rows.size, bool)
+        if self.profile.crc_len:
+            passed = self._crc_pass(rows, target)
+            if rule.crc_scope == SCOPE_NEXT and next_present:
+                passed &= self._crc_pass(rows, target + 1)
+        unchanged = np.zeros(rows.size, bool)
+        if rule.change_scope is not None and sweep > rule.change_delay:
+            unchanged = ~changed[rule.change_scope]
+        reason = np.where(passed, pkg.BLK_STOP_CRC, np.where(unchanged, pkg.BLK_STOP_NO_CHANGE,
+                                                             pkg.BLK_STOP_ALL_SWEEPS))
+        return np.where(floor, reason, pkg.BLK_STOP_ALL_SWEEPS).astype(np.uint8)
 
     def _crc_pass(self, rows, target):
         p = self.profile
@@ -254,18 +305,20 @@ class Decoder:
         written = flat[valid]
         grid = (slice(None), written) if full else np.ix_(rows, written)
         self.extrinsic[component][grid] = extrinsic[:, valid]
-        changed = np.zeros(rows.size, bool)
+        changed = np.zeros((3, rows.size), bool)
         if component == pkg.COMP_LOWER:
-            mine = valid & (self.block[component, column] == target)
-            target_grid = (slice(None), flat[mine]) if full else np.ix_(rows, flat[mine])
-            changed = (self.decision[target_grid] != x_hat[:, mine]).any(axis=1)
+            owner = self.block[component, column][valid]
+            differs = self.decision[grid] != x_hat[:, valid]
+            changed[SCOPE_TARGET] = differs[:, owner == target].any(axis=1)
+            changed[SCOPE_NEXT] = changed[SCOPE_TARGET] | differs[:, owner == target + 1].any(axis=1)
+            changed[SCOPE_WINDOW] = differs.any(axis=1)
             self.decision[grid] = x_hat[:, valid]
 
         if self.records is not None:
             self.records.append(CallRecord(target, sweep, column, exchange, component,
                                            np.where(known, 0, channel[0]), np.where(known, 0, apriori[0]),
                                            known.copy(), parity[0].copy(), extrinsic[0].copy(), x_hat[0].copy(),
-                                           bool(changed[0])))
+                                           bool(changed[self.profile.change_scope, 0])))
         return changed
 
 

@@ -29,7 +29,10 @@ class Profile:
     t_len: int = 400
     iv: int = 1
     ih: int = 4
+    first_reverse: int = 0
     min_sweeps: int = 1
+    change_scope: int = 0
+    crc_scope: int = 0
     offset: int = 1
     scale: int = 12
     punct_period: int = 1

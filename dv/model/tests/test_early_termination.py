@@ -1,0 +1,155 @@
+"""Early termination tests"""
+
+import numpy as np
+import pytest
+
+from hnlmodel import Channel, Decoder, default_profile, encode, front_end
+from hnlmodel import constants as pkg
+from hnlmodel.crc import crc_bits
+from hnlmodel.decoder import SCOPE_NEXT, SCOPE_TARGET, SCOPE_WINDOW, StopRule
+
+CHOSEN = dict(min_sweeps=1, change_scope=SCOPE_NEXT, crc_scope=SCOPE_NEXT, first_reverse=1)
+
+
+def chain(profile, chain_length, ebn0_db, seed, noiseless=False):
+    rng = np.random.default_rng(seed)
+    payload = rng.integers(0, 2, (chain_length, profile.payload_bits), dtype=np.uint8)
+    codeword = encode(profile, payload)
+    if noiseless:
+        stream = np.where(codeword.bits, -31, 31)
+    else:
+        stream = Channel(ebn0_db, codeword.layout.rate).transmit(codeword.bits, f"et-test/{seed}")
+    return payload, front_end(profile, chain_length, stream)
+
+
+def crc_passes(profile, bits):
+    if not profile.crc_len:
+        return False
+    payload = bits[:profile.payload_bits]
+    expected = crc_bits(payload, profile.crc_len, profile.crc_poly, profile.crc_init)
+    return bool((expected == bits[profile.payload_bits:]).all())
+
+
+def expected_stops(profile, rule, chain_length, decoder_input, records):
+    """Stop reason and sweeps of every window, rebuilt from the call records alone."""
+    t_len, msc, w = profile.t_len, profile.msc, profile.w
+    groups = t_len // 16
+    start = [16 * ((s * groups) // (msc + 1)) for s in range(msc + 1)] + [t_len]
+    subblock = np.searchsorted(start, np.arange(t_len), side="right") - 1
+    perm = np.array(profile.perm)
+    decisions = (decoder_input.systematic < 0).astype(int)
+    stops, sweeps = [], []
+    flags = set()
+
+    # sweep ends are where the sweep or the target changes
+    ends = [index for index in range(len(records))
+            if index + 1 == len(records) or (records[index + 1].target, records[index + 1].sweep)
+            != (records[index].target, records[index].sweep)]
+    for index, record in enumerate(records):
+        if record.component == 1:
+            block = record.column - subblock
+            live = (block >= 0) & (block < chain_length)
+            old = decisions[block[live], perm[live]]
+            for owner in set(block[live][old != record.x_hat[live]].tolist()):
+                flags.add(owner)
+            decisions[block[live], perm[live]] = record.x_hat[live]
+        if index not in ends:
+            continue
+
+        target, sweep = record.target, record.sweep
+        if len(stops) == target:
+            stops.append(pkg.BLK_STOP_ALL_SWEEPS)
+            sweeps.append(0)
+        sweeps[target] = sweep
+        changed = {SCOPE_TARGET: target in flags, SCOPE_NEXT: bool(flags & {target, target + 1}),
+                   SCOPE_WINDOW: bool(flags)}
+        flags = set()
+        reverse = (sweep % 2 == 0) != bool(profile.first_reverse)
+        due = sweep >= rule.min_sweeps and (reverse or not rule.reverse_only)
+        if not due:
+            continue
+        present = target + 1 < chain_length
+        received = sum(sweeps[max(0, target + 2 - w):target]) + sweep
+        if present and received < rule.next_floor:
+            continue
+        passed = crc_passes(profile, decisions[target])
+        if rule.crc_scope == SCOPE_NEXT and present:
+            passed = passed and crc_passes(profile, decisions[target + 1])
+        unchanged = rule.change_scope is not None and sweep > rule.change_delay and not changed[rule.change_scope]
+        stops[target] = pkg.BLK_STOP_CRC if passed else pkg.BLK_STOP_NO_CHANGE if unchanged else \
+            pkg.BLK_STOP_ALL_SWEEPS
+    return stops, sweeps
+
+
+def check_against_records(profile, chain_length, ebn0_db, seed, rule=None, noiseless=False):
+    payload, decoder_input = chain(profile, chain_length, ebn0_db, seed, noiseless)
+    decoder = Decoder(profile, chain_length, rule=rule)
+    result = decoder.decode(decoder_input.systematic, decoder_input.parity, early=True, dump=True)
+    stops, sweeps = expected_stops(profile, decoder.rule, chain_length, decoder_input, result.records)
+    assert result.stop[0].tolist() == stops
+    assert result.sweeps[0].tolist() == sweeps
+    widths = [min(t + profile.w, chain_length + profile.msc) - t for t in range(chain_length)]
+    assert result.calls[0].tolist() == [2 * width * profile.iv * s for width, s in zip(widths, sweeps)]
+    print(f"L={chain_length} m_sc={profile.msc} {ebn0_db} dB: stops {stops}, sweeps {sweeps}")
+    return payload, result
+
+
+def chosen_profile(**changes):
+    return default_profile(**CHOSEN, **changes)
+
+
+def test_chosen_rule_stops_on_crc_pass():
+    profile = chosen_profile()
+    payload, result = check_against_records(profile, 4, 0, 51, noiseless=True)
+    assert np.array_equal(result.payload[0], payload)
+    assert (result.stop == pkg.BLK_STOP_CRC).all()
+    assert (result.sweeps == profile.min_sweeps).all()
+
+
+def test_chosen_rule_stops_on_no_change():
+    profile = chosen_profile(crc_len=0)
+    payload, result = check_against_records(profile, 4, 0, 52, noiseless=True)
+    assert np.array_equal(result.payload[0], payload)
+    assert (result.stop == pkg.BLK_STOP_NO_CHANGE).all()
+    assert (result.sweeps == profile.min_sweeps).all()
+    assert (result.crc == pkg.BLK_CRC_NONE).all()
+
+
+def test_chosen_rule_runs_all_sweeps_on_a_bad_channel():
+    profile = chosen_profile()
+    _, result = check_against_records(profile, 4, 0.5, 53)
+    assert (result.stop == pkg.BLK_STOP_ALL_SWEEPS).any()
+    assert (result.sweeps[result.stop == pkg.BLK_STOP_ALL_SWEEPS] == profile.ih).all()
+
+
+def test_every_stop_reason_at_the_operating_point():
+    profile = chosen_profile()
+    _, result = check_against_records(profile, 12, 3.0, 54)
+    reasons = set(result.stop[0].tolist())
+    print("stop reasons seen", sorted(reasons))
+    assert reasons >= {pkg.BLK_STOP_CRC, pkg.BLK_STOP_ALL_SWEEPS}
+
+
+@pytest.mark.parametrize("msc", [1, 2])
+@pytest.mark.parametrize("chain_length", [1, 2, 3])
+@pytest.mark.parametrize("ebn0_db", [None, 2.5, 3.5])
+def test_chosen_rule_at_chain_starts_and_ends(msc, chain_length, ebn0_db):
+    profile = chosen_profile(msc=msc, w=msc + 1, t_len=96)
+    noiseless = ebn0_db is None
+    payload, result = check_against_records(profile, chain_length, ebn0_db or 0, 60 + 10 * msc + chain_length,
+                                            noiseless=noiseless)
+    if noiseless:
+        assert np.array_equal(result.payload[0], payload)
+        assert (result.stop == pkg.BLK_STOP_CRC).all()
+
+
+@pytest.mark.parametrize("rule", [
+    StopRule(1, SCOPE_TARGET, 0, SCOPE_TARGET, False, 0),
+    StopRule(2, SCOPE_WINDOW, 1, SCOPE_TARGET, True, 0),
+    StopRule(1, SCOPE_NEXT, 1, SCOPE_NEXT, False, 5),
+    StopRule(1, None, 0, SCOPE_NEXT, True, 4),
+])
+@pytest.mark.parametrize("msc", [1, 2])
+def test_study_variants_follow_their_rule(rule, msc):
+    profile = default_profile(msc=msc, w=3, t_len=128)
+    check_against_records(profile, 6, 3.0, 70 + msc, rule=rule)
