@@ -2,6 +2,8 @@
 
 MODEL_BUILD ?= build/model
 STUDY_WORKERS ?= 2
+STUDY_ET_ALL ?=
+STUDY_ET_ARGS ?=
 
 .PHONY: study-fixed study-et
 study-fixed:
@@ -10,4 +12,5 @@ study-fixed:
 
 study-et:
 	mkdir -p $(MODEL_BUILD)
-	PYTHONPATH=dv/model python3 dv/model/studies/early_termination.py --out $(MODEL_BUILD) --workers $(STUDY_WORKERS)
+	PYTHONPATH=dv/model python3 dv/model/studies/early_termination.py --out $(MODEL_BUILD) \
+		--workers $(STUDY_WORKERS) $(if $(STUDY_ET_ALL),--all) $(STUDY_ET_ARGS)

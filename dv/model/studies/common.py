@@ -16,10 +16,9 @@ def simulate(task):
 
     task: (profile, chain_length, batch, ebn0_db, seed name, gain, modes), where a
     mode is ("fixed" or "float", early termination, profile changes) with an
-    optional fourth entry False to leave out the no-change rule.
-    Returns one dictionary of counts per mode. The no_change_lost count holds the
-    blocks that stopped on the no-change rule in error while the first mode
-    decoded them.
+    optional fourth entry, a StopRule that overrides the profile's.
+    Returns one dictionary of counts per mode. The *_lost counts hold the blocks
+    that stopped on that rule in error while the first mode decoded them.
     """
     profile, chain_length, batch, ebn0_db, name, gain, modes = task
     rng = np.random.default_rng(seed_of(name + "/payload"))
@@ -33,26 +32,28 @@ def simulate(task):
     reference_wrong = None
     for mode in modes:
         arithmetic, early, changes = mode[:3]
-        no_change_rule = mode[3] if len(mode) > 3 else True
+        rule = mode[3] if len(mode) > 3 else None
         used = profile.replace(**changes) if changes else profile
         decoder_input = fixed_input if arithmetic == "fixed" else float_input
-        decoder = Decoder(used, chain_length, arithmetic, gain, no_change_rule)
+        decoder = Decoder(used, chain_length, arithmetic, gain, rule)
         result = decoder.decode(decoder_input.systematic, decoder_input.parity, early)
         wrong = result.payload != payload
         wrong_block = wrong.any(axis=-1)
         if reference_wrong is None:
             reference_wrong = wrong_block
-        no_change = result.stop == 2
-        counts.append({
+        row = {
             "bits": wrong.size,
             "bit_errors": int(wrong.sum()),
             "blocks": batch * chain_length,
             "block_errors": int(wrong_block.sum()),
             "calls": int(result.calls.sum()),
-            "no_change_stops": int(no_change.sum()),
-            "no_change_wrong": int((no_change & wrong_block).sum()),
-            "no_change_lost": int((no_change & wrong_block & ~reference_wrong).sum()),
-        })
+        }
+        for reason, label in ((1, "crc"), (2, "no_change")):
+            stopped = result.stop == reason
+            row[label + "_stops"] = int(stopped.sum())
+            row[label + "_wrong"] = int((stopped & wrong_block).sum())
+            row[label + "_lost"] = int((stopped & wrong_block & ~reference_wrong).sum())
+        counts.append(row)
     return counts
 
 
