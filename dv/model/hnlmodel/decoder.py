@@ -150,13 +150,16 @@ class DecodeResult:
 class StopRule:
     """Early-termination settings of a window.
 
-    A profile sets min_sweeps, change_scope and crc_scope, each SCOPE_TARGET or
-    SCOPE_NEXT (the target and the next block). The rest serve the study only:
-    SCOPE_WINDOW watches every decision a lower call writes, a change_scope of
-    None leaves the no-change rule out, change_delay ignores the change flags of
-    the first sweeps, reverse_only takes verdicts after reverse sweeps alone, and
-    next_floor is the number of sweeps the next block must have received, over
-    every window it was in, before a verdict can stop.
+    change_scope picks the decisions whose change flags the no-change rule
+    watches: SCOPE_TARGET, SCOPE_NEXT (the target and the next block) or
+    SCOPE_WINDOW (every decision a lower call writes). crc_scope is SCOPE_TARGET
+    or SCOPE_NEXT. A profile selects the target or the window for the first and
+    the target or the next block for the second. The rest serve the study only:
+    SCOPE_NEXT for change flags, a change_scope of None to leave the no-change
+    rule out, change_delay to ignore the change flags of the first sweeps,
+    reverse_only to take verdicts after reverse sweeps alone, and next_floor, the
+    number of sweeps the next block must have received, over every window it
+    was in, before a verdict can stop.
     """
 
     min_sweeps: int = 1
@@ -168,7 +171,9 @@ class StopRule:
 
     @classmethod
     def of(cls, profile):
-        return cls(**{f.name: getattr(profile, f.name) for f in dataclasses.fields(cls) if hasattr(profile, f.name)})
+        return cls(min_sweeps=profile.min_sweeps,
+                   change_scope=SCOPE_WINDOW if profile.change_window else SCOPE_TARGET,
+                   crc_scope=SCOPE_NEXT if profile.crc_next else SCOPE_TARGET)
 
 
 SCOPE_TARGET = 0
@@ -315,10 +320,11 @@ class Decoder:
             self.decision[grid] = x_hat[:, valid]
 
         if self.records is not None:
+            watched = SCOPE_TARGET if self.rule.change_scope is None else self.rule.change_scope
             self.records.append(CallRecord(target, sweep, column, exchange, component,
                                            np.where(known, 0, channel[0]), np.where(known, 0, apriori[0]),
                                            known.copy(), parity[0].copy(), extrinsic[0].copy(), x_hat[0].copy(),
-                                           bool(changed[self.profile.change_scope, 0])))
+                                           bool(changed[watched, 0])))
         return changed
 
 

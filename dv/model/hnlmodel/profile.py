@@ -31,8 +31,8 @@ class Profile:
     ih: int = 4
     first_reverse: int = 0
     min_sweeps: int = 1
-    change_scope: int = 0
-    crc_scope: int = 0
+    change_window: int = 0
+    crc_next: int = 0
     offset: int = 1
     scale: int = 12
     punct_period: int = 1

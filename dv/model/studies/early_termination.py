@@ -19,7 +19,7 @@ FULL_BLOCKS = 96000
 SCOPE_NAMES = {None: "off", SCOPE_TARGET: "target", SCOPE_NEXT: "target+next", SCOPE_WINDOW: "window"}
 
 # Chosen rule as profile settings
-CHOSEN = dict(min_sweeps=1, change_scope=SCOPE_NEXT, crc_scope=SCOPE_NEXT, first_reverse=1)
+CHOSEN = dict(min_sweeps=1, change_window=1, crc_next=1, first_reverse=1)
 
 
 class Variant:
@@ -202,8 +202,11 @@ def main():
     row = full[0]
     meeting = sorted((r for r in full if r["meets"]), key=lambda r: r["calls"])
     if meeting and meeting[0]["variant"] != chosen:
-        print(f"study-et: {meeting[0]['variant']} is cheaper than the chosen rule and meets both targets")
-    verdict = "PASS" if row["meets"] and blocks >= FULL_BLOCKS else "MISS"
+        print(f"study-et: the cheapest variant that meets both targets is {meeting[0]['variant']}, "
+              f"not the chosen one")
+    verdict = "PASS" if row["meets"] else "MISS"
+    if blocks < FULL_BLOCKS:
+        verdict = f"MISS (fewer than {FULL_BLOCKS} blocks)"
     summary = (f"study-et: at {ebn0:.3f} dB (BER 1e-3 point {reference:.3f} dB + {MARGIN_DB} dB), "
                f"{chosen}: {row['calls']:.2f} calls per block against {CALLS_TARGET:.1f}, "
                f"{row['errors']} block errors against {fixed['block_errors']} fixed "

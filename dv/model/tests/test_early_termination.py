@@ -8,7 +8,7 @@ from hnlmodel import constants as pkg
 from hnlmodel.crc import crc_bits
 from hnlmodel.decoder import SCOPE_NEXT, SCOPE_TARGET, SCOPE_WINDOW, StopRule
 
-CHOSEN = dict(min_sweeps=1, change_scope=SCOPE_NEXT, crc_scope=SCOPE_NEXT, first_reverse=1)
+CHOSEN = dict(min_sweeps=1, change_window=1, crc_next=1, first_reverse=1)
 
 
 def chain(profile, chain_length, ebn0_db, seed, noiseless=False):
