@@ -104,12 +104,24 @@ reads E1 and writes E2 and the decisions x̂. Only the lower call writes decisio
 because a bit whose two component votes disagree would otherwise flip twice in every
 exchange.
 
-With early termination enabled, the slot checks at the end of each sweep from the
-profile's minimum sweep count onward. It stops when the target block's decisions pass
-the CRC, or when no lower call of the sweep changed a decision of the target block.
-With C = 0 only the second rule applies. The next sweep starts only after the verdict,
-so the model and the hardware count calls identically. After the window ends, the
-target's payload and status word are written and the window shifts by one block.
+With early termination enabled, the slot takes a verdict at the end of each sweep from
+the profile's minimum sweep count onward. The window stops when the checked blocks pass
+their CRC (the target block, or the target block and block t+1), or when no lower call
+of the sweep changed a watched decision (of the target block, or any decision of the
+window). The profile can also run the first sweep of every window in reverse. The
+exact rule, with the chain ends, is given in :doc:`fixed_point`. The next sweep starts
+only after the verdict, so the model and the hardware count calls identically. After the
+window ends, the target's payload and status word are written and the window shifts by
+one block.
+
+The chosen early-termination profile checks the CRC of both blocks, watches every
+decision of the window for changes, starts each window with a reverse sweep and has a
+minimum of one sweep.
+Stopping on the target block alone left block t+1 with too few sweeps whenever the
+target was already right after sweep 1, and that block then often failed in its own
+window. Starting in reverse brings the newest column's information to block t+1 and to
+the target within the first sweep, and a window then runs about two sweeps on average
+(``make study-et``).
 
 Core datapath
 -------------
@@ -197,8 +209,16 @@ before its load and clear complete.
 
 The decision store keeps x̂ for blocks t−1 to t+w−1 in a ring of w+1 buffers of T/16
 rows. The front end writes the channel hard decision when it loads a block. Lower
-calls read the old decision for the no-change rule and write the new one. The output
-unit drains block t−1 while window t runs.
+calls read the old decision for the no-change rule and write the new one. Two flags,
+cleared at the start of each sweep, record a change of a target position and a change of
+any position, and the verdict reads the one that the profile's change-window bit
+selects. The output unit drains block t−1 while window t runs.
+
+The CRC checker reads the target's rows from the decision store at each verdict. With
+the CRC-next bit set and a target that passes, it then reads block t+1's T/16 rows from that
+block's own buffer and runs the same check on them. This adds T/16 cycles (25 for the
+default profile) to the verdict of such a sweep. The other job slot keeps the engine
+busy meanwhile, and the throughput target is set with early termination off.
 
 Each SYS, E1 and E2 bank is one 128 × 64 register-file macro, PAR takes three
 256 × 256 one-port macros and each PERM copy one 64 × 256, so a core has 53 macros.

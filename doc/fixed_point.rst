@@ -141,16 +141,41 @@ of magnitude 0. A component whose parity is fully punctured sends extrinsics of
 Decisions and early termination
 -------------------------------
 
-An upper call writes E1 alone. A lower call writes E2 and x_hat = h XOR e-hat,
-and it flags a change when the new x_hat of any bit of the target block differs
-from the stored one. New blocks enter the window with E1 = E2 = 0 and x_hat = h.
+An upper call writes E1 alone. A lower call writes E2 and x_hat = h XOR e-hat
+for every position of its column that belongs to a block of the chain. New
+blocks enter the window with E1 = E2 = 0 and x_hat = h.
 
-With early termination on, the decoder evaluates at the end of every sweep h
-with h ≥ the minimum sweep count, including the last sweep. It stops the window
-when the CRC length is not 0 and the target block's x_hat passes its CRC (stop
-reason 1), or else when no lower call of the sweep flagged a change (stop
-reason 2). A window that runs every sweep without either rule firing reports
-stop reason 0. The calls used are 2 · (window width) · I_V · (sweeps run).
+A lower call also compares the new x_hat of every position it writes with the
+stored one. When the profile's change-window bit is 0, the no-change rule
+watches the positions of the target block t. When it is 1, it watches every
+position that a lower call of the window writes, whichever block owns it. This
+includes the newest blocks and the sub-blocks of blocks t−1 (and t−2 when
+m_sc = 2) that still lie in the window's first columns. A sweep flags a change
+when any lower call of the sweep, in any of its I_V exchanges, changes a watched
+decision.
+
+Sweep h of a window runs forward (columns in rising order) when h is odd, and
+in reverse when h is even. When the profile's first-sweep-reverse bit is set,
+the directions swap, so sweep 1 runs in reverse, sweep 2 forward, and so on.
+
+With early termination on, the decoder takes a verdict at the end of every sweep
+h with h ≥ the minimum sweep count, including the last sweep. The verdict stops
+the window with stop reason 1 when the CRC length C is not 0 and the checked
+blocks pass their CRC. The checked blocks are the target block alone when the
+profile's CRC-next bit is 0, and the target block and block t+1 when it is 1. Each
+block's CRC is computed over that block's own x_hat as it stands at the end of
+sweep h. Otherwise the verdict stops the window with stop reason 2 when the sweep
+flagged no change. A window that runs every sweep without a stop reports stop
+reason 0. The calls used are 2 · (window width) · I_V · (sweeps run).
+
+Block t+1 is absent in the last window of a chain (t = L−1), and the CRC rule
+then checks the target block alone. In every other window block t+1 is present. When
+w = m_sc+1, the last sub-block of block t+1 lies in column t+m_sc+1, which no
+window has visited yet, so its CRC covers the hard decisions h of that
+sub-block. The window width shrinks at the chain end, and the calls follow it.
+The window-wide change flags then cover fewer columns. The first window of a
+chain and chains of one block need no other case. With C = 0 only the no-change
+rule applies and the CRC-next bit has no effect.
 
 .. list-table::
    :header-rows: 1
@@ -214,47 +239,159 @@ payload bits and blocks in error. They run outside CI, write their tables to
      - met
    * - Early termination (``make study-et``)
      - at most 14.4 calls per target block with at most 1.1 times the block errors of the fixed schedule, at 0.5 dB above its BER 1e-3 point
-     - minimum sweep count 3: 17.91 calls per block, 902 block errors against 687 (1.31 times), at 3.741 dB over 96,000 blocks
-     - missed
+     - chosen profile: 12.53 calls per block, 684 block errors against 687 (0.996 times), at 3.741 dB over 96,000 blocks
+     - met
 
 The fixed-point study kept the starting values (Q = 4, offset 1, scale 12), so
 no intermediate width was widened. The two curves are within 0.01 dB of each
 other from BER 1.7e-2 down to 9e-5.
 
-The early-termination study measured every minimum sweep count on the same
-noise. No count meets both targets, so the table gives the count nearest to
-both:
+The early-termination study decodes the fixed schedule and every variant on the
+same noise. ``make study-et STUDY_ET_ALL=1`` first screens 63 variants on 4,800
+blocks and then runs the chosen profile and the two cheapest variants that met
+both figures in the screen on 96,000 blocks. ``make study-et`` alone runs the
+chosen profile at full size and gives the verdict. Both write every row to
+``study_et.csv``. The screen crossed these factors:
+
+- the decisions that the no-change rule watches (the target block, the target
+  and the next block, every decision of the window, or none for comparison) and
+  the first sweep from which it applies (1 or 2), at every minimum sweep count
+  from 1 to 4, with the CRC of the target block;
+- the same with the CRC of the target and the next block, at minimum counts 1
+  and 2, and at 1 with verdicts after reverse sweeps only;
+- a floor of 4 or 6 sweeps on the next block, with either CRC;
+- a reverse first sweep in every window, with the CRC of both blocks and each
+  change scope, and with the CRC of the target alone and no change rule.
+
+The floor counts the sweeps that block t+1 has received in every window it
+was part of. It is not put on the newest block of the window, because that
+block always enters with no sweeps, and such a floor would equal the minimum
+sweep count.
+
+In the screen the fixed schedule had 32 block errors. The first sweep of the
+no-change rule made no difference except with the target block watched alone,
+where sweep 2 is shown. The last column gives the block errors against the
+fixed schedule.
 
 .. list-table::
    :header-rows: 1
 
-   * - Minimum sweeps
+   * - CRC
+     - No change over
+     - Other settings
+     - Calls per block
+     - Error ratio
+   * - target
+     - target (from sweep 2)
+     - minimum 1, 2, 3, 4
+     - 8.25, 12.15, 17.90, 23.84
+     - 4.72, 2.91, 1.28, 1.00
+   * - target
+     - target and next
+     - minimum 1, 2, 3
+     - 8.37, 12.23, 17.92
+     - 1.97, 1.56, 1.16
+   * - target
+     - window
+     - minimum 1, 2, 3
+     - 8.39, 12.24, 17.93
+     - 1.66, 1.44, 1.06
+   * - target
+     - none
+     - minimum 1, 2, 3
+     - 8.41, 12.27, 17.94
+     - 1.31, 1.22, 0.97
+   * - target
+     - none
+     - floor 4, 6
+     - 12.24, 17.84
+     - 1.41, 1.03
+   * - target
+     - target and next
+     - floor 4, 6
+     - 12.20, 17.84
+     - 1.78, 1.19
+   * - target and next
+     - target (from sweep 2)
+     - minimum 1, 2, verdicts after reverse sweeps
+     - 12.00, 12.40, 12.74
+     - 2.81, 2.84, 2.44
+   * - target and next
+     - target and next, window, none
+     - minimum 1
+     - 14.49, 14.59, 14.69
+     - 1.09, 1.00, 0.94
+   * - target and next
+     - target and next, window, none
+     - minimum 2
+     - 14.93, 15.03, 15.13
+     - 1.09, 1.00, 0.94
+   * - target and next
+     - target and next, none
+     - floor 4
+     - 14.91, 15.10
+     - 1.09, 0.94
+   * - target and next
+     - target and next, window, none
+     - verdicts after reverse sweeps
+     - 16.75, 16.82, 16.85
+     - 1.00, 1.00, 1.00
+   * - target and next
+     - target and next, window, none
+     - reverse first sweep
+     - 12.20, 12.47, 12.61
+     - 1.06, 0.97, 0.97
+   * - target
+     - none
+     - reverse first sweep
+     - 7.45
+     - 1.25
+
+With the target's CRC alone no setting meets both figures. A window that stops
+once its target is right leaves block t+1 short of sweeps, and the loss then
+shows in that block's own window. Neither a higher minimum nor a floor on the
+next block repairs this at a cost below 14.4 calls. Checking the CRC of block
+t+1 as well keeps the block errors at the fixed schedule's, but with forward
+first sweeps block t+1 is still wrong after sweep 1 in most windows, so the cost
+stays above 14.4 calls. Starting every window in reverse sends the newest
+column's information through block t+1 and on to the target within the first
+sweep, and the cost falls to about 12.2 calls. A higher minimum only adds calls
+once both figures are met, so the reverse first sweep was screened at a minimum
+of one sweep alone.
+
+The screen ranked the change flags of the target and the next block cheapest,
+but at full size they gave 1.13 times the block errors. The chosen profile is
+therefore the cheapest variant that met both figures at full size, and it keeps
+both rules of the requirements: the CRC of the target and the next block, change
+flags over every decision of the window from sweep 1, a reverse first sweep and a
+minimum of one sweep. At full size the study measured:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant (96,000 blocks at 3.741 dB)
      - Calls per block
      - Block errors
-     - Against fixed schedule
-   * - 1
-     - 8.28
-     - 3,595
-     - 5.23
-   * - 2
-     - 12.18
-     - 1,849
-     - 2.69
-   * - 3
-     - 17.91
-     - 902
-     - 1.31
-   * - 4
+     - Error ratio
+   * - Fixed schedule
      - 23.84
      - 687
      - 1.00
+   * - Chosen profile
+     - 12.53
+     - 684
+     - 0.996
+   * - Change flags of the target and the next block, from sweep 1
+     - 12.24
+     - 773
+     - 1.13
+   * - The same from sweep 2
+     - 12.24
+     - 771
+     - 1.12
 
-Most of the extra block errors come from the no-change rule. At a minimum of
-two sweeps, 1,554 of the 1,583 windows that stopped on it held a wrong block,
-and the fixed schedule decoded 1,098 of those blocks. With the CRC rule alone
-the study measured 12.30 calls and 1.26 times the block errors at a minimum of
-two sweeps, and 17.95 calls and 1.05 times at three. The rest of the loss comes
-from the newest blocks of a window, which get fewer sweeps when earlier windows
-stop early. The study chooses a minimum of three sweeps. The model's default
-profile keeps a count of 1, and you set the count in every profile that
-enables early termination.
+The chosen profile stopped 90,851 windows on the CRC rule, none of them with a
+wrong block, and 2,989 on the no-change rule, 431 of them with a wrong block.
+The model's default profile keeps all three early-termination bits at 0 and a
+minimum of one sweep, so you set them in every profile that enables early
+termination.

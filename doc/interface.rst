@@ -136,8 +136,9 @@ copies it with its permutation into the slot.
    * - 0x0108
      - ``SH_SCHED``
      - RW
-     - [2:0] I_V, [7:4] I_H, [11:8] minimum sweeps for early termination, [19:16]
-       min-sum offset, [28:24] extrinsic scale (value/16)
+     - [2:0] I_V, [7:4] I_H, [11:8] minimum sweeps for early termination, [12] change
+       window, [13] CRC next, [14] first sweep reverse, [19:16] min-sum offset, [28:24]
+       extrinsic scale (value/16)
    * - 0x010C
      - ``SH_PUNCT``
      - RW
@@ -188,6 +189,17 @@ copies it with its permutation into the slot.
      - ``PROFILE_VALID``
      - RO
      - [7:0] one bit per profile slot holding a committed profile (0)
+
+The three early-termination bits of ``SH_SCHED`` select the rule of
+:doc:`fixed_point`. Change window 0 makes the no-change rule watch the target block,
+and 1 every decision that the window's lower calls write. CRC next 0 makes the CRC rule
+check the target block, and 1 the target block and the next one. First sweep reverse 1
+runs the first sweep of every window in
+reverse and the second forward. Every value of the three bits is legal, so commit has
+no check for them. With all three at 0 both rules look at the target block alone and
+every window starts with a forward sweep. The profile that meets the early-termination
+target sets all three to 1 with a minimum of one sweep (``SH_SCHED`` = 0x0C017141 with
+the default offset and scale).
 
 Only the first J taps of the first k generators and the first T permutation entries
 are used. Taps within a generator may be written in any order.
@@ -575,6 +587,11 @@ the block's payload.
 The stop reason names the early-termination rule that fired at the end of the last
 sweep run, even when that sweep was the I_H-th. When both rules fire in one sweep, the
 reason is 1. Reason 0 means that early termination was off or that neither rule fired.
+Reason 1 with CRC next set means that the target block and block t+1 both passed, or
+the target alone in the last window of the chain. The CRC result in [1:0] always
+describes the target block alone, at the window end. The sweeps field counts the
+sweeps of this target's window only, and the calls field is 2 · (window width) · I_V
+times that count, where the window width is min(w, L+m_sc−t).
 
 Data formats
 ------------
