@@ -153,3 +153,16 @@ def test_chosen_rule_at_chain_starts_and_ends(msc, chain_length, ebn0_db):
 def test_study_variants_follow_their_rule(rule, msc):
     profile = default_profile(msc=msc, w=3, t_len=128)
     check_against_records(profile, 6, 3.0, 70 + msc, rule=rule)
+
+
+def test_chosen_profile_survives_the_registers():
+    from hnlmodel import job_model as jm
+    model = jm.JobModel()
+    profile = chosen_profile()
+    for addr, value in jm.profile_writes(profile):
+        model.write(addr, value)
+    assert model.read(jm.REG_SH_SCHED)[0] == 0x0C017141
+    shadow = model.shadow_profile()
+    for name in ("min_sweeps", "change_window", "crc_next", "first_reverse"):
+        assert getattr(shadow, name) == getattr(profile, name), name
+    print("SH_SCHED", hex(model.read(jm.REG_SH_SCHED)[0]))
