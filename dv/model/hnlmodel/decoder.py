@@ -226,6 +226,7 @@ class Decoder:
         self.extrinsic = [np.zeros((batch, length), dtype), np.zeros((batch, length), dtype)]
         self.decision = (self.channel < 0).astype(np.uint8)
         self.records = [] if dump else None
+        self.first_reverse = bool(early and p.first_reverse)
 
         shape = (batch, self.chain_length)
         x_hat = np.zeros(shape + (p.t_len,), np.uint8)
@@ -266,7 +267,7 @@ class Decoder:
         return DecodeResult(x_hat, x_hat[..., :p.payload_bits], crc, stop, sweeps, calls, self.records)
 
     def _reverse(self, sweep):
-        return bool(sweep % 2 == 0) != bool(self.profile.first_reverse)
+        return bool(sweep % 2 == 0) != self.first_reverse
 
     def _verdict_due(self, sweep):
         rule = self.rule
@@ -312,12 +313,17 @@ class Decoder:
         self.extrinsic[component][grid] = extrinsic[:, valid]
         changed = np.zeros((3, rows.size), bool)
         if component == pkg.COMP_LOWER:
-            owner = self.block[component, column][valid]
-            differs = self.decision[grid] != x_hat[:, valid]
+            # Blocks left of the target were output already, so their decisions stay as they were
+            owner = self.block[component, column]
+            live = valid & (owner >= target)
+            owner = owner[live]
+            decided = flat[live]
+            grid = (slice(None), decided) if full else np.ix_(rows, decided)
+            differs = self.decision[grid] != x_hat[:, live]
             changed[SCOPE_TARGET] = differs[:, owner == target].any(axis=1)
             changed[SCOPE_NEXT] = changed[SCOPE_TARGET] | differs[:, owner == target + 1].any(axis=1)
             changed[SCOPE_WINDOW] = differs.any(axis=1)
-            self.decision[grid] = x_hat[:, valid]
+            self.decision[grid] = x_hat[:, live]
 
         if self.records is not None:
             watched = SCOPE_TARGET if self.rule.change_scope is None else self.rule.change_scope
