@@ -129,6 +129,7 @@ module hnl_profile_check
       end
     end
 
+    // Every value of the three early-termination bits of SH_SCHED is legal, so they are not checked.
     o_field_detail = '0;
     if (i_shadow.k == 0 || i_shadow.k > K_W'(K_MAX)) begin
       o_field_error = COMMIT_ERR_K;
