@@ -31,7 +31,10 @@ def crc_passes(profile, bits):
 
 
 def expected_stops(profile, rule, chain_length, decoder_input, records):
-    """Stop reason and sweeps of every window, rebuilt from the call records alone."""
+    """Stop reason and sweeps of every window, rebuilt from the call records alone.
+
+    A lower call writes the decisions of the target and later blocks only.
+    """
     t_len, msc, w = profile.t_len, profile.msc, profile.w
     groups = t_len // 16
     start = [16 * ((s * groups) // (msc + 1)) for s in range(msc + 1)] + [t_len]
@@ -48,7 +51,7 @@ def expected_stops(profile, rule, chain_length, decoder_input, records):
     for index, record in enumerate(records):
         if record.component == 1:
             block = record.column - subblock
-            live = (block >= 0) & (block < chain_length)
+            live = (block >= record.target) & (block < chain_length)
             old = decisions[block[live], perm[live]]
             for owner in set(block[live][old != record.x_hat[live]].tolist()):
                 flags.add(owner)
@@ -166,3 +169,72 @@ def test_chosen_profile_survives_the_registers():
     for name in ("min_sweeps", "change_window", "crc_next", "first_reverse"):
         assert getattr(shadow, name) == getattr(profile, name), name
     print("SH_SCHED", hex(model.read(jm.REG_SH_SCHED)[0]))
+
+
+def subblock_of(profile):
+    groups = profile.t_len // 16
+    start = [16 * ((s * groups) // (profile.msc + 1)) for s in range(profile.msc + 1)] + [profile.t_len]
+    return np.searchsorted(start, np.arange(profile.t_len), side="right") - 1, start
+
+
+@pytest.mark.parametrize("msc,w", [(1, 2), (1, 3), (2, 3)])
+def test_lower_calls_write_only_window_blocks(msc, w):
+    profile = chosen_profile(msc=msc, w=w, t_len=128)
+    _, decoder_input = chain(profile, 6, 3.0, 80 + 10 * msc + w)
+    decoder = Decoder(profile, 6)
+    result = decoder.decode(decoder_input.systematic, decoder_input.parity, early=True, dump=True)
+    subblock, _ = subblock_of(profile)
+    decisions = (decoder_input.systematic < 0).astype(np.uint8)
+    perm = np.array(profile.perm)
+    for record in result.records:
+        if record.component != pkg.COMP_LOWER:
+            continue
+        block = record.column - subblock
+        live = (block >= record.target) & (block < 6)
+        owners = set(block[live].tolist())
+        assert owners <= set(range(record.target, record.target + w)), (record.target, owners)
+        decisions[block[live], perm[live]] = record.x_hat[live]
+    print(f"m_sc={msc} w={w}: {len(result.records)} calls, decisions of blocks t to t+w-1 only")
+
+
+@pytest.mark.parametrize("msc", [1, 2])
+def test_next_block_crc_reads_h_at_last_subblock(msc):
+    """With w = m_sc+1, block t+1 still holds h at positions Pi(p), p in its last sub-block."""
+    profile = chosen_profile(msc=msc, w=msc + 1, t_len=96)
+    chain_length = 4
+    _, decoder_input = chain(profile, chain_length, 2.5, 90 + msc)
+    decoder = Decoder(profile, chain_length)
+    result = decoder.decode(decoder_input.systematic, decoder_input.parity, early=True, dump=True)
+    subblock, start = subblock_of(profile)
+    perm = np.array(profile.perm)
+    hard = (decoder_input.systematic < 0).astype(np.uint8)
+    decisions = hard.copy()
+    last = np.arange(start[msc], profile.t_len)
+    checked = 0
+    for index, record in enumerate(result.records):
+        if record.component == pkg.COMP_LOWER:
+            block = record.column - subblock
+            live = (block >= record.target) & (block < chain_length)
+            decisions[block[live], perm[live]] = record.x_hat[live]
+        following = result.records[index + 1] if index + 1 < len(result.records) else None
+        sweep_end = following is None or (following.target, following.sweep) != (record.target, record.sweep)
+        if sweep_end and record.target + 1 < chain_length:
+            nxt = record.target + 1
+            assert np.array_equal(decisions[nxt, perm[last]], hard[nxt, perm[last]])
+            checked += 1
+    assert checked > 0
+    print(f"m_sc={msc}: block t+1 held h at Pi(last sub-block) in {checked} verdicts")
+
+
+def test_first_reverse_needs_early_termination():
+    plain = default_profile(t_len=128)
+    reverse = default_profile(t_len=128, **CHOSEN)
+    _, decoder_input = chain(plain, 5, 3.0, 95)
+    runs = [Decoder(p, 5).decode(decoder_input.systematic, decoder_input.parity, early=False, dump=True)
+            for p in (plain, reverse)]
+    assert np.array_equal(runs[0].x_hat, runs[1].x_hat)
+    assert np.array_equal(runs[0].status, runs[1].status)
+    assert [r.column for r in runs[0].records] == [r.column for r in runs[1].records]
+    early = Decoder(reverse, 5).decode(decoder_input.systematic, decoder_input.parity, early=True, dump=True)
+    assert early.records[0].column == reverse.w - 1
+    print("first sweep reverse: no effect with early termination off, reverse first column with it on")
