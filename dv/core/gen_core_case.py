@@ -28,6 +28,10 @@ def case_taps(name):
     return None
 
 
+# Chosen early-termination profile and the study's operating point
+ET_CHOSEN = dict(change_window=1, crc_next=1, first_reverse=1, min_sweeps=1)
+ET_EBN0 = 3.741
+
 # name: profile changes, chain length, Eb/N0 in dB, early termination
 CASES = {
     "pair_a": (dict(), 6, 3.0, False),
@@ -42,6 +46,13 @@ CASES = {
     "limit_a": (dict(k=4, j=6, t_len=1024, w=4, msc=2, ih=2, crc_len=32), 3, 5.5, False),
     "limit_b": (dict(k=3, t_len=672, w=6, msc=2, ih=2, iv=2, crc_len=24, min_sweeps=1), 3, 5.0,
                 True),
+    "chosen_a": (ET_CHOSEN, 50, ET_EBN0, True),
+    "chosen_b": (ET_CHOSEN, 50, ET_EBN0, True),
+    "ring_a": (dict(ET_CHOSEN, msc=2, w=3), 8, 4.0, True),
+    "ring_b": (dict(ET_CHOSEN, msc=1, w=2), 8, 4.5, True),
+    "ring_c": (dict(ET_CHOSEN, msc=2, w=3, t_len=1024, crc_len=24), 4, 4.5, True),
+    "ring_d": (dict(ET_CHOSEN, msc=1, w=3), 8, 3.0, True),
+    "reverse_off": (ET_CHOSEN, 6, 3.0, False),
 }
 
 
@@ -83,7 +94,8 @@ def derived_fields(p):
 def profile_lines(p, length, early):
     fields = {
         "k": p.k, "m": p.m, "j": p.j, "msc": p.msc, "w": p.w, "t_len": p.t_len, "iv": p.iv,
-        "ih": p.ih, "min_sweeps": p.min_sweeps, "offset": p.offset, "scale": p.scale,
+        "ih": p.ih, "min_sweeps": p.min_sweeps, "change_window": p.change_window,
+        "crc_next": p.crc_next, "first_reverse": p.first_reverse, "offset": p.offset, "scale": p.scale,
         "punct_period": p.punct_period, "punct_mask0": p.punct_mask[0],
         "punct_mask1": p.punct_mask[1],
         "crc_sel": {0: 0, 16: 1, 24: 2, 32: 3}[p.crc_len],

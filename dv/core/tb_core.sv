@@ -148,6 +148,16 @@ module tb_core;
   bit done_seen[NUM_SLOTS];
   hnl_job_status_e expect_status[NUM_SLOTS];
   int stop_after_calls[NUM_SLOTS];
+  int abort_check_cycle[NUM_SLOTS];
+  int check_cycles[NUM_SLOTS];
+  bit abort_placed[NUM_SLOTS];
+  int abort_target[NUM_SLOTS];
+  int abort_sweep[NUM_SLOTS];
+  bit abort_next[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] check_running;
+  int window_target[NUM_SLOTS];
+  int window_sweep[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] next_checking;
   int job_seq;
   bit dispatch_lock;
 
@@ -218,6 +228,9 @@ module tb_core;
     profile[slot].fields.iv = IV_W'(field(slot, "iv"));
     profile[slot].fields.ih = IH_W'(field(slot, "ih"));
     profile[slot].fields.min_sweeps = IH_W'(field(slot, "min_sweeps"));
+    profile[slot].fields.change_window = 1'(field(slot, "change_window"));
+    profile[slot].fields.crc_next = 1'(field(slot, "crc_next"));
+    profile[slot].fields.first_reverse = 1'(field(slot, "first_reverse"));
     profile[slot].fields.offset = OFFSET_W'(field(slot, "offset"));
     profile[slot].fields.scale = SCALE_W'(field(slot, "scale"));
     profile[slot].fields.punct_period = PUNCT_PERIOD_W'(field(slot, "punct_period"));
@@ -279,6 +292,15 @@ module tb_core;
     $display("[%0d] slot %0d: case %s, L=%0d T=%0d, %0d calls expected", cycle, slot, name,
              chain_len[slot], t_len[slot], call_component[slot].size());
   endtask
+
+  // Probe the verdicts of each slot
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_probe
+    assign check_running[slot] = dut.g_slot[slot].u_slot.u_check.busy_r
+        || dut.g_slot[slot].u_slot.u_check.data_valid_r || dut.g_slot[slot].u_slot.u_check.finish_r;
+    assign window_target[slot] = int'(dut.g_slot[slot].u_slot.u_window.target_r);
+    assign window_sweep[slot] = int'(dut.g_slot[slot].u_slot.u_window.sweep_r);
+    assign next_checking[slot] = dut.g_slot[slot].u_slot.u_window.next_checked_r;
+  end
 
   // ---------------------------------------------------------------------------
   // Clock, reset and watchdog
@@ -665,6 +687,24 @@ module tb_core;
             && !done_seen[slot]) begin
           stop_nxt[slot] = STOP_ABORT;
         end
+
+        // Abort in a chosen cycle of the job's CRC passes
+        if (abort_check_cycle[slot] > 0 && !done_seen[slot] && !abort_placed[slot]
+            && check_running[slot]) begin
+          check_cycles[slot]++;
+          if (check_cycles[slot] >= abort_check_cycle[slot]) begin
+            abort_placed[slot] = 1'b1;
+            abort_target[slot] = window_target[slot];
+            abort_sweep[slot] = window_sweep[slot];
+            abort_next[slot] = next_checking[slot];
+            $display("[%0d] slot %0d: abort in the %s CRC pass of block %0d, sweep %0d", cycle,
+                     slot, next_checking[slot] ? "next block's" : "target's", window_target[slot],
+                     window_sweep[slot]);
+          end
+        end
+        if (abort_placed[slot] && !done_seen[slot]) begin
+          stop_nxt[slot] = STOP_ABORT;
+        end
       end
       done_ready <= ready_nxt;
       slot_stop  <= stop_nxt;
@@ -705,6 +745,7 @@ module tb_core;
           $error("slot %0d: abort left %0d of %0d blocks written", slot, blocks, chain_len[slot]);
           errors++;
         end
+        if (abort_check_cycle[slot] > 0) check_verdict_abort(slot, blocks);
       end
       JOB_BUS_ERROR: begin
         if (blocks >= chain_len[slot]) begin
@@ -735,6 +776,34 @@ module tb_core;
     end
     if (calls_seen[slot] != calls) begin
       $error("slot %0d: %0d calls seen at the engine, expected %0d", slot, calls_seen[slot], calls);
+      errors++;
+    end
+  endtask
+
+  // A verdict in progress completes, and its window is written when it ends there
+  task automatic check_verdict_abort(int slot, int blocks);
+    int target;
+    int sweeps;
+    int window_calls;
+    int expected_blocks;
+    int expected_calls;
+    target = abort_target[slot];
+    if (!abort_placed[slot]) begin
+      $error("slot %0d: abort in a CRC pass never placed", slot);
+      errors++;
+      return;
+    end
+    expected_calls = 0;
+    for (int b = 0; b < target; b++) begin
+      expected_calls += int'(status_expected[slot][b][BLK_CALLS_LSB+:BLK_CALLS_W]);
+    end
+    sweeps = int'(status_expected[slot][target][BLK_SWEEPS_LSB+:BLK_SWEEPS_W]);
+    window_calls = int'(status_expected[slot][target][BLK_CALLS_LSB+:BLK_CALLS_W]);
+    expected_calls += abort_sweep[slot] * (window_calls / sweeps);
+    expected_blocks = (sweeps == abort_sweep[slot]) ? target + 1 : target;
+    if (blocks != expected_blocks || calls_seen[slot] != expected_calls) begin
+      $error("slot %0d: abort in a verdict of block %0d left %0d blocks and %0d calls, expected %0d and %0d",
+             slot, target, blocks, calls_seen[slot], expected_blocks, expected_calls);
       errors++;
     end
   endtask
@@ -901,6 +970,7 @@ module tb_core;
     mem_en = 1'b1;
     rst_n = 1'b0;
     foreach (stop_after_calls[slot]) stop_after_calls[slot] = 0;
+    foreach (abort_check_cycle[slot]) abort_check_cycle[slot] = 0;
     foreach (profile_empty[slot]) profile_empty[slot] = 1'b0;
     foreach (job_id[slot]) job_id[slot] = '1;
     foreach (error_block[slot]) error_block[slot] = -1;
@@ -970,6 +1040,64 @@ module tb_core;
     join
     wait_done(0);
     stop_after_calls[0] = 0;
+
+    // Chosen early-termination profile on both slots at the study's operating point
+    $display("[%0d] scenario: chosen early-termination profile on both slots", cycle);
+    load_case(0, "chosen_a");
+    load_case(1, "chosen_b");
+    fork
+      start_job(0, JOB_OK, 0);
+      start_job(1, JOB_OK, 0);
+    join
+    wait_done(0);
+    wait_done(1);
+
+    // Smallest decision rings with every early-termination bit set
+    $display("[%0d] scenario: smallest windows with every early-termination bit", cycle);
+    load_case(0, "ring_a");
+    load_case(1, "ring_b");
+    fork
+      start_job(0, JOB_OK, 0);
+      start_job(1, JOB_OK, 0);
+    join
+    wait_done(0);
+    wait_done(1);
+    load_case(0, "ring_c");
+    load_case(1, "ring_d");
+    fork
+      start_job(0, JOB_OK, 0);
+      start_job(1, JOB_OK, 0);
+    join
+    wait_done(0);
+    wait_done(1);
+
+    // First sweep reverse set with early termination off
+    $display("[%0d] scenario: first sweep reverse with early termination off", cycle);
+    load_case(0, "reverse_off");
+    load_case(1, "pair_b");
+    fork
+      start_job(0, JOB_OK, 0);
+      start_job(1, JOB_OK, 0);
+    join
+    wait_done(0);
+    wait_done(1);
+
+    // Abort in a CRC pass of a verdict, the other slot running
+    for (int round = 0; round < 2; round++) begin
+      $display("[%0d] scenario: abort during a verdict", cycle);
+      load_case(0, "chosen_a");
+      load_case(1, "ring_d");
+      abort_check_cycle[0] = 40 + $urandom % 1500;
+      check_cycles[0] = 0;
+      abort_placed[0] = 1'b0;
+      fork
+        start_job(0, JOB_ABORTED, 0);
+        start_job(1, JOB_OK, 0);
+      join
+      wait_done(0);
+      wait_done(1);
+      abort_check_cycle[0] = 0;
+    end
 
     // The aborted slot takes the next job cleanly
     load_case(0, "abort_b");

@@ -70,6 +70,7 @@ module hnl_core_window
   logic changed_r;
   logic crc_pass_r;
   logic evaluate_r;
+  logic next_checked_r;
   hnl_blk_stop_e stop_reason_r;
   logic [CALL_COUNT_W-1:0] block_calls_r;
 
@@ -91,6 +92,11 @@ module hnl_core_window
   logic [BUF_IDX_W-1:0] xhat_ring;
   logic [BUF_WORDS_W-1:0] buf_words;
   logic [5:0] crc_len;
+  logic first_reverse;
+  logic forward;
+  logic next_present;
+  logic check_next;
+  logic [BUF_IDX_W-1:0] next_idx;
   logic last_call;
   logic column_ready;
   logic evaluate_now;
@@ -104,6 +110,10 @@ module hnl_core_window
   assign xhat_ring = BUF_IDX_W'(w) + BUF_IDX_W'(1);
   assign buf_words = BUF_WORDS_W'(i_profile.derived.buf_rows >> $clog2(BUF_ROW_ALIGN));
   assign crc_len = i_profile.derived.crc_len;
+
+  // Sweep direction
+  assign first_reverse = i_flag_et && i_profile.fields.first_reverse;
+  assign forward = sweep_r[0] ^ first_reverse;
 
   // Step a ring index by a small signed offset
   function automatic logic [BUF_IDX_W-1:0] ring_add(
@@ -133,7 +143,7 @@ module hnl_core_window
     logic [BUF_IDX_W-1:0] par_idx;
     logic signed [BUF_IDX_W+1:0] block_offset;
 
-    offset = sweep_r[0] ? col_pos_r : ncols_r - WIN_W'(1) - col_pos_r;
+    offset = forward ? col_pos_r : ncols_r - WIN_W'(1) - col_pos_r;
     column_nxt = COLUMN_W'(target_r) + COLUMN_W'(offset);
     cand_nxt = '0;
 
@@ -172,7 +182,8 @@ module hnl_core_window
       cand_nxt.read.xhat_base[sub] = XHAT_ROW_W'(xhat_idx * i_profile.derived.groups);
       cand_nxt.read.xhat_enable[sub] = (comp_r == COMP_LOWER) && (block_offset >= 0)
           && !cand_nxt.read.known_zero[sub];
-      cand_nxt.read.target[sub] = (block_offset == 0);
+      cand_nxt.read.target[sub] = i_profile.fields.change_window ? cand_nxt.read.xhat_enable[sub]
+                                                                 : (block_offset == 0);
     end
 
     // Parity of the column
@@ -188,6 +199,9 @@ module hnl_core_window
   assign column_ready = i_loaded > cand_column_r;
   assign evaluate_now = i_flag_et && (sweep_r >= i_profile.fields.min_sweeps);
   assign stop_now = evaluate_r && (((crc_len != '0) && crc_pass_r) || !changed_r);
+  assign next_present = (CHAIN_W'(target_r + 1'b1) != i_chain_len);
+  assign check_next = i_profile.fields.crc_next && next_present && !next_checked_r;
+  assign next_idx = ring_add(xhat_idx_r, 6'sd1, xhat_ring);
   assign remaining_nxt = COLUMN_W'(i_chain_len) + COLUMN_W'(msc) - COLUMN_W'(target_r)
       - COLUMN_W'(1);
   assign ncols_nxt = window_columns(remaining_nxt, w);
@@ -217,7 +231,7 @@ module hnl_core_window
         end
       end
       W_CHECK: begin
-        if (i_check_done) begin
+        if (i_check_done && !(i_check_pass && check_next)) begin
           state_nxt = W_DECIDE;
         end
       end
@@ -255,6 +269,7 @@ module hnl_core_window
       changed_r <= 1'b0;
       crc_pass_r <= 1'b0;
       evaluate_r <= 1'b0;
+      next_checked_r <= 1'b0;
       stop_reason_r <= BLK_STOP_ALL_SWEEPS;
       block_calls_r <= '0;
       sys_idx_r <= '0;
@@ -316,10 +331,15 @@ module hnl_core_window
         W_SWEEP_END: begin
           evaluate_r <= evaluate_now;
           crc_pass_r <= 1'b0;
+          next_checked_r <= 1'b0;
         end
         W_CHECK: begin
           if (i_check_done) begin
-            crc_pass_r <= i_check_pass;
+            if (i_check_pass && check_next) begin
+              next_checked_r <= 1'b1;
+            end else begin
+              crc_pass_r <= i_check_pass;
+            end
           end
         end
         W_DECIDE: begin
@@ -359,9 +379,11 @@ module hnl_core_window
   assign o_call_busy = call_busy_r;
   assign o_target = target_r;
 
-  assign o_check_start = (state_r == W_SWEEP_END) && !call_busy_r && evaluate_now
-      && (crc_len != '0);
-  assign o_check_base = XHAT_ROW_W'(xhat_idx_r * i_profile.derived.groups);
+  // Check the target, then block t+1 once the target passes
+  assign o_check_start = ((state_r == W_SWEEP_END) && !call_busy_r && evaluate_now
+      && (crc_len != '0)) || ((state_r == W_CHECK) && i_check_done && i_check_pass && check_next);
+  assign o_check_base = (state_r == W_CHECK) ? XHAT_ROW_W'(next_idx * i_profile.derived.groups)
+                                             : XHAT_ROW_W'(xhat_idx_r * i_profile.derived.groups);
 
   always_comb begin
     o_block = '0;
@@ -402,6 +424,16 @@ module hnl_core_window
   a_check_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check_done |-> state_r == W_CHECK)
   else $error("%m: CRC result while no check runs");
+
+  a_next_after_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      next_checked_r |-> i_profile.fields.crc_next && next_present)
+  else $error("%m: block t+1 checked without CRC next or past the chain end");
+
+  a_stop_after_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {W_SWEEP_END, W_CHECK, W_DECIDE} |=> state_r != W_STOPPED)
+  else $error("%m: window dropped during a verdict");
 
   a_block_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -165,7 +165,7 @@ module hnl_core_write
   assign o_xhat_wr_row = w1_xhat_row_r;
   assign o_xhat_wr_bit = w1_xhat_r;
 
-  // Report the last write of a call and changed target decisions
+  // Report the last write of a call and changed watched decisions
   always_comb begin
     o_call_done = '0;
     o_changed = '0;
