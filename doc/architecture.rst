@@ -209,16 +209,30 @@ before its load and clear complete.
 
 The decision store keeps x̂ for blocks t−1 to t+w−1 in a ring of w+1 buffers of T/16
 rows. The front end writes the channel hard decision when it loads a block. Lower
-calls read the old decision for the no-change rule and write the new one. Two flags,
-cleared at the start of each sweep, record a change of a target position and a change of
-any position, and the verdict reads the one that the profile's change-window bit
-selects. The output unit drains block t−1 while window t runs.
+calls read the old decision for the no-change rule and write the new one, for blocks t
+to t+w−1 only. The sub-blocks of blocks left of the target that lie in the window's
+first columns are never written, so block t−1 stands as it was output and no other
+buffer is needed for them. The output unit drains block t−1 while window t runs, in
+any order against window t's calls. The loader writes block t+w into block t−1's
+buffer only after that drain has read its last row.
+
+Each call marks its sub-blocks as watched or not. With the change-window bit at 0 only
+the target's sub-block is watched, and with 1 every sub-block that the call writes. One
+flag per slot, cleared at the start of each sweep, records a change of a watched
+decision, and the verdict reads it.
 
 The CRC checker reads the target's rows from the decision store at each verdict. With
-the CRC-next bit set and a target that passes, it then reads block t+1's T/16 rows from that
-block's own buffer and runs the same check on them. This adds T/16 cycles (25 for the
-default profile) to the verdict of such a sweep. The other job slot keeps the engine
-busy meanwhile, and the throughput target is set with early termination off.
+the CRC-next bit set and a target that passes, it then reads block t+1's T/16 rows from
+that block's own buffer and runs the same check on them. A verdict waits for the last
+write of the sweep's last call, and each CRC pass then takes T/16 + 3 cycles. With the
+default profile a verdict costs about 28 cycles with the target alone and 56 cycles
+with both blocks, on top of the drain of the engine pipeline. The slot issues no call
+meanwhile. With both slots busy the other slot keeps the engine running at the rate of
+one slot, whose calls never overlap, and with one slot busy the engine waits. Reading
+both blocks in the same T/16 cycles would halve the second cost, but it needs a second
+read port on the decision store and a second checker, and it is not built. The
+throughput target is measured with early termination off, and the throughput with
+early termination on has not been measured.
 
 Each SYS, E1 and E2 bank is one 128 × 64 register-file macro, PAR takes three
 256 × 256 one-port macros and each PERM copy one 64 × 256, so a core has 53 macros.

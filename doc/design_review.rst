@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported faults they could show. A
-second reading of the plan against the requirements added cases R11 to R16. Each row
+second reading of the plan against the requirements added cases R11 to R16, and a
+review of the reworked early-termination rule added R17 to R23. Each row
 gives the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A test that is not written yet says so.
 
@@ -30,10 +31,11 @@ that covers it. A test that is not written yet says so.
      - With both calls writing ê, a bit whose two component votes disagree flips twice
        per exchange, and the no-change stop almost never fires.
      - Early termination target
-     - Only the lower call writes the decision and raises the change flag.
+     - Only the lower call writes the decision and raises the change flag, and it
+       writes decisions of blocks t to t+w−1 only.
      - Model test ``test_disagreeing_votes_stop_on_no_change`` (``make test-model``);
-       per-block call counts with early termination in ``make test-core``; top-level
-       case ``votes_no_change`` (``make test TESTS=top``)
+       per-block call counts and status words with early termination in
+       ``make test-core``; top-level case ``votes_no_change`` (``make test TESTS=top``)
    * - R3
      - Counting payload bits only, 8 × 384 bits × 425 MHz / 656 cycles gives
        1.990 Gb/s, and the window shift cost a store read.
@@ -77,9 +79,13 @@ that covers it. A test that is not written yet says so.
      - A window-wide no-change rule never fires, because sweep 1 always corrects bits
        of the newest column. Early stops in earlier windows also starve later blocks.
      - Early termination target
-     - The no-change rule covers the target block's bits only. A profile field sets
-       the minimum sweep count.
-     - ``make study-et`` (model); per-block call counts in ``make test-core``
+     - The change-window bit selects the target block or every decision of blocks t
+       to t+w−1. The chosen profile watches the window, with the CRC of the target and
+       block t+1 and a reverse first sweep, so the CRC rule stops most windows and the
+       no-change rule still fires (2,990 of 96,000 windows). A profile field sets the
+       minimum sweep count.
+     - ``make study-et`` (model); per-block call counts, sweeps and stop reasons of the
+       chosen profile on 50-block chains in both slots in ``make test-core``
    * - R9
      - The only 1R1W macros are 128 rows deep, so the planned EXT and SYS arrays took
        268 macros per core.
@@ -138,3 +144,62 @@ that covers it. A test that is not written yet says so.
      - Separate HARQ input and output addresses. The input is never written.
      - ``make test-fe`` (combine and store with separate input and output buffers);
        top-level case ``harq_retry`` (``make test TESTS=top``)
+   * - R17
+     - Lower calls that write decisions of every chain block in their column reach
+       blocks t−1 and t−2 and the prefetched block t+w, which the ring of w+1 decision
+       buffers cannot hold apart. With m_sc = 2 and w = 3 a write for block t−2 lands
+       in block t+2's buffer and corrupts its CRC-next check.
+     - Data corruption, call counts differ
+     - Lower calls write decisions of blocks t to t+w−1 only, in the model and the
+       design, and the window change flag watches those blocks. The loader reuses
+       block t−1's buffer only after its drain. The study was run again and still
+       meets its figures.
+     - Model tests ``test_lower_calls_write_only_window_blocks`` and
+       ``test_chosen_rule_at_chain_starts_and_ends``; core cases ``ring_a`` to
+       ``ring_d`` (m_sc = 2 with w = 3 at T = 400 and 1,024, m_sc = 1 with w = 2 and 3)
+       in ``make test-core``; ``make study-et``
+   * - R18
+     - The output unit drains block t−1 while window t's lower calls at column t
+       rewrite that block's last sub-block, so a drain held up by the bus sends
+       decisions the model never output.
+     - Data corruption
+     - Removed with R17, because window t never writes block t−1. The drain may run
+       in any order against window t's calls.
+     - Core cases with random write-ready in ``make test-core``. A top-level case with
+       write-ready held low at each window start is not written.
+   * - R19
+     - The text placed the h-only positions of block t+1 at its last sub-block
+       [S_msc, T) when w = m_sc+1, but lower calls write positions Pi(p).
+     - Model and specification differ
+     - The text names the positions Pi(p) for p in the last sub-block.
+     - Model test ``test_next_block_crc_reads_h_at_last_subblock``
+   * - R20
+     - An abort or bus error that arrives during a verdict, or after the I_H-th sweep
+       but before its verdict, has no defined outcome.
+     - Ambiguous status and block count
+     - A verdict in progress completes. A window that it stops, or whose I_H-th sweep
+       has ended, is written out, and the job stops before its next call.
+     - Core scenario "abort during a verdict" (abort in a random cycle of either CRC
+       pass, checking blocks written and calls) in ``make test-core``. A top-level case
+       is not written.
+   * - R21
+     - With CRC next the verdict reads two blocks one after the other and costs about
+       twice the stated T/16 cycles, during which the slot issues no call.
+     - Throughput with early termination on
+     - The architecture guide states the cost. The variant that reads both blocks in
+       the same cycles is not built.
+     - Not measured. ``make test-throughput`` runs with early termination off.
+   * - R22
+     - The first-sweep-reverse bit also changed jobs with early termination off, whose
+       accuracy was measured with forward first sweeps only.
+     - Unmeasured schedule
+     - The bit applies only to jobs with early termination on, in the model and the
+       design.
+     - Model test ``test_first_reverse_needs_early_termination``; core case
+       ``reverse_off`` in ``make test-core``
+   * - R23
+     - R8 still gave the target-only no-change rule as the fix after the chosen profile
+       moved to window-wide change flags.
+     - Documents disagree
+     - R8 now describes the profile bits and the chosen profile.
+     - None (a document fix)

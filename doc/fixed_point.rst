@@ -141,22 +141,25 @@ of magnitude 0. A component whose parity is fully punctured sends extrinsics of
 Decisions and early termination
 -------------------------------
 
-An upper call writes E1 alone. A lower call writes E2 and x_hat = h XOR e-hat
-for every position of its column that belongs to a block of the chain. New
-blocks enter the window with E1 = E2 = 0 and x_hat = h.
+An upper call writes E1 alone. A lower call writes E2 for every position of its
+column that belongs to a block of the chain, and x_hat = h XOR e-hat for the
+positions of blocks t to t+w−1. The sub-blocks of blocks t−1 (and t−2 when
+m_sc = 2) that still lie in the window's first columns keep the decisions that
+were output with them. New blocks enter the window with E1 = E2 = 0 and
+x_hat = h.
 
 A lower call also compares the new x_hat of every position it writes with the
 stored one. When the profile's change-window bit is 0, the no-change rule
 watches the positions of the target block t. When it is 1, it watches every
-position that a lower call of the window writes, whichever block owns it. This
-includes the newest blocks and the sub-blocks of blocks t−1 (and t−2 when
-m_sc = 2) that still lie in the window's first columns. A sweep flags a change
-when any lower call of the sweep, in any of its I_V exchanges, changes a watched
-decision.
+position that a lower call of the window writes, which covers blocks t to
+t+w−1. A sweep flags a change when any lower call of the sweep, in any of its
+I_V exchanges, changes a watched decision.
 
 Sweep h of a window runs forward (columns in rising order) when h is odd, and
-in reverse when h is even. When the profile's first-sweep-reverse bit is set,
-the directions swap, so sweep 1 runs in reverse, sweep 2 forward, and so on.
+in reverse when h is even. When the profile's first-sweep-reverse bit is set and
+the job has early termination on, the directions swap, so sweep 1 runs in
+reverse, sweep 2 forward, and so on. A job with early termination off always
+starts forward, whatever the bit says.
 
 With early termination on, the decoder takes a verdict at the end of every sweep
 h with h ≥ the minimum sweep count, including the last sweep. The verdict stops
@@ -170,9 +173,9 @@ reason 0. The calls used are 2 · (window width) · I_V · (sweeps run).
 
 Block t+1 is absent in the last window of a chain (t = L−1), and the CRC rule
 then checks the target block alone. In every other window block t+1 is present. When
-w = m_sc+1, the last sub-block of block t+1 lies in column t+m_sc+1, which no
-window has visited yet, so its CRC covers the hard decisions h of that
-sub-block. The window width shrinks at the chain end, and the calls follow it.
+w = m_sc+1, the lower call of column t+m_sc+1, which no window has visited yet,
+owns the positions Pi(p) of block t+1 for p in its last sub-block. The CRC of
+block t+1 therefore covers the hard decisions h at those positions. The window width shrinks at the chain end, and the calls follow it.
 The window-wide change flags then cover fewer columns. The first window of a
 chain and chains of one block need no other case. With C = 0 only the no-change
 rule applies and the CRC-next bit has no effect.
@@ -390,8 +393,12 @@ minimum of one sweep. At full size the study measured:
      - 771
      - 1.12
 
-The chosen profile stopped 90,851 windows on the CRC rule, none of them with a
-wrong block, and 2,989 on the no-change rule, 431 of them with a wrong block.
+The chosen profile stopped 90,850 windows on the CRC rule, none of them with a
+wrong block, and 2,990 on the no-change rule, 431 of them with a wrong block.
+These figures were measured with decisions written for blocks t to t+w−1 only.
+The screen ran before that change, with decisions also written for the blocks left
+of the target, and the full-size run moved by one window from the CRC rule to the
+no-change rule.
 The model's default profile keeps all three early-termination bits at 0 and a
 minimum of one sweep, so you set them in every profile that enables early
 termination.

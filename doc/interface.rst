@@ -211,14 +211,14 @@ copies it with its permutation into the slot.
 
 The three early-termination bits of ``SH_SCHED`` select the rule of
 :doc:`fixed_point`. Change window 0 makes the no-change rule watch the target block,
-and 1 every decision that the window's lower calls write. CRC next 0 makes the CRC rule
-check the target block, and 1 the target block and the next one. First sweep reverse 1
-runs the first sweep of every window in
-reverse and the second forward. Every value of the three bits is legal, so commit has
-no check for them. With all three at 0 both rules look at the target block alone and
-every window starts with a forward sweep. The profile that meets the early-termination
-target sets all three to 1 with a minimum of one sweep (``SH_SCHED`` = 0x0C017141 with
-the default offset and scale).
+and 1 every decision that the window's lower calls write. CRC next 0 makes the CRC
+rule check the target block, and 1 the target block and the next one. First sweep
+reverse 1 runs the first sweep of every window in reverse and the second forward, in
+jobs with early termination on. Jobs with early termination off ignore it. Every value
+of the three bits is legal, so commit has no check for them. With all three at 0 both
+rules look at the target block alone and every window starts with a forward sweep.
+The profile that meets the early-termination target sets all three to 1 with a
+minimum of one sweep (``SH_SCHED`` = 0x0C017141 with the default offset and scale).
 
 Only the first J taps of the first k generators and the first T permutation entries
 are used. Taps within a generator may be written in any order.
@@ -770,3 +770,7 @@ Requests that meet
      - Round robin, starting after the queue served last.
    * - Encode and decode jobs at once
      - Independent. Encode jobs use the encoder, decode jobs the cores.
+   * - Abort or bus error while a window takes its early-termination verdict
+     - The verdict completes. When it stops the window, or when it follows the window's
+       I_H-th sweep, the target block and its status word are written. The job then
+       stops before its next call.
