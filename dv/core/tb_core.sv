@@ -695,8 +695,8 @@ module tb_core;
           if (check_cycles[slot] >= abort_check_cycle[slot]) begin
             abort_placed[slot] = 1'b1;
             abort_target[slot] = window_target[slot];
-            abort_sweep[slot] = window_sweep[slot];
-            abort_next[slot] = next_checking[slot];
+            abort_sweep[slot]  = window_sweep[slot];
+            abort_next[slot]   = next_checking[slot];
             $display("[%0d] slot %0d: abort in the %s CRC pass of block %0d, sweep %0d", cycle,
                      slot, next_checking[slot] ? "next block's" : "target's", window_target[slot],
                      window_sweep[slot]);
@@ -802,7 +802,7 @@ module tb_core;
     expected_calls += abort_sweep[slot] * (window_calls / sweeps);
     expected_blocks = (sweeps == abort_sweep[slot]) ? target + 1 : target;
     if (blocks != expected_blocks || calls_seen[slot] != expected_calls) begin
-      $error("slot %0d: abort in a verdict of block %0d left %0d blocks and %0d calls, expected %0d and %0d",
+      $error("slot %0d: verdict abort at block %0d left %0d blocks, %0d calls, expected %0d, %0d",
              slot, target, blocks, calls_seen[slot], expected_blocks, expected_calls);
       errors++;
     end
