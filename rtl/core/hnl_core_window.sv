@@ -427,7 +427,7 @@ module hnl_core_window
 
   a_next_after_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      next_checked_r |-> i_profile.fields.crc_next && next_present)
+      (state_r == W_CHECK) && next_checked_r |-> i_profile.fields.crc_next && next_present)
   else $error("%m: block t+1 checked without CRC next or past the chain end");
 
   a_stop_after_verdict :
