@@ -702,7 +702,7 @@ module tb_core;
                      window_sweep[slot]);
           end
         end
-        if (abort_placed[slot] && !done_seen[slot]) begin
+        if (abort_check_cycle[slot] > 0 && abort_placed[slot] && !done_seen[slot]) begin
           stop_nxt[slot] = STOP_ABORT;
         end
       end
@@ -1097,6 +1097,7 @@ module tb_core;
       wait_done(0);
       wait_done(1);
       abort_check_cycle[0] = 0;
+      abort_placed[0] = 1'b0;
     end
 
     // The aborted slot takes the next job cleanly
