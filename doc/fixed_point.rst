@@ -395,10 +395,9 @@ minimum of one sweep. At full size the study measured:
 
 The chosen profile stopped 90,850 windows on the CRC rule, none of them with a
 wrong block, and 2,990 on the no-change rule, 431 of them with a wrong block.
-These figures were measured with decisions written for blocks t to t+w−1 only.
-The screen ran before that change, with decisions also written for the blocks left
-of the target, and the full-size run moved by one window from the CRC rule to the
-no-change rule.
+The screen and the full-size run were repeated after lower calls stopped writing
+decisions of the blocks left of the target. The screen's figures did not change, and
+at full size one window moved from the CRC rule to the no-change rule.
 The model's default profile keeps all three early-termination bits at 0 and a
 minimum of one sweep, so you set them in every profile that enables early
 termination.
