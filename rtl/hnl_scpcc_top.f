@@ -1,4 +1,5 @@
 rtl/hnl_pkg.sv
+rtl/common/hnl_ram_pkg.sv
 rtl/common/hnl_ram_1r1w.sv
 rtl/common/hnl_ram_1rw.sv
 rtl/common/hnl_clock_gate.sv
@@ -44,6 +45,7 @@ rtl/enc/hnl_enc_emit.sv
 rtl/enc/hnl_enc_packer.sv
 rtl/enc/hnl_encoder.sv
 rtl/engine/hnl_engine_pkg.sv
+rtl/engine/hnl_engine_ring.sv
 rtl/engine/hnl_engine_window.sv
 rtl/engine/hnl_engine_ctrl.sv
 rtl/engine/hnl_engine_gearbox.sv

@@ -9,6 +9,7 @@ SYNTH_CONTROL_UNITS := hnl_regs hnl_profile_store hnl_job_mgr hnl_power_ctrl
 SYNTH_UNITS := hnl_engine hnl_core hnl_dma hnl_front_end hnl_encoder $(SYNTH_CONTROL_UNITS)
 
 SYNTH_LIST_hnl_scpcc_top := rtl/hnl_scpcc_top.f
+SYNTH_LIST_hnl_scpcc_top_1core := lint/hnl_scpcc_top_1core.f
 SYNTH_LIST_hnl_core := rtl/hnl_core.f
 SYNTH_LIST_hnl_engine := rtl/engine/hnl_engine.f
 SYNTH_LIST_hnl_dma := rtl/dma/hnl_dma.f
@@ -20,8 +21,10 @@ $(foreach unit,$(SYNTH_CONTROL_UNITS),$(eval SYNTH_LIST_$(unit) := rtl/hnl_scpcc
 SYNTH_TOPS ?= $(SYNTH_TOP)
 synth_selected = $(patsubst units,$(SYNTH_UNITS),$(SYNTH_TOPS))
 
-# Each core instance must hold the macros that the architecture guide budgets
-SYNTH_SUMMARY_FLAGS := --core-top hnl_core --core-prefix g_core --macros-per-core 53
+# Each core instance must hold the macros of the budget table in the
+# architecture guide, memory by memory
+SYNTH_SUMMARY_FLAGS := --core-top hnl_core --core-prefix g_core --cores-top $(SYNTH_TOP) \
+	--macro-budget doc/architecture.rst
 
 .PHONY: synth
 
@@ -38,3 +41,5 @@ synth:
 	fi;,\
 	echo "synth $(top): no such build"; failed="$$failed $(top)";)) \
 	if [ -n "$$failed" ]; then echo "synth failed:$$failed"; exit 1; fi
+
+include syn/netlist.mk

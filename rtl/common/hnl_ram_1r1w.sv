@@ -1,8 +1,11 @@
 // Two-port RAM wrapper
 
-module hnl_ram_1r1w #(
-    parameter  int DEPTH  = 64,
-    parameter  int WIDTH  = 32,
+module hnl_ram_1r1w
+  import hnl_ram_pkg::*;
+#(
+    parameter int DEPTH = 64,
+    parameter int WIDTH = 32,
+    parameter bit HOLD_READ = 1'b0,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
@@ -15,9 +18,6 @@ module hnl_ram_1r1w #(
     input  logic [ WIDTH-1:0] i_wr_mask
 );
 
-  localparam int REGISTER_BITS_MAX = 4096;
-  localparam int NUM_SHAPES = 3;
-
 `ifdef HNL_ASIC_MACROS
   localparam bit MACROS_AVAILABLE = 1'b1;
 `else
@@ -25,58 +25,10 @@ module hnl_ram_1r1w #(
 `endif
   localparam bit USE_MACROS = MACROS_AVAILABLE && (DEPTH * WIDTH > REGISTER_BITS_MAX);
 
-  // Register file shapes
-  function automatic int shape_depth(int shape);
-    case (shape)
-      0: return 128;
-      1: return 64;
-      default: return 32;
-    endcase
-  endfunction
-
-  function automatic int shape_width(int shape);
-    case (shape)
-      0: return 64;
-      1: return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  // Footprints are in hundredths of a square micron and include the 2 um
-  // placement halo on every side, so fewer large macros win over many small.
-  function automatic int shape_footprint(int shape);
-    case (shape)
-      0: return 46474;
-      1: return 39552;
-      default: return 20966;
-    endcase
-  endfunction
-
-  function automatic int tiles(int size, int tile);
-    return (size + tile - 1) / tile;
-  endfunction
-
-  function automatic int best_shape(int depth, int width);
-    int best;
-    int cost;
-    int best_cost;
-    best = 0;
-    best_cost = 0;
-    for (int shape = 0; shape < NUM_SHAPES; shape++) begin
-      cost = tiles(depth, shape_depth(shape)) * tiles(width, shape_width(shape)) *
-          shape_footprint(shape);
-      if (shape == 0 || cost < best_cost) begin
-        best = shape;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
   if (USE_MACROS) begin : g_macro
-    localparam int SHAPE = best_shape(DEPTH, WIDTH);
-    localparam int MACRO_DEPTH = shape_depth(SHAPE);
-    localparam int MACRO_WIDTH = shape_width(SHAPE);
+    localparam int SHAPE = best_shape(DEPTH, WIDTH, REGFILE_SHAPE_TABLE, REGFILE_SHAPES);
+    localparam int MACRO_DEPTH = REGFILE_SHAPE_TABLE[SHAPE].depth;
+    localparam int MACRO_WIDTH = REGFILE_SHAPE_TABLE[SHAPE].width;
     localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int ROWS = tiles(DEPTH, MACRO_DEPTH);
     localparam int COLUMNS = tiles(WIDTH, MACRO_WIDTH);
@@ -89,6 +41,7 @@ module hnl_ram_1r1w #(
     logic [ROWS-1:0] rd_en_rows;
     logic [ROWS-1:0] wr_en_rows;
     logic [ROWS-1:0][PADDED_W-1:0] rd_data_padded;
+    logic [WIDTH-1:0] macro_rd_data;
 
     // Split addresses and pad data to whole macros
     assign rd_local = MACRO_ADDR_W'(i_rd_addr);
@@ -121,21 +74,44 @@ module hnl_ram_1r1w #(
 
       // Guard the row index, which can pass the last row of an odd depth
       always_comb begin
-        o_rd_data = '0;
+        macro_rd_data = '0;
         if (32'(rd_row_r) < ROWS) begin
-          o_rd_data = rd_data_padded[rd_row_r][WIDTH-1:0];
+          macro_rd_data = rd_data_padded[rd_row_r][WIDTH-1:0];
         end
+`ifndef SYNTHESIS
+        // Pass on the X of a row index that no read has set yet
+        if ($isunknown(rd_row_r)) begin
+          macro_rd_data = 'x;
+        end
+`endif
       end
     end else begin : g_single_row
       assign rd_en_rows = i_rd_en;
       assign wr_en_rows = i_wr_en;
-      assign o_rd_data  = rd_data_padded[0][WIDTH-1:0];
+      assign macro_rd_data = rd_data_padded[0][WIDTH-1:0];
+    end
+
+    if (HOLD_READ) begin : g_hold
+      logic read_r;
+      logic [WIDTH-1:0] hold_r;
+
+      // Keep the last word read for users that take it later
+      always_ff @(posedge i_clk) begin
+        read_r <= i_rd_en;
+        if (read_r) begin
+          hold_r <= macro_rd_data;
+        end
+      end
+
+      assign o_rd_data = read_r ? macro_rd_data : hold_r;
+    end else begin : g_direct
+      assign o_rd_data = macro_rd_data;
     end
 
     // Place the macro array
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        if (SHAPE == 0) begin : g_128x64
+        if (SHAPE == REGFILE_128X64) begin : g_128x64
           fakeregfile_128x64 u_macro (
               .rclk(i_clk),
               .ren_in(rd_en_rows[row]),
@@ -147,7 +123,7 @@ module hnl_ram_1r1w #(
               .wdata_in(wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in(wr_mask_padded[column*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (SHAPE == 1) begin : g_64x64
+        end else if (SHAPE == REGFILE_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk(i_clk),
               .ren_in(rd_en_rows[row]),
@@ -189,7 +165,7 @@ module hnl_ram_1r1w #(
       end
     end
 
-    // Read one cycle after the request and hold otherwise
+    // Read one cycle after the request
     always_ff @(posedge i_clk) begin
       if (i_rd_en) begin
         rd_data_r <= '0;
@@ -203,6 +179,13 @@ module hnl_ram_1r1w #(
         end
 `endif
       end
+`ifndef SYNTHESIS
+      // Return X after a cycle without a read, as the macros do, so that no
+      // user can rely on the data being held unless it asked for a hold.
+      if (!i_rd_en && !HOLD_READ) begin
+        rd_data_r <= 'x;
+      end
+`endif
     end
 
     assign o_rd_data = rd_data_r;
@@ -227,7 +210,9 @@ module hnl_ram_1r1w #(
   else $error("%m: read address is X");
 
   a_wr_known :
-  assert property (@(posedge i_clk) clock_started && i_wr_en |-> !$isunknown({i_wr_addr, i_wr_mask}))
+  assert property (@(posedge i_clk) clock_started && i_wr_en |-> !$isunknown(
+      {i_wr_addr, i_wr_mask}
+  ))
   else $error("%m: write address or mask is X");
 
   a_rd_addr_range :
