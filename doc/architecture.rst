@@ -104,12 +104,24 @@ reads E1 and writes E2 and the decisions x̂. Only the lower call writes decisio
 because a bit whose two component votes disagree would otherwise flip twice in every
 exchange.
 
-With early termination enabled, the slot checks at the end of each sweep from the
-profile's minimum sweep count onward. It stops when the target block's decisions pass
-the CRC, or when no lower call of the sweep changed a decision of the target block.
-With C = 0 only the second rule applies. The next sweep starts only after the verdict,
-so the model and the hardware count calls identically. After the window ends, the
-target's payload and status word are written and the window shifts by one block.
+With early termination enabled, the slot takes a verdict at the end of each sweep from
+the profile's minimum sweep count onward. The window stops when the checked blocks pass
+their CRC (the target block, or the target block and block t+1), or when no lower call
+of the sweep changed a watched decision (of the target block, or any decision of the
+window). The profile can also run the first sweep of every window in reverse. The
+exact rule, with the chain ends, is given in :doc:`fixed_point`. The next sweep starts
+only after the verdict, so the model and the hardware count calls identically. After the
+window ends, the target's payload and status word are written and the window shifts by
+one block.
+
+The chosen early-termination profile checks the CRC of both blocks, watches every
+decision of the window for changes, starts each window with a reverse sweep and has a
+minimum of one sweep.
+Stopping on the target block alone left block t+1 with too few sweeps whenever the
+target was already right after sweep 1, and that block then often failed in its own
+window. Starting in reverse brings the newest column's information to block t+1 and to
+the target within the first sweep, and a window then runs about two sweeps on average
+(``make study-et``).
 
 Core datapath
 -------------
@@ -245,8 +257,30 @@ before its load and clear complete.
 
 The decision store keeps x̂ for blocks t−1 to t+w−1 in a ring of w+1 buffers of T/16
 rows. The front end writes the channel hard decision when it loads a block. Lower
-calls read the old decision for the no-change rule and write the new one. The output
-unit drains block t−1 while window t runs.
+calls read the old decision for the no-change rule and write the new one, for blocks t
+to t+w−1 only. The sub-blocks of blocks left of the target that lie in the window's
+first columns are never written, so block t−1 stands as it was output and no other
+buffer is needed for them. The output unit drains block t−1 while window t runs, in
+any order against window t's calls. The loader writes block t+w into block t−1's
+buffer only after that drain has read its last row.
+
+Each call marks its sub-blocks as watched or not. With the change-window bit at 0 only
+the target's sub-block is watched, and with 1 every sub-block that the call writes. One
+flag per slot, cleared at the start of each sweep, records a change of a watched
+decision, and the verdict reads it.
+
+The CRC checker reads the target's rows from the decision store at each verdict. With
+the CRC-next bit set and a target that passes, it then reads block t+1's T/16 rows from
+that block's own buffer and runs the same check on them. A verdict waits for the last
+write of the sweep's last call, and each CRC pass then takes T/16 + 3 cycles. With the
+default profile a verdict costs about 28 cycles with the target alone and 56 cycles
+with both blocks, on top of the drain of the engine pipeline. The slot issues no call
+meanwhile. With both slots busy the other slot keeps the engine running at the rate of
+one slot, whose calls never overlap, and with one slot busy the engine waits. Reading
+both blocks in the same T/16 cycles would halve the second cost, but it needs a second
+read port on the decision store and a second checker, and it is not built. The
+throughput target is measured with early termination off, and the throughput with
+early termination on has not been measured.
 
 Macro budget
 ~~~~~~~~~~~~

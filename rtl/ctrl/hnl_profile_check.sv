@@ -129,6 +129,7 @@ module hnl_profile_check
       end
     end
 
+    // Every value of the three early-termination bits of SH_SCHED is legal, so they are not checked.
     o_field_detail = '0;
     if (i_shadow.k == 0 || i_shadow.k > K_W'(K_MAX)) begin
       o_field_error = COMMIT_ERR_K;
@@ -399,7 +400,8 @@ module hnl_profile_check
 `ifndef SYNTHESIS
   logic unused_shadow;
   assign unused_shadow = ^{i_shadow.iv, i_shadow.offset, i_shadow.scale, i_shadow.crc_poly,
-                           i_shadow.crc_init, o_derived.n_par, o_derived.kept,
+                           i_shadow.crc_init, i_shadow.change_window, i_shadow.crc_next,
+                           i_shadow.first_reverse, o_derived.n_par, o_derived.kept,
                            o_derived.par_words};
 
   a_groups_in_order :
