@@ -30,6 +30,11 @@ def access_problems(record, expected, job):
     return []
 
 
+def describe_status(word):
+    fields = jm.pkg.status_fields(word)
+    return f"CRC {fields['crc']}, stop {fields['stop']}, {fields['sweeps']} sweeps, {fields['calls']} calls"
+
+
 class Observed:
     def __init__(self, path):
         self.events = []
@@ -232,6 +237,74 @@ class Checker:
         else:
             code = jm.Record.from_bytes(record).code if record is not None else "none"
             self.result(name, False, f"record status {code}; " + "; ".join(misses))
+
+    # -- decode outcomes block by block -----------------------------------------
+
+    def decode_outcome(self, check):
+        """Exact decode jobs: the record, every block status word and payload against the model."""
+        seen = []
+        for job in check["jobs"]:
+            dump = self.observed.dumps.get(job["dump"], {})
+            length = len(job["status"])
+            block_bytes = job["block_bytes"]
+
+            def read(addr, count):
+                data = [dump.get(addr + i) for i in range(count)]
+                return None if None in data else bytes(data)
+
+            record = read(job["record_addr"], jm.CPL_BYTES)
+            payload = read(job["out_addr"], length * block_bytes)
+            status = read(job["status_addr"], 4 * length)
+            if None in (record, payload, status):
+                self.result(job["name"], False, "its outputs were not recorded")
+                seen.append(None)
+                continue
+            words = [int.from_bytes(status[4 * t:4 * t + 4], "little") for t in range(length)]
+            seen.append((payload, words, jm.Record.from_bytes(record)))
+
+            problems = []
+            expected_record = jm.Record.from_bytes(bytes.fromhex(job["record"]))
+            observed_record = seen[-1][2]
+            for field in ("code", "blocks", "crc_passes", "calls", "mem_accesses", "tag", "ring_idx"):
+                if getattr(observed_record, field) != getattr(expected_record, field):
+                    problems.append(f"record {field} {getattr(observed_record, field)}, "
+                                    f"expected {getattr(expected_record, field)}")
+            expected_payload = bytes.fromhex(job["payload"])
+            blocks = []
+            for t in range(length):
+                lo, hi = t * block_bytes, (t + 1) * block_bytes
+                wrong_bits = sum(bin(a ^ b).count("1") for a, b in zip(payload[lo:hi], expected_payload[lo:hi]))
+                if words[t] != job["status"][t] or wrong_bits:
+                    blocks.append((t, words[t], job["status"][t], wrong_bits))
+            if blocks:
+                problems.append(f"{len(blocks)} of {length} blocks differ, first block {blocks[0][0]}")
+            self.result(job["name"], not problems, "; ".join(problems) if problems else
+                        f"{length} blocks, {observed_record.calls} calls")
+            if problems:
+                print(f"    stimulus: {job['stimulus']}")
+                for t, word, wanted, wrong_bits in blocks:
+                    print(f"    block {t}: status {word:#010x} ({describe_status(word)}), expected {wanted:#010x} "
+                          f"({describe_status(wanted)}), {wrong_bits} payload bits differ")
+
+        # Jobs that must decode alike, judged on what the design wrote
+        for first, second in check.get("same", []):
+            name = f"{check['jobs'][second]['name']} decodes as {check['jobs'][first]['name']}"
+            if seen[first] is None or seen[second] is None:
+                self.result(name, False, "outputs missing")
+                continue
+            (payload_a, words_a, record_a), (payload_b, words_b, record_b) = seen[first], seen[second]
+            differ = [t for t in range(len(words_a)) if words_a[t] != words_b[t]]
+            problems = []
+            if differ:
+                problems.append(f"status words of blocks {differ} differ")
+            if payload_a != payload_b:
+                problems.append(f"{sum(a != b for a, b in zip(payload_a, payload_b))} payload bytes differ")
+            if record_a.calls != record_b.calls or record_a.crc_passes != record_b.crc_passes:
+                problems.append(f"calls {record_b.calls} against {record_a.calls}, CRC passes "
+                                f"{record_b.crc_passes} against {record_a.crc_passes}")
+            self.result(name, not problems, "; ".join(problems))
+        if "model" in check:
+            self.result("model rule", check["model"]["ok"], check["model"]["detail"])
 
     # -- ordering and timing ---------------------------------------------------
 

@@ -14,7 +14,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "model"))
 from hnlmodel import job_model as jm  # noqa: E402
 from hnlmodel.channel import Channel, front_end, seed_of  # noqa: E402
 from hnlmodel.constants import BLK_STOP_CRC, BLK_STOP_NO_CHANGE  # noqa: E402
-from hnlmodel.decoder import decode  # noqa: E402
+from hnlmodel.decoder import Decoder, StopRule, decode  # noqa: E402
 from hnlmodel.encoder import encode  # noqa: E402
 from hnlmodel.profile import ChainLayout, default_profile  # noqa: E402
 
@@ -1172,6 +1172,173 @@ def case_power_waves(case, waves=(1, 3, 2, 5, 4)):
     return 1_000_000
 
 
+# ---------------------------------------------------------------------------
+# Early termination
+# ---------------------------------------------------------------------------
+
+# The profile that meets the early-termination target, and the operating point of
+# its study: the fixed schedule's BER 1e-3 point plus 0.5 dB
+ET_CHOSEN = {"change_window": 1, "crc_next": 1, "first_reverse": 1, "min_sweeps": 1}
+ET_CHOSEN_SCHED = 0x0C017141
+ET_OPERATING_EBN0 = 3.741
+
+
+def sched_of(profile):
+    return dict(jm.profile_writes(profile))[jm.REG_SH_SCHED]
+
+
+def record_decodes(case, jobs):
+    """Have the harness record the outputs of finished decode jobs, for a report block by block.
+
+    jobs holds (descriptor, stimulus text) pairs. Returns the check entries in the same order.
+    """
+    by_tag = {expect.record.tag: expect for expect in case.model.expects}
+    entries = []
+    for descriptor, stimulus in jobs:
+        expect = by_tag[descriptor.tag]
+        assert expect.exact and expect.record.code == jm.JOB_OK, f"job {descriptor.tag:#x} is not a plain decode"
+        dump = f"decode{descriptor.tag:x}"
+        payload = b"".join(region.expected for region in expect.payload)
+        status = [int.from_bytes(region.expected, "little") for region in expect.status]
+        case.emit(f"DUMP_MEM {descriptor.out_addr:x} {len(payload):x} {dump}")
+        case.emit(f"DUMP_MEM {descriptor.status_addr:x} {4 * len(status):x} {dump}")
+        case.emit(f"DUMP_MEM {expect.record_addr:x} {jm.CPL_BYTES:x} {dump}")
+        entries.append({
+            "name": f"queue {expect.queue} entry {expect.ring_idx} tag {descriptor.tag:#x}",
+            "stimulus": stimulus, "dump": dump, "record_addr": expect.record_addr,
+            "record": expect.record.to_bytes().hex(), "out_addr": descriptor.out_addr,
+            "block_bytes": len(expect.payload[0].expected), "payload": payload.hex(),
+            "status_addr": descriptor.status_addr, "status": status,
+        })
+    return entries
+
+
+def slots_busy(case, jobs):
+    """Wait until the lowest job slots hold jobs at once, both slots of core 0 among them."""
+    busy = (1 << min(jobs, jm.NUM_SLOTS * case.model.num_cores)) - 1
+    case.poll(jm.REG_SLOT_BUSY, busy, busy, 20_000)
+
+
+def case_et_operating_point(case):
+    """Chains at the study's operating point with the chosen profile, both slots of each core busy."""
+    profile = default_profile(**ET_CHOSEN)
+    assert sched_of(profile) == ET_CHOSEN_SCHED
+    bring_up(case)
+    case.echo(f"commit the chosen early-termination profile, SH_SCHED {ET_CHOSEN_SCHED:#010x}")
+    case.load_profile(0, profile)
+    case.check(jm.REG_SH_SCHED)
+    bases = [case.setup_queue(q, irq_count=0, irq=False) for q in range(2)]
+    for q, base in enumerate(bases):
+        record_checks(case, q, base, 4)
+
+    lengths = (24, 20, 24, 22, 20, 23)
+    case.echo(f"{len(lengths)} chains of 20 to 24 blocks at {ET_OPERATING_EBN0} dB with early termination, "
+              "on two queues")
+    jobs = []
+    for index, length in enumerate(lengths):
+        tag = 0xE7A00000 + index
+        descriptor = case.decode_job(profile, 0, length, tag=tag, ebn0=ET_OPERATING_EBN0, early=True,
+                                     skew=(5 * index) % 32)
+        stimulus = (f"L {length}, SH_SCHED {ET_CHOSEN_SCHED:#010x}, early termination on, "
+                    f"{ET_OPERATING_EBN0} dB, noise seed {case.name}-{tag}")
+        jobs.append((index % 2, descriptor, stimulus))
+    for q in range(2):
+        case.post(q, [descriptor for queue, descriptor, _ in jobs if queue == q])
+    slots_busy(case, len(jobs))
+    case.settle(2_000_000)
+    entries = record_decodes(case, [(descriptor, stimulus) for _, descriptor, stimulus in jobs])
+    case.checks.append({"type": "decode_outcome", "jobs": entries})
+
+    # Every stop reason, CRC result and a range of sweep counts must occur
+    words = [word for entry in entries for word in entry["status"]]
+    fields = [jm.pkg.status_fields(word) for word in words]
+    assert {f["stop"] for f in fields} == {0, 1, 2}, "the chains miss a stop reason"
+    assert {f["crc"] for f in fields} == {1, 2}, "the chains miss a CRC result"
+    assert {f["sweeps"] for f in fields} == {1, 2, 3, 4}, "the chains miss a sweep count"
+    case.echo(f"{len(words)} blocks: " + ", ".join(
+        f"{sum(1 for f in fields if f['stop'] == reason)} stopped for reason {reason}" for reason in (0, 1, 2)))
+    return 3_000_000
+
+
+def case_et_msc2(case):
+    """Two coupling steps in the narrowest window, all three early-termination bits set."""
+    profile = default_profile(msc=2, w=3, **ET_CHOSEN)
+    assert not jm.validate(profile)
+    bring_up(case)
+    case.echo(f"commit m_sc 2, w 3, SH_SCHED {sched_of(profile):#010x}")
+    case.load_profile(0, profile)
+    case.check(jm.REG_SH_CODE)
+    case.check(jm.REG_SH_SCHED)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    record_checks(case, 0, cpl_base, 4)
+
+    ebn0 = 4.0
+    case.echo(f"two chains of 8 blocks at {ebn0} dB, both slots of one core")
+    jobs = []
+    for index in range(2):
+        tag = 0xE7B00000 + index
+        descriptor = case.decode_job(profile, 0, 8, tag=tag, ebn0=ebn0, early=True, skew=9 * index)
+        jobs.append((descriptor, f"m_sc 2, w 3, L 8, SH_SCHED {sched_of(profile):#010x}, early termination on, "
+                                 f"{ebn0} dB, noise seed {case.name}-{tag}"))
+    case.post(0, [descriptor for descriptor, _ in jobs])
+    slots_busy(case, len(jobs))
+    case.settle()
+    entries = record_decodes(case, jobs)
+    case.checks.append({"type": "decode_outcome", "jobs": entries})
+    fields = [jm.pkg.status_fields(word) for entry in entries for word in entry["status"]]
+    assert {f["stop"] for f in fields} == {0, 1, 2}, "the chains miss a stop reason"
+    assert len({f["sweeps"] for f in fields}) >= 3, "the chains miss sweep counts"
+    return 600_000
+
+
+def case_et_off_reverse(case):
+    """With early termination off, the first-sweep-reverse bit changes nothing."""
+    forward = default_profile()
+    chosen = default_profile(**ET_CHOSEN)
+    reverse_only = default_profile(first_reverse=1)
+    profiles = (forward, chosen, reverse_only)
+    bring_up(case)
+    for slot, profile in enumerate(profiles):
+        case.echo(f"slot {slot}: SH_SCHED {sched_of(profile):#010x}")
+        case.load_profile(slot, profile)
+        case.check(jm.REG_SH_SCHED)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    record_checks(case, 0, cpl_base, 4)
+
+    length, ebn0 = 6, 3.0
+    payload = case.payload(forward, length)
+    codeword = encode(forward, payload)
+    llr = Channel(ebn0, codeword.layout.rate).transmit(codeword.bits, f"{case.name}-chain")
+
+    # The chain must tell the two directions apart: a reverse first sweep in every
+    # window, run to the last sweep, leaves other payload bits
+    decoder_input = front_end(forward, length, np.asarray(llr, np.int8))
+    forward_result = decode(forward, decoder_input.systematic, decoder_input.parity)
+    reverse_result = Decoder(reverse_only, length, rule=StopRule(min_sweeps=reverse_only.ih + 1, change_scope=None)) \
+        .decode(decoder_input.systematic, decoder_input.parity, early=True)
+    assert (forward_result.payload != reverse_result.payload).any(), "the chain decodes alike in both directions"
+
+    case.echo(f"one chain of {length} blocks at {ebn0} dB on each slot, early termination off")
+    jobs = []
+    for slot, profile in enumerate(profiles):
+        tag = 0xE7C00000 + slot
+        descriptor = case.decode_job(profile, slot, length, tag=tag, early=False, llr=llr, skew=11 * slot)
+        jobs.append((descriptor, f"L {length}, SH_SCHED {sched_of(profile):#010x}, early termination off, "
+                                 f"{ebn0} dB, noise seed {case.name}-chain"))
+    case.post(0, [descriptor for descriptor, _ in jobs])
+    slots_busy(case, 2)
+    case.settle()
+    entries = record_decodes(case, jobs)
+
+    # The model must follow the same rule, so that its outcomes agree
+    agree = all(entry["payload"] == entries[0]["payload"] and entry["status"] == entries[0]["status"]
+                for entry in entries[1:])
+    case.checks.append({"type": "decode_outcome", "jobs": entries, "same": [[0, 1], [0, 2]],
+                        "model": {"ok": agree, "detail": "the model decodes the three profiles alike" if agree else
+                                  "the model applies first sweep reverse with early termination off"}})
+    return 400_000
+
+
 CASES = {
     "encode_default": case_encode_default,
     "decode_default": case_decode_default,
@@ -1191,6 +1358,9 @@ CASES = {
     "harq_store_raw": case_harq_store_raw,
     "random_init": case_random_init,
     "throughput": case_throughput,
+    "et_operating_point": case_et_operating_point,
+    "et_msc2": case_et_msc2,
+    "et_off_reverse": case_et_off_reverse,
 }
 
 

@@ -16,7 +16,7 @@ TOP_RANDOM_STATES := 1 2
 
 # Cases that fail against the design run as tests of their own, top_<case>, so that
 # each can be listed as a known issue without hiding the others
-TOP_SOLO_CASES := harq_store_raw
+TOP_SOLO_CASES := harq_store_raw et_operating_point et_msc2 et_off_reverse
 
 # The eight-core model is large. Loops of more than four passes stay loops, which
 # cuts the C++ to a third and the build from about five minutes to under two,
