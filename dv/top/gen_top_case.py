@@ -1255,8 +1255,9 @@ def case_et_operating_point(case):
     assert {f["stop"] for f in fields} == {0, 1, 2}, "the chains miss a stop reason"
     assert {f["crc"] for f in fields} == {1, 2}, "the chains miss a CRC result"
     assert {f["sweeps"] for f in fields} == {1, 2, 3, 4}, "the chains miss a sweep count"
-    case.echo(f"{len(words)} blocks: " + ", ".join(
-        f"{sum(1 for f in fields if f['stop'] == reason)} stopped for reason {reason}" for reason in (0, 1, 2)))
+    stops = [sum(1 for f in fields if f["stop"] == reason) for reason in (0, 1, 2)]
+    case.echo(f"model: of {len(words)} windows {stops[0]} ran every sweep, {stops[1]} stopped on the CRC "
+              f"and {stops[2]} on no change")
     return 3_000_000
 
 
