@@ -3,8 +3,9 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported faults they could show. A
-second reading of the plan against the requirements added cases R11 to R16, and a
-review of the reworked early-termination rule added R17 to R23. Each row
+second reading of the plan against the requirements added cases R11 to R16, R17
+was found in the RTL when the macro models stopped holding their read data, and a
+review of the reworked early-termination rule added R18 to R24. Each row
 gives the failing case, its severity, the fix now in the design, and the test or run
 that covers it. A test that is not written yet says so.
 
@@ -145,6 +146,18 @@ that covers it. A test that is not written yet says so.
      - ``make test-fe`` (combine and store with separate input and output buffers);
        top-level case ``harq_retry`` (``make test TESTS=top``)
    * - R17
+     - The DMA's RAM FIFO left a read word at the RAM output while its output stage was
+       full, and the front end's setup stage took a slot context after a stall. Both
+       relied on the macro holding its read data, which the PDK's own macro model does
+       not do.
+     - Data corruption in silicon only
+     - The FIFO takes every word into a two-entry output queue in the cycle after its
+       read. The context memory's wrapper holds the last word read. The macro models
+       and the wrappers' register views drive X after a cycle without a read.
+     - ``make test TESTS='dma fe'`` (each failed in a run started before the fix);
+       ``make test TESTS='ram_sim ram_sim_macros'`` (X after an idle cycle, and the
+       held port)
+   * - R18
      - Lower calls that write decisions of every chain block in their column reach
        blocks t−1 and t−2 and the prefetched block t+w, which the ring of w+1 decision
        buffers cannot hold apart. With m_sc = 2 and w = 3 a write for block t−2 lands
@@ -158,22 +171,22 @@ that covers it. A test that is not written yet says so.
        ``test_chosen_rule_at_chain_starts_and_ends``; core cases ``ring_a`` to
        ``ring_d`` (m_sc = 2 with w = 3 at T = 400 and 1,024, m_sc = 1 with w = 2 and 3)
        in ``make test-core``; ``make study-et``
-   * - R18
+   * - R19
      - The output unit drains block t−1 while window t's lower calls at column t
        rewrite that block's last sub-block, so a drain held up by the bus sends
        decisions the model never output.
      - Data corruption
-     - Removed with R17, because window t never writes block t−1. The drain may run
+     - Removed with R18, because window t never writes block t−1. The drain may run
        in any order against window t's calls.
      - Core cases with random write-ready in ``make test-core``. A top-level case with
        write-ready held low at each window start is not written.
-   * - R19
+   * - R20
      - The text placed the h-only positions of block t+1 at its last sub-block
        [S_msc, T) when w = m_sc+1, but lower calls write positions Pi(p).
      - Model and specification differ
      - The text names the positions Pi(p) for p in the last sub-block.
      - Model test ``test_next_block_crc_reads_h_at_last_subblock``
-   * - R20
+   * - R21
      - An abort or bus error that arrives during a verdict, or after the I_H-th sweep
        but before its verdict, has no defined outcome.
      - Ambiguous status and block count
@@ -182,14 +195,14 @@ that covers it. A test that is not written yet says so.
      - Core scenario "abort during a verdict" (abort in a random cycle of either CRC
        pass, checking blocks written and calls) in ``make test-core``. A top-level case
        is not written.
-   * - R21
+   * - R22
      - With CRC next the verdict reads two blocks one after the other and costs about
        twice the stated T/16 cycles, during which the slot issues no call.
      - Throughput with early termination on
      - The architecture guide states the cost. The variant that reads both blocks in
        the same cycles is not built.
      - Not measured. ``make test-throughput`` runs with early termination off.
-   * - R22
+   * - R23
      - The first-sweep-reverse bit also changed jobs with early termination off, whose
        accuracy was measured with forward first sweeps only.
      - Unmeasured schedule
@@ -197,7 +210,7 @@ that covers it. A test that is not written yet says so.
        design.
      - Model test ``test_first_reverse_needs_early_termination``; core case
        ``reverse_off`` in ``make test-core``
-   * - R23
+   * - R24
      - R8 still gave the target-only no-change rule as the fix after the chosen profile
        moved to window-wide change flags.
      - Documents disagree
