@@ -170,7 +170,8 @@ that covers it. A test that is not written yet says so.
      - Model tests ``test_lower_calls_write_only_window_blocks`` and
        ``test_chosen_rule_at_chain_starts_and_ends``; core cases ``ring_a`` to
        ``ring_d`` (m_sc = 2 with w = 3 at T = 400 and 1,024, m_sc = 1 with w = 2 and 3)
-       in ``make test-core``; ``make study-et``
+       in ``make test-core``; ``make study-et``; top-level cases ``et_operating_point``
+       and ``et_msc2`` (``make test TESTS='top_et_operating_point top_et_msc2'``)
    * - R19
      - The output unit drains block t−1 while window t's lower calls at column t
        rewrite that block's last sub-block, so a drain held up by the bus sends
@@ -209,7 +210,8 @@ that covers it. A test that is not written yet says so.
      - The bit applies only to jobs with early termination on, in the model and the
        design.
      - Model test ``test_first_reverse_needs_early_termination``; core case
-       ``reverse_off`` in ``make test-core``
+       ``reverse_off`` in ``make test-core``; top-level case ``et_off_reverse``
+       (``make test TESTS=top_et_off_reverse``)
    * - R24
      - R8 still gave the target-only no-change rule as the fix after the chosen profile
        moved to window-wide change flags.
