@@ -4,6 +4,9 @@
 SIM := poppy sim
 SIM_FLAGS := --timescale 1ns/1ps
 
+# Netlists run with the cell models untimed
+SIM_NETLIST_FLAGS := -nospecify
+
 # $(call sim_run,SOURCES,TOP,SEED,PLUSARGS)
 sim_run = $(SIM) $(SIM_FLAGS) $(1) --top $(2) --seed $(3) $(4)
 
@@ -79,7 +82,8 @@ PNR_HOOK_STEPS := FLOORPLAN GLOBAL_PLACE_SKIP_IO IO_PLACEMENT GLOBAL_PLACE RESIZ
 	DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FILLCELL \
 	DENSITY_FILL FINAL_REPORT SIGNOFF
 PNR_TOOL_VARIABLES := $(foreach step,$(PNR_HOOK_STEPS),PRE_$(step)_TCL=$(PNR_HOOK)) \
-	PRE_MACRO_PLACE_TCL=$(abspath tools/pnr_macro_halo.tcl)
+	PRE_MACRO_PLACE_TCL=$(abspath tools/pnr_macro_halo.tcl) \
+	POST_MACRO_PLACE_TCL=$(abspath tools/pnr_macro_tracks.tcl)
 # $(call pnr_run,CONFIG,WORK_DIR,TARGETS,VARIABLES)
 pnr_run = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES \
 	make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
