@@ -16,7 +16,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from mutant_table import ROOT, WAIVER_COLUMNS, TableError, read_rows, read_table, relative  # noqa: E402
 
-COPIED = ["rtl", "dv", "tools", "lint", "syn", "pnr", "Makefile"]
+COPIED = ["rtl", "dv", "tools", "lint", "syn", "pnr", "formal", "Makefile"]
 MAX_WAIVERS = 2
 RESULT_COLUMNS = ["id", "unit", "file", "line", "operator", "test", "status", "seconds", "detail"]
 TIMEOUT_EXIT = "exit 124"
