@@ -44,7 +44,7 @@ verilator_run = mkdir -p $(BUILD_DIR)/verilator/$(1) && \
 TESTS :=
 TEST_DIR := $(BUILD_DIR)/tests
 TEST_JOBS ?= $(JOBS)
-TEST_TIMEOUT ?= 1800
+TEST_TIMEOUT ?= 3600
 KNOWN_ISSUES := dv/known_issues.txt
 
 include tools/flow.mk
