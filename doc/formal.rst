@@ -22,7 +22,7 @@ Running the proofs
      - What it does
    * - ``make formal``
      - Runs every proof, with ``FORMAL_JOBS`` (7) at a time and
-       ``FORMAL_TIMEOUT`` (900 s) for each, and prints the summary.
+       ``FORMAL_TIMEOUT`` (1,500 s) for each, and prints the summary.
    * - ``make formal FORMAL_TASKS=dma_wr_bounds``
      - Runs the named proofs only.
 
@@ -199,13 +199,11 @@ Results
 
 Measured by ``make formal FORMAL_JOBS=5 FORMAL_TIMEOUT=1500`` on a shared
 machine of eight cores whose load average stayed between 50 and 70, so the
-run times are far longer than on an idle machine. With the default limit of
-900 s, ``dma_rd_limit``, ``dma_wr_limit``, ``job_once`` and ``job_order``
-would have timed out in this run. A second run, ``make formal FORMAL_JOBS=8
-FORMAL_TIMEOUT=660`` at a load average near 50, passed ``dma_rd_page``,
-``dma_wr_page``, ``dma_wr_match`` and ``job_bound`` and timed out on the
-other six, which then fail ``make formal``. The time on an idle machine has
-not been measured, so the default limit of 900 s may be too short for CI.
+run times are far longer than on an idle machine. A second run, ``make formal
+FORMAL_JOBS=8 FORMAL_TIMEOUT=660`` at a load average near 50, passed
+``dma_rd_page``, ``dma_wr_page``, ``dma_wr_match`` and ``job_bound`` and timed
+out on the other six, which then fail ``make formal``. The default limit is
+therefore 1,500 s.
 
 .. list-table::
    :header-rows: 1

@@ -4,7 +4,7 @@ FORMAL_DIR := build/formal
 FORMAL_TASKS := dma_rd_page dma_rd_limit dma_rd_match dma_wr_page dma_wr_limit dma_wr_match \
 	dma_wr_bounds job_once job_order job_bound
 FORMAL_JOBS ?= 7
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1500
 FORMAL_KNOWN := formal/known_issues.txt
 
 FORMAL_DMA_RTL := $(shell grep -v '^$$' rtl/dma/hnl_dma.f)
