@@ -381,8 +381,12 @@ Power
 
 The power controller keeps each core asleep, waking or awake. An asleep core has its
 clock-gate enable and every memory enable low. A core wakes on a dispatch and sleeps
-once both slots, its loads and its output are idle. Reset forces the gates on so that
-the synchronous reset reaches every flop.
+once both slots, its loads and its output are idle. An awake core with no job holds
+every memory enable low too. A sleeping core is woken only when no awake core has a
+free slot, so light traffic stays on the fewest cores. Reset forces the gates on so
+that the synchronous reset reaches every flop. Assertions bound into every core of the
+top-level testbench check these rules in every cycle, and the case ``power_waves``
+reads ``CORE_AWAKE`` across waves of jobs (``make test TESTS=top``).
 
 Budgets
 -------

@@ -24,11 +24,12 @@ that is not written yet says so.
        cycle from the code memory. One RAM port per core would stretch a 27-cycle call
        to about 350 cycles.
      - Throughput, infeasible
-     - Code memory in register circular buffers that advance one row a cycle, with
-       per-tap offsets loaded at call start, steps before the call masked as known
-       zeros, and depth for two calls in the pipeline.
+     - Code memory in register rings written one row a cycle at a write pointer, with
+       each tap's read select a registered one-hot that rotates with it, steps before
+       the call masked as known zeros, and depth for two calls in the pipeline.
      - ``make test-engine`` (back-to-back calls of two slots, default against k = 4,
-       J = 6, m = 63); ``make synth`` engine timing (not run yet)
+       J = 6, m = 63); ``make synth SYNTH_TOPS=hnl_engine`` (196 ps in the timing
+       report); ``make pnr PNR_TOPS=hnl_engine`` (623 ps at WC after layout)
    * - R2
      - With both calls writing ê, a bit whose two component votes disagree flips twice
        per exchange, and the no-change stop almost never fires.
@@ -45,8 +46,8 @@ that is not written yet says so.
      - The target counts T bits per block, as the requirements' arithmetic does. The
        shift reads no store, because decisions are kept in the decision store.
        The throughput test reports both rates.
-     - ``make test-throughput``: 2.106 Gb/s of T bits and 2.022 Gb/s of payload in
-       steady state
+     - ``make test-throughput``: 2.107 Gb/s of T bits and 2.023 Gb/s of payload in
+       steady state; ``make test-turnover``: 2.083 and 1.999 Gb/s under job turnover
    * - R4
      - A queue whose completion ring software does not drain keeps fetching until its
        records fill the shared completion buffer, and no other queue can fetch.
@@ -100,7 +101,8 @@ that is not written yet says so.
      - Throughput with HARQ
      - HARQ streams in full 16-beat bursts. The throughput target is measured without
        HARQ, as the requirements state it.
-     - HARQ throughput run (not written yet)
+     - ``make test-harq-throughput``: 1.283 Gb/s of T bits with combining and storing
+       on every job, reported beside the target run
    * - R11
      - With four rows of a bank in one word, a lower call reads one row of a word while
        its write-back writes another row of the same word. A 1R1W macro does not

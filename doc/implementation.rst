@@ -105,21 +105,29 @@ are still open (see Netlist simulation).
      - Setup slack, estimate (ps)
      - Setup slack, report (ps)
      - Result
+   * - ``hnl_engine``
+     - 149,371
+     - 19,992
+     - 13,270
+     - 0
+     - 24
+     - 196
+     - pass
    * - ``hnl_core``
-     - 279,532
-     - 57,181
-     - 32,631
-     - 82
-     - 5
-     - 190
-     - fail (macros)
+     - 297,792
+     - 60,378
+     - 32,664
+     - 58
+     - 39
+     - 52
+     - pass
    * - ``hnl_dma``
-     - 89,399
-     - 18,069
-     - 22,629
-     - 32
-     - 149
-     - 240
+     - 98,132
+     - 19,247
+     - 25,210
+     - 28
+     - 3
+     - 347
      - pass
    * - ``hnl_front_end``
      - 35,387
@@ -170,14 +178,16 @@ are still open (see Netlist simulation).
      - 992
      - pass
 
-``hnl_core`` fails on its macro count (82 against the 53 of the architecture
-guide) and meets the clock. It holds the threshold engine, whose path from
-``u_vote.ctx_r`` to ``u_vote.product_r`` is the worst by the estimate (5
-ps). ``hnl_engine`` alone and the full-size top were not synthesized again
-after the changes below. Their last runs gave 34 ps and 1 ps by the
-estimate, and 263 ps and -522 ps by the timing report. The -522 ps path, from
-a core's parity-store arbitration into the front end, is broken by a
-register slice in the core's write path.
+``hnl_core``, ``hnl_dma`` and ``hnl_engine`` come from later runs than the
+other rows: the core and the DMA from the synthesis that starts their layout
+(``make pnr PNR_TOPS='hnl_core hnl_dma'``), after the memory rework, and the
+engine from its own run after the code memory became rings
+(``make synth SYNTH_TOPS=hnl_engine``). The core holds its 58 budgeted macros.
+Its worst path by the estimate is inside the engine, from ``u_vote.ctx_r`` to
+``u_vote.product_r`` (39 ps). The full-size top was not synthesized again after
+the changes below. Its last run gave 1 ps by the estimate and -522 ps by the
+timing report, on a path from a core's parity-store arbitration into the front
+end that a register slice in the core's write path has since broken.
 
 Paths mended in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -325,6 +335,39 @@ Results
      - Unrouted nets
      - DRC
      - Equivalence
+   * - ``hnl_engine``
+     - 173,890
+     - 0
+     - 21,929
+     - 623
+     - 39
+     - 1,005
+     - 26
+     - 0
+     - 0
+     - equivalent
+   * - ``hnl_core``
+     - 361,776
+     - 58
+     - 66,492
+     - 353
+     - 48
+     - 950
+     - 5
+     - 0
+     - 0
+     - equivalent
+   * - ``hnl_dma``
+     - 132,007
+     - 28
+     - 22,603
+     - 362
+     - 58
+     - 1,035
+     - 1
+     - 0
+     - 0
+     - equivalent
    * - ``hnl_front_end``
      - 43,888
      - 7
@@ -396,14 +439,20 @@ The target for every unit is 0 unrouted nets, 0 router DRC violations, a
 setup and hold slack of at least 0 ps at both corners, and a routed netlist
 equivalent to its RTL.
 
-The front end, encoder, profile store, job manager, register file and power
-controller meet every target. The profile store ended its first layout with
-247 router DRC violations, and routes clean with the macro track hook. The
-first four ran before the core-count parameter, the access counters and the
-counted load ends came into the branch. The job manager and the encoder
-also ran before pins moved to four layers, and they and the front end ran
-before the macro track hook. ``hnl_regs`` and ``hnl_power_ctrl`` were laid
-out again after all of these.
+Every unit meets every target. The core's die is 454 µm on a side and the
+DMA's 302 µm. The DMA alone takes a lower utilization (22 %) and placement
+density (0.50) in ``pnr/config.mk``: at the common 30 % the router left 370
+violations beside one register file, where the block buses of the cores
+cross. The core, which ended at 4,042 violations before the macro track hook,
+routes clean with it. The profile store ended its first layout with 247
+violations and routes clean with the hook too.
+
+The layouts ran on the RTL of their day. The core ran before it counted its
+held load ends and before the early-termination bits reached the window
+scheduler. The front end, encoder, profile store and job manager ran before
+the core-count parameter and the access counters, and the job manager and the
+encoder also before pins moved to four layers. ``hnl_regs``,
+``hnl_power_ctrl``, ``hnl_dma`` and ``hnl_engine`` ran on their present RTL.
 
 Equivalence
 ~~~~~~~~~~~
@@ -458,17 +507,13 @@ has 405 ps of setup slack at WC.
 What was not run
 ----------------
 
-- Layout of ``hnl_core``, ``hnl_dma`` and ``hnl_engine``, and of the top with
-  one core. The machine was shared and loaded, and these runs would not have
-  ended in the time available. The last layout of ``hnl_core`` left 4,042
-  router DRC violations, nearly all at register-file pins, before the
-  macro track hook existed (``make pnr PNR_TOPS=hnl_core``).
-- Full-size synthesis after the timing fixes. The run was stopped after an
-  hour on the loaded machine, so the top's figures above come from the run
-  before the fixes (``make synth``).
-- Synthesis of ``hnl_engine`` alone, which another change rebuilds.
-- The top-level tests after the timing fixes. The fixes were checked with
-  the core and DMA tests and with the one-core netlist case above.
+- Layout of the top with one core.
+- Layout of the units again on their present RTL, where a later change
+  reached them (see Results under Layout).
+- Full-size synthesis after the timing fixes and the memory rework. The run
+  was stopped after an hour on a loaded machine, so the top's figures above
+  come from the run before them (``make synth``).
+- The netlist checks on a netlist synthesized after the counted load ends.
 - A fix of the window scheduler's candidate address (-68 ps in the one-core
   top). Registering each ring index's base, stepped by accumulation when the
   index moves, takes the multiply off the path.
