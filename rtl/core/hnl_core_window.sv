@@ -56,6 +56,9 @@ module hnl_core_window
     W_STOPPED
   } hnl_window_state_e;
 
+  localparam int SYS_RING_MAX = W_MAX + MSC_MAX + 1;
+  localparam int XHAT_RING_MAX = W_MAX + 1;
+
   hnl_window_state_e state_r;
   hnl_window_state_e state_nxt;
 
@@ -78,6 +81,11 @@ module hnl_core_window
   logic [BUF_IDX_W-1:0] sys_idx_r;
   logic [BUF_IDX_W-1:0] xhat_idx_r;
   logic [BUF_IDX_W-1:0] par_idx_r;
+
+  // Base address of each ring entry
+  logic [SYS_RING_MAX-1:0][WORD_ADDR_W-1:0] sys_base_r;
+  logic [XHAT_RING_MAX-1:0][XHAT_ROW_W-1:0] xhat_base_r;
+  logic [XHAT_RING_MAX-1:0][PAR_ADDR_W-1:0] par_base_r;
 
   // Call candidate
   hnl_call_t cand_r;
@@ -177,9 +185,16 @@ module hnl_core_window
       xhat_idx = ring_add(xhat_idx_r, (block_offset < 0) ? '0 : block_offset, xhat_ring);
       cand_nxt.read.known_zero[sub] = (sub > int'(msc)) || (block < 0) ||
           (block >= $signed(BLOCK_W'(i_chain_len)));
-      cand_nxt.read.word_base[sub] = WORD_ADDR_W'(SLOT * SLOT_WORDS)
-          + WORD_ADDR_W'(sys_idx * buf_words);
-      cand_nxt.read.xhat_base[sub] = XHAT_ROW_W'(xhat_idx * i_profile.derived.groups);
+      for (int entry = 0; entry < SYS_RING_MAX; entry++) begin
+        if (sys_idx == BUF_IDX_W'(entry)) begin
+          cand_nxt.read.word_base[sub] = sys_base_r[entry];
+        end
+      end
+      for (int entry = 0; entry < XHAT_RING_MAX; entry++) begin
+        if (xhat_idx == BUF_IDX_W'(entry)) begin
+          cand_nxt.read.xhat_base[sub] = xhat_base_r[entry];
+        end
+      end
       cand_nxt.read.xhat_enable[sub] = (comp_r == COMP_LOWER) && (block_offset >= 0)
           && !cand_nxt.read.known_zero[sub];
       cand_nxt.read.target[sub] = i_profile.fields.change_window ? cand_nxt.read.xhat_enable[sub]
@@ -188,8 +203,13 @@ module hnl_core_window
 
     // Parity of the column
     par_idx = ring_add(par_idx_r, $signed({3'b000, offset}), xhat_ring);
-    cand_nxt.par.base = PAR_ADDR_W'(PAR_REGION_WORDS * (2 * SLOT + int'(comp_r)))
-        + PAR_ADDR_W'(par_idx * i_profile.derived.par_words);
+    for (int entry = 0; entry < XHAT_RING_MAX; entry++) begin
+      if (par_idx == BUF_IDX_W'(entry)) begin
+        cand_nxt.par.base = par_base_r[entry];
+      end
+    end
+    cand_nxt.par.base = cand_nxt.par.base
+        + PAR_ADDR_W'(PAR_REGION_WORDS * (2 * SLOT + int'(comp_r)));
     cand_nxt.par.words = i_profile.derived.par_words;
   end
 
@@ -275,6 +295,9 @@ module hnl_core_window
       sys_idx_r <= '0;
       xhat_idx_r <= '0;
       par_idx_r <= '0;
+      sys_base_r <= '0;
+      xhat_base_r <= '0;
+      par_base_r <= '0;
       cand_r <= '0;
       cand_column_r <= '0;
     end else begin
@@ -306,6 +329,17 @@ module hnl_core_window
             sys_idx_r <= '0;
             xhat_idx_r <= '0;
             par_idx_r <= '0;
+
+            // Fill the base tables. Calls only select an entry, which keeps the
+            // multiplies off the path into the candidate.
+            for (int entry = 0; entry < SYS_RING_MAX; entry++) begin
+              sys_base_r[entry] <= WORD_ADDR_W'(SLOT * SLOT_WORDS)
+                  + WORD_ADDR_W'(entry) * WORD_ADDR_W'(buf_words);
+            end
+            for (int entry = 0; entry < XHAT_RING_MAX; entry++) begin
+              xhat_base_r[entry] <= XHAT_ROW_W'(entry) * XHAT_ROW_W'(i_profile.derived.groups);
+              par_base_r[entry] <= PAR_ADDR_W'(entry) * PAR_ADDR_W'(i_profile.derived.par_words);
+            end
           end
         end
         W_PREP: begin
@@ -441,6 +475,12 @@ module hnl_core_window
       o_block
   ))
   else $error("%m: finished block dropped before the output took it");
+
+  a_ring_in_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == W_PREP) |-> (sys_ring <= BUF_IDX_W'(SYS_RING_MAX))
+      && (xhat_ring <= BUF_IDX_W'(XHAT_RING_MAX)))
+  else $error("%m: ring of %0d entries beyond its base table", sys_ring);
 
   a_call_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
