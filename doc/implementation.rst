@@ -184,10 +184,16 @@ other rows: the core and the DMA from the synthesis that starts their layout
 engine from its own run after the code memory became rings
 (``make synth SYNTH_TOPS=hnl_engine``). The core holds its 58 budgeted macros.
 Its worst path by the estimate is inside the engine, from ``u_vote.ctx_r`` to
-``u_vote.product_r`` (39 ps). The full-size top was not synthesized again after
-the changes below. Its last run gave 1 ps by the estimate and -522 ps by the
-timing report, on a path from a core's parity-store arbitration into the front
-end that a register slice in the core's write path has since broken.
+``u_vote.product_r`` (39 ps).
+
+The full-size top (``make synth``) was synthesized again after the memory
+rework, the timing fixes below and the early-termination bits, but before the
+window scheduler's base tables. It has 2,513,784 cells, 523,199 µm² of area,
+318,964 flops and 515 macros (58 in each core, as budgeted, and 51 outside
+them), and it meets the clock by 2 ps by the estimate. Its timing report reads
+-145.6 ps, on the window scheduler's path from ``col_pos_r`` and ``sweep_r``
+into ``cand_r``, which the base tables then took off (see below). The run
+before the fixes had read -522 ps.
 
 Paths mended in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -448,8 +454,8 @@ routes clean with it. The profile store ended its first layout with 247
 violations and routes clean with the hook too.
 
 The layouts ran on the RTL of their day. The core ran before it counted its
-held load ends and before the early-termination bits reached the window
-scheduler. The front end, encoder, profile store and job manager ran before
+held load ends, before the early-termination bits reached the window
+scheduler and before its base tables. The front end, encoder, profile store and job manager ran before
 the core-count parameter and the access counters, and the job manager and the
 encoder also before pins moved to four layers. ``hnl_regs``,
 ``hnl_power_ctrl``, ``hnl_dma`` and ``hnl_engine`` ran on their present RTL.
@@ -495,25 +501,43 @@ they are bound to nets inside the RTL that a netlist does not keep.
        records and interrupt as the model gives
 
 The netlist of both checks was synthesized before the core counted its
-held load ends. The one-core build (``make synth SYNTH_TOPS=hnl_scpcc_top_1core``) has
-541,197 cells, 104,124 µm² and 135 macros. Its estimate meets the clock by
-9 ps, and its timing report shows two negative paths that the units alone
-do not. The window scheduler's candidate address, from ``u_window.ncols_r``
-through a ring index times the buffer size into ``u_window.cand_r``, reads
--68 ps. The encoder's ``u_main.out_valid_r`` enables every word of the
-parity halves and reads -17 ps on its unbuffered fan-out; the routed encoder
-has 405 ps of setup slack at WC.
+held load ends. The one-core build (``make synth SYNTH_TOPS=hnl_scpcc_top_1core``),
+synthesized again after the early-termination bits, has 553,184 cells,
+108,850 µm² and 102 macros, and its estimate meets the clock by 13 ps.
+
+The window scheduler's candidate call multiplied a ring index by the buffer
+size after the column offset, and read -165 ps into ``u_window.cand_r`` in the
+one-core top. Tables of base addresses, filled from constant multiples of the
+profile sizes when a job starts, took the multiplies off that path, which then
+reads +279 ps (the same build, timed again on the saved netlists). Three paths
+of the ideal-clock report remain negative, and each moves from run to run
+with the synthesis tool's choices rather than with the RTL:
+
+.. list-table:: Negative paths of the ideal-clock report that remain
+   :header-rows: 1
+   :widths: 42 20 38
+
+   * - Path
+     - Slack (ps)
+     - After layout of its unit
+   * - Encoder ``u_main.out_valid_r`` to every word of the parity halves
+       (unbuffered fan-out of one net), one-core top
+     - -30 to -207
+     - ``hnl_encoder``: 405 ps at WC
+   * - Job manager order FIFO ``rd_ptr_r`` to ``count_r``, one-core top
+     - -46 to -174
+     - ``hnl_job_mgr``: 132 ps at WC
+   * - Engine ``u_member.member_sels_r`` to ``u_syndrome.groups_r``,
+       ``hnl_core`` after the base tables (+36 ps before)
+     - -2
+     - ``hnl_core``: 353 ps at WC
 
 What was not run
 ----------------
 
 - Layout of the top with one core.
 - Layout of the units again on their present RTL, where a later change
-  reached them (see Results under Layout).
-- Full-size synthesis after the timing fixes and the memory rework. The run
-  was stopped after an hour on a loaded machine, so the top's figures above
-  come from the run before them (``make synth``).
+  reached them (see Results under Layout). The core's base tables came after
+  its layout.
+- Full-size synthesis after the window scheduler's base tables.
 - The netlist checks on a netlist synthesized after the counted load ends.
-- A fix of the window scheduler's candidate address (-68 ps in the one-core
-  top). Registering each ring index's base, stepped by accumulation when the
-  index moves, takes the multiply off the path.
