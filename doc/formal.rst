@@ -22,7 +22,7 @@ Running the proofs
      - What it does
    * - ``make formal``
      - Runs every proof, with ``FORMAL_JOBS`` (7) at a time and
-       ``FORMAL_TIMEOUT`` (1,500 s) for each, and prints the summary.
+       ``FORMAL_TIMEOUT`` (1,500 s) for each, or ``FORMAL_KNOWN_TIMEOUT`` (600 s) for a proof listed in ``formal/known_issues.txt``, and prints the summary.
    * - ``make formal FORMAL_TASKS=dma_wr_bounds``
      - Runs the named proofs only.
 
@@ -203,7 +203,9 @@ run times are far longer than on an idle machine. A second run, ``make formal
 FORMAL_JOBS=8 FORMAL_TIMEOUT=660`` at a load average near 50, passed
 ``dma_rd_page``, ``dma_wr_page``, ``dma_wr_match`` and ``job_bound`` and timed
 out on the other six, which then fail ``make formal``. The default limit is
-therefore 1,500 s.
+therefore 1,500 s. In a later run of ``make ci`` on a lightly loaded machine
+``dma_rd_match`` passed in 418 s and the eight proofs that pass took from 12 to
+418 s, but it stays listed until it passes under load too.
 
 .. list-table::
    :header-rows: 1

@@ -6,6 +6,9 @@ FORMAL_TASKS := dma_rd_page dma_rd_limit dma_rd_match dma_wr_page dma_wr_limit d
 FORMAL_JOBS ?= 7
 FORMAL_TIMEOUT ?= 1500
 FORMAL_KNOWN := formal/known_issues.txt
+# A proof listed as a known issue gets a shorter limit, so that it does not hold CI
+FORMAL_KNOWN_TIMEOUT ?= 600
+FORMAL_KNOWN_TASKS := $(shell awk '!/^\#/ && NF { print $$1 }' $(FORMAL_KNOWN))
 
 FORMAL_DMA_RTL := $(shell grep -v '^$$' rtl/dma/hnl_dma.f)
 FORMAL_JOB_RTL := rtl/hnl_pkg.sv rtl/ctrl/hnl_ctrl_pkg.sv rtl/common/hnl_ram_pkg.sv rtl/common/hnl_ram_1r1w.sv \
@@ -36,7 +39,7 @@ $(FORMAL_DIR)/%.seconds: FORMAL_FORCE
 	@echo "formal $*: started"
 	@rm -rf $(FORMAL_DIR)/$*
 	@start=$$(date +%s); \
-	( cd formal && timeout $(FORMAL_TIMEOUT) sby -f $(firstword $(subst _, ,$*)).sby $* \
+	( cd formal && timeout $(if $(filter $*,$(FORMAL_KNOWN_TASKS)),$(FORMAL_KNOWN_TIMEOUT),$(FORMAL_TIMEOUT)) sby -f $(firstword $(subst _, ,$*)).sby $* \
 	  -d ../$(FORMAL_DIR)/$* > ../$(FORMAL_DIR)/$*.log 2>&1 ) || true; \
 	echo $$(( $$(date +%s) - start )) > $@; \
 	echo "formal $*: finished, $$(cat $(FORMAL_DIR)/$*/status 2>/dev/null || echo 'no status')"
