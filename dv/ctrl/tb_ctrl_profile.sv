@@ -859,6 +859,16 @@ module tb_ctrl_profile;
         p.w = 3'd3;
         p.t_len = 11'd48;
       end
+      if (n == 7) begin
+        p.j = 3'd4;
+        p.m = 6'd7;
+        for (int i = 0; i < generators; i++) begin
+          p.taps[i][0] = TAP_W'(0);
+          p.taps[i][1] = TAP_W'(1 + i % 3);
+          p.taps[i][2] = TAP_W'(4);
+          p.taps[i][3] = TAP_W'(7);
+        end
+      end
       make_perm(int'(p.t_len), perm);
       commit_version(slot, p, perm, version);
       copy_and_check(n % CLIENTS, slot, "random profile");
