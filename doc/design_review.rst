@@ -46,7 +46,7 @@ that is not written yet says so.
      - The target counts T bits per block, as the requirements' arithmetic does. The
        shift reads no store, because decisions are kept in the decision store.
        The throughput test reports both rates.
-     - ``make test-throughput``: 2.107 Gb/s of T bits and 2.023 Gb/s of payload in
+     - ``make test-throughput``: 2.106 Gb/s of T bits and 2.022 Gb/s of payload in
        steady state; ``make test-turnover``: 2.083 and 1.999 Gb/s under job turnover
    * - R4
      - A queue whose completion ring software does not drain keeps fetching until its
