@@ -123,6 +123,18 @@ module hnl_core_window
   assign first_reverse = i_flag_et && i_profile.fields.first_reverse;
   assign forward = sweep_r[0] ^ first_reverse;
 
+  // Select the decision-store base of a ring entry
+  function automatic logic [XHAT_ROW_W-1:0] xhat_base(logic [BUF_IDX_W-1:0] index);
+    logic [XHAT_ROW_W-1:0] base;
+    base = '0;
+    for (int entry = 0; entry < XHAT_RING_MAX; entry++) begin
+      if (index == BUF_IDX_W'(entry)) begin
+        base = xhat_base_r[entry];
+      end
+    end
+    return base;
+  endfunction
+
   // Step a ring index by a small signed offset
   function automatic logic [BUF_IDX_W-1:0] ring_add(
       logic [BUF_IDX_W-1:0] index, logic signed [BUF_IDX_W+1:0] offset, logic [BUF_IDX_W-1:0] size);
@@ -190,11 +202,7 @@ module hnl_core_window
           cand_nxt.read.word_base[sub] = sys_base_r[entry];
         end
       end
-      for (int entry = 0; entry < XHAT_RING_MAX; entry++) begin
-        if (xhat_idx == BUF_IDX_W'(entry)) begin
-          cand_nxt.read.xhat_base[sub] = xhat_base_r[entry];
-        end
-      end
+      cand_nxt.read.xhat_base[sub] = xhat_base(xhat_idx);
       cand_nxt.read.xhat_enable[sub] = (comp_r == COMP_LOWER) && (block_offset >= 0)
           && !cand_nxt.read.known_zero[sub];
       cand_nxt.read.target[sub] = i_profile.fields.change_window ? cand_nxt.read.xhat_enable[sub]
@@ -338,7 +346,7 @@ module hnl_core_window
             end
             for (int entry = 0; entry < XHAT_RING_MAX; entry++) begin
               xhat_base_r[entry] <= XHAT_ROW_W'(entry) * XHAT_ROW_W'(i_profile.derived.groups);
-              par_base_r[entry] <= PAR_ADDR_W'(entry) * PAR_ADDR_W'(i_profile.derived.par_words);
+              par_base_r[entry]  <= PAR_ADDR_W'(entry) * PAR_ADDR_W'(i_profile.derived.par_words);
             end
           end
         end
@@ -416,12 +424,11 @@ module hnl_core_window
   // Check the target, then block t+1 once the target passes
   assign o_check_start = ((state_r == W_SWEEP_END) && !call_busy_r && evaluate_now
       && (crc_len != '0)) || ((state_r == W_CHECK) && i_check_done && i_check_pass && check_next);
-  assign o_check_base = (state_r == W_CHECK) ? XHAT_ROW_W'(next_idx * i_profile.derived.groups)
-                                             : XHAT_ROW_W'(xhat_idx_r * i_profile.derived.groups);
+  assign o_check_base = (state_r == W_CHECK) ? xhat_base(next_idx) : xhat_base(xhat_idx_r);
 
   always_comb begin
     o_block = '0;
-    o_block.xhat_base = XHAT_ROW_W'(xhat_idx_r * i_profile.derived.groups);
+    o_block.xhat_base = xhat_base(xhat_idx_r);
     o_block.groups = i_profile.derived.groups;
     o_block.payload_bits = i_profile.derived.payload_bits;
     o_block.crc_len = crc_len;
