@@ -93,6 +93,10 @@ package hnl_tb_call_pkg;
     int calls;
     int beats;
     bit failed;
+    longint unsigned accepted[$];
+    longint unsigned first_beat;
+    int beats_seen;
+    int calls_logged;
   endclass
 
   // One core, found by the hierarchical path of its tracker
@@ -121,6 +125,11 @@ package hnl_tb_call_pkg;
   int log_fd = 0;
   longint unsigned cycle = 0;
   bit whole_seen[logic [31:0]];
+
+  // Engine calls go to the run record when a case asks. The testbench sets the edge
+  // count between rising edges, so that every monitor reads the same value at an edge.
+  bit engine_log = 1'b0;
+  longint unsigned edge_cycle = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -188,6 +197,9 @@ package hnl_tb_call_pkg;
     state.calls = 0;
     state.beats = 0;
     state.failed = 1'b0;
+    state.accepted.delete();
+    state.beats_seen = 0;
+    state.calls_logged = 0;
   endfunction
 
   function automatic void call_start(core_state core, int slot, int component);
@@ -200,6 +212,21 @@ package hnl_tb_call_pkg;
     if (state.starts == 0 && log_fd != 0)
       $fdisplay(log_fd, "SLOT %0d %0d %0d call %h", cycle, core.index, slot, state.tag);
     state.starts++;
+    state.accepted.push_back(edge_cycle);
+  endfunction
+
+  // Record a call when its last beat leaves the engine: accept, first and last beat
+  function automatic void log_beat(core_state core, int slot, slot_state state, int component, logic last);
+    longint unsigned accepted;
+    if (state.beats_seen == 0) state.first_beat = edge_cycle;
+    state.beats_seen++;
+    if (!last) return;
+    accepted = (state.accepted.size() != 0) ? state.accepted.pop_front() : 0;
+    if (log_fd != 0)
+      $fdisplay(log_fd, "CALL %0d %0d %0d %0d %0d %h %0d %0d %0d", accepted, state.first_beat, edge_cycle,
+                core.index, slot, state.tag, state.calls_logged, component, state.beats_seen);
+    state.calls_logged++;
+    state.beats_seen = 0;
   endfunction
 
   // One output beat against every profile the job may run with
@@ -215,6 +242,7 @@ package hnl_tb_call_pkg;
       fail($sformatf("%s: output beat with no job", slot_name(core, slot)));
       return;
     end
+    if (engine_log) log_beat(core, slot, state, component, last);
     if (state.failed) return;
     if (job == null) begin
       fail($sformatf("%s: job %h has calls but the model has none for it", slot_name(core, slot), state.tag));

@@ -27,6 +27,8 @@ module hnl_top_tb
     hnl_tb_call_pkg::cycle = cycle;
   end
 
+  always @(negedge clk) hnl_tb_call_pkg::edge_cycle = cycle;
+
   // Register port
   logic [AXIL_ADDR_W-1:0] axil_awaddr;
   logic [2:0] axil_awprot;
@@ -471,6 +473,7 @@ module hnl_top_tb
         "LATENCY": u_mem.set_latency(int'(a[0]), int'(a[1]));
         "STALL": u_mem.set_stall(int'(a[0]));
         "REORDER": u_mem.set_reorder(a[0] != 0);
+        "ENGINE_LOG": hnl_tb_call_pkg::engine_log = a[0] != 0;
         "AXIL_DELAY": set_axil_delay(int'(a[0]));
         "ALLOW": u_mem.allow_writes(a[0], a[1]);
         "CLEAR_ALLOW": u_mem.clear_allowed();
