@@ -6,6 +6,8 @@ import json
 import os
 import sys
 
+import numpy as np
+
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
@@ -42,6 +44,7 @@ class Observed:
         self.dumps = {}
         self.marks = {}
         self.slots = []
+        self.calls = []
         self.end = None
         with open(path) as handle:
             for line in handle:
@@ -69,6 +72,9 @@ class Observed:
                     self.marks[" ".join(words[2:])] = int(words[1])
                 elif kind == "SLOT":
                     self.slots.append((int(words[1]), int(words[2]), int(words[3]), words[4], int(words[5], 16)))
+                elif kind == "CALL":
+                    self.calls.append(tuple(int(word) for word in words[1:6]) + (int(words[6], 16),)
+                                      + tuple(int(word) for word in words[7:10]))
                 elif kind == "END":
                     self.end = int(words[1])
                 elif kind != "REG":
@@ -550,6 +556,240 @@ class Checker:
               f"{mean(idle)} ({len(idle)} changes), dispatch to first engine call {mean(to_call)}, dispatch "
               f"to first block status {mean(to_block)}, last block status to completion {mean(after_block)}, "
               f"last block of one job to first block of the next {mean(block_gap)}")
+
+    # -- early termination at speed -----------------------------------------------
+
+    def et_throughput(self, check):
+        """Rates, calls per block, the engine's busy cycles and its idle cycles around verdicts."""
+        label = check["label"]
+        per_job = {}
+        for job in check["status"]:
+            cycles = []
+            for cycle, first, end in self.written(job["addr"], 4 * job["blocks"]):
+                cycles += [cycle] * (-(-(end - first) // 4))
+            per_job[job["tag"]] = sorted(cycles)
+        if any(len(per_job[job["tag"]]) != job["blocks"] for job in check["status"]):
+            self.result(label, False, "not every block status write was seen")
+            return
+        start = self.observed.marks.get("start")
+        if start is None:
+            self.result(label, False, "the start mark was not recorded")
+            return
+        slots = check["slots"]
+        clock_ghz = check["clock_mhz"] / 1e3
+
+        # Take the span in which every slot holds a job, or with job changes the turnover interval
+        firsts = sorted(cycles[0] for cycles in per_job.values())
+        lasts = [cycles[-1] for cycles in per_job.values()]
+        if check["jobs_per_slot"] > 1:
+            interval_from, interval_to = firsts[slots - 1], firsts[-1]
+            bounds = "from the last first-wave job's first block to the last job's first block"
+        else:
+            interval_from, interval_to = max(firsts), min(lasts)
+            bounds = "all slots busy, from the last job's first block to the first job's last block"
+        span = interval_to - interval_from
+        blocks = sum(1 for cycles in per_job.values() for cycle in cycles if interval_from < cycle <= interval_to)
+        if span <= 0 or blocks == 0:
+            self.result(label, False, f"no interval in which every slot is busy ({interval_from} to {interval_to})")
+            return
+        rate_t = blocks * check["t_len"] / span * clock_ghz
+        rate_payload = blocks * check["payload_bits"] / span * clock_ghz
+        total = sum(len(cycles) for cycles in per_job.values())
+        run_end = max(lasts)
+        whole = run_end - start
+        whole_t = total * check["t_len"] / whole * clock_ghz
+        whole_payload = total * check["payload_bits"] / whole * clock_ghz
+        print(f"{label}: interval {bounds}, cycles {interval_from} to {interval_to}, {blocks} blocks, "
+              f"{span / blocks * slots:.0f} cycles per block per slot")
+        print(f"{label}: interval {rate_t:.3f} Gb/s of T bits, {rate_payload:.3f} Gb/s of payload bits at "
+              f"{check['clock_mhz']:.0f} MHz")
+        print(f"{label}: whole run, first doorbell to last status write, {total} blocks in {whole} cycles: "
+              f"{whole_t:.3f} Gb/s of T bits, {whole_payload:.3f} Gb/s of payload bits")
+        problems = []
+
+        # Calls per block from the status words the design wrote
+        seen_calls, model_calls = 0, sum(check["calls"].values())
+        for job in check["status"]:
+            dump = self.observed.dumps.get(f"decode{job['tag']:x}", {})
+            for t in range(job["blocks"]):
+                data = [dump.get(job["addr"] + 4 * t + i) for i in range(4)]
+                if None in data:
+                    problems.append(f"status words of job {job['tag']:#x} were not recorded")
+                    break
+                seen_calls += jm.pkg.status_fields(int.from_bytes(bytes(data), "little"))["calls"]
+        if seen_calls != model_calls:
+            problems.append(f"{seen_calls} calls in the status words, model {model_calls}")
+        full = check["calls_full"]
+        print(f"{label}: {seen_calls} calls for {total} blocks, {seen_calls / total:.2f} a block against the "
+              f"model's {model_calls / total:.2f} on the same chains ({seen_calls / total / full:.1%} of {full}); "
+              f"the study gives {check['study_calls']} over {check['study_blocks']:,} blocks, and this "
+              f"sample of {total} blocks is smaller")
+
+        # Each call holds the engine from its first output beat to its last, plus the tail steps
+        tail = check["stream_cycles"] - check["groups"]
+        calls = {}
+        for accept, first, last, core, slot, tag, index, component, beats in self.observed.calls:
+            if (tag, index) in calls:
+                problems.append(f"call {index} of job {tag:#x} was recorded twice")
+            calls[(tag, index)] = (core, slot, first, last + tail, beats)
+        for key, count in check["calls"].items():
+            tag = int(key, 16)
+            missing = [index for index in range(count) if (tag, index) not in calls]
+            if missing:
+                problems.append(f"{len(missing)} of the {count} calls of job {tag:#x} were not recorded")
+        short = sum(1 for call in calls.values() if call[4] != check["groups"])
+        if short:
+            problems.append(f"{short} calls have other than {check['groups']} output beats")
+        if not calls or problems:
+            self.result(label, False, "; ".join(problems) or "no engine call was recorded")
+            return
+        stalled = sum(1 for call in calls.values() if call[3] - tail - call[2] + 1 != check["groups"])
+        cores = sorted({call[0] for call in calls.values()})
+        base = start
+        size = max(call[3] for call in calls.values()) - base + 2
+        busy = {core: np.zeros(size, bool) for core in cores}
+        for core, _, first, end, _ in calls.values():
+            busy[core][first - base:end - base + 1] = True
+        spans = (("interval", interval_from, interval_to), ("whole run", start, run_end))
+        for name, lo, hi in spans:
+            shares = [busy[core][lo - base:hi - base].mean() for core in cores]
+            print(f"{label}: {name}: engine busy {sum(shares) / len(shares):.1%} of the cycles over {len(cores)} "
+                  f"cores ({min(shares):.1%} to {max(shares):.1%} a core)")
+        print(f"{label}: a call holds its engine for {check['groups']} output beats and {tail} tail cycles; "
+              f"{stalled} of {len(calls)} calls had gaps between their beats")
+
+        # Input reads: rate over the interval and in each 2,000-cycle span of it
+        beats = np.zeros(size, np.int64)
+        loads = {}
+        for kind, cycle, _, addr, length, _ in self.observed.of("R"):
+            for job in check["status"]:
+                if job["in_addr"] <= addr < job["in_addr"] + job["in_len"] and start <= cycle < start + size:
+                    beats[cycle - base] += length
+                    loads.setdefault(job["tag"], []).append(cycle)
+        in_flight = sum((1 if kind == "AR" else -1) * (interval_to - max(cycle, interval_from))
+                        for kind, cycle, *_ in self.observed.of("AR") + self.observed.of("R") if cycle < interval_to)
+        bins = [beats[lo - base:lo - base + 2000].sum() / 2000 * 32
+                for lo in range(interval_from, interval_to - 2000 + 1, 2000)]
+        rate = beats[interval_from - base:interval_to - base].sum() / span * 32
+        block_bytes = check["status"][0]["in_len"] / check["status"][0]["blocks"]
+        ceiling = rate / block_bytes * check["t_len"] * clock_ghz
+        print(f"{label}: interval: input read at {rate:.2f} bytes a cycle"
+              + (f" ({min(bins):.2f} to {max(bins):.2f} in each 2,000-cycle span)" if bins else "")
+              + f", {in_flight / span:.1f} read bursts in flight on average; at {block_bytes:.1f} bytes a block "
+              f"that carries {ceiling:.3f} Gb/s of T bits")
+
+        # Gaps between a slot's calls: in a sweep, after a verdict that goes on, or after one that stops
+        after_verdict = {}
+        for key, verdicts in check["verdicts"].items():
+            for index, target, sweep, both, stop in verdicts:
+                after_verdict[(int(key, 16), index)] = (bool(stop), bool(both))
+        gaps = []
+        stops = []
+        for key, count in check["calls"].items():
+            tag = int(key, 16)
+            for index in range(count - 1):
+                core, slot, _, end, _ = calls[(tag, index)]
+                next_core, next_slot, first, _, _ = calls[(tag, index + 1)]
+                if (next_core, next_slot) != (core, slot) or first <= end:
+                    problems.append(f"job {tag:#x} calls {index} and {index + 1} do not follow on one slot")
+                    continue
+                idle = int((~busy[core][end + 1 - base:first - base]).sum())
+                if after_verdict.get((tag, index), (False,))[0]:
+                    stops.append((end + 1, first, tag))
+                gaps.append((after_verdict.get((tag, index)), core, slot, end + 1, first, idle,
+                             interval_from <= end and first <= interval_to))
+        if problems:
+            self.result(label, False, "; ".join(problems))
+            return
+
+        def stats(values):
+            values = sorted(values)
+            return (f"min {values[0]}, mean {sum(values) / len(values):.1f}, median {values[len(values) // 2]}, "
+                    f"max {values[-1]}") if values else "none"
+
+        def mean(values):
+            return sum(values) / len(values) if values else 0.0
+
+        # A stop's gap holds the verdict, then the window change. Its verdict part is taken as
+        # long as the median gap of verdicts that go on with the same reads.
+        verdict_length = {}
+        for both in (False, True):
+            going = sorted(first - begin for kind, _, _, begin, first, _, _ in gaps if kind == (False, both))
+            verdict_length[both] = going[len(going) // 2] if going else None
+
+        RUNNING, NO_CALL, CHANGE, VERDICT = range(4)
+        state = {(core, slot): np.full(size, NO_CALL, np.int8) for core in cores for slot in range(2)}
+        for core, slot, first, end, _ in calls.values():
+            state[(core, slot)][first - base:end - base + 1] = RUNNING
+        for kind, core, slot, begin, first, _, _ in gaps:
+            lane = state[(core, slot)]
+            if kind is None:
+                lane[begin - base:first - base] = RUNNING
+            else:
+                length = verdict_length[kind[1]] if kind[0] else None
+                middle = first if length is None else min(first, begin + length)
+                lane[begin - base:middle - base] = VERDICT
+                lane[middle - base:first - base] = CHANGE
+
+        for name, lo, hi in spans:
+            inside = [gap for gap in gaps if lo <= gap[3] and gap[4] <= hi]
+            normal = [gap for gap in inside if gap[0] is None]
+            normal_idle = mean([gap[5] for gap in normal])
+            print(f"{label}: {name}: {len(normal)} gaps between two calls of one sweep: slot gap "
+                  f"{stats([first - begin for _, _, _, begin, first, _, _ in normal])}, engine idle "
+                  f"{stats([gap[5] for gap in normal])}")
+            for stop in (False, True):
+                for both in (False, True):
+                    found = [gap for gap in inside if gap[0] == (stop, both)]
+                    if not found:
+                        continue
+                    print(f"{label}: {name}: {len(found)} verdicts that {'stop' if stop else 'go on'}, CRC of "
+                          f"{'both blocks' if both else 'the target only'}: slot gap "
+                          f"{stats([first - begin for _, _, _, begin, first, _, _ in found])}, engine idle "
+                          f"{stats([gap[5] for gap in found])}, {mean([gap[5] for gap in found]) - normal_idle:.1f} "
+                          f"more on average than in a gap of one sweep")
+
+            # A long stop whose next call follows an input read of its job soon after waited for a load
+            if verdict_length[True] is not None:
+                waits = []
+                for begin, first, tag in stops:
+                    if lo <= begin and first <= hi and first - begin > 2 * verdict_length[True]:
+                        before = [cycle for cycle in loads.get(tag, []) if cycle <= first]
+                        if before:
+                            waits.append(first - before[-1])
+                if waits:
+                    print(f"{label}: {name}: {len(waits)} stops take more than twice a verdict; the next call's "
+                          f"first beat follows the job's last input read before it by {stats(waits)} cycles")
+
+            # Charge each idle engine cycle to the state of its core's slots, verdicts first
+            charged = {kind: 0 for kind in (VERDICT, CHANGE, NO_CALL, RUNNING)}
+            for core in cores:
+                idle = ~busy[core][lo - base:hi - base]
+                cause = np.maximum(state[(core, 0)][lo - base:hi - base], state[(core, 1)][lo - base:hi - base])
+                for kind in charged:
+                    charged[kind] += int((idle & (cause == kind)).sum())
+            core_cycles = len(cores) * (hi - lo)
+            print(f"{label}: {name}: engine idle {sum(charged.values()) / core_cycles:.1%} of {core_cycles} core "
+                  f"cycles: {charged[VERDICT] / core_cycles:.1%} while a slot takes a verdict, "
+                  f"{charged[CHANGE] / core_cycles:.1%} while a slot changes windows after a stop, "
+                  f"{charged[NO_CALL] / core_cycles:.1%} while a slot is before its job's first call or after its "
+                  f"last, and {charged[RUNNING] / core_cycles:.1%} while both run their sweeps")
+
+            # Price the second CRC pass: it lengthens a slot's verdict by the difference of the
+            # two median gaps, and the engine idles in that time as often as in the rest of the verdict
+            if verdict_length[False] is None or verdict_length[True] is None:
+                continue
+            extra = verdict_length[True] - verdict_length[False]
+            shares = []
+            for kind, core, _, begin, first, _, _ in inside:
+                if kind is not None and kind[1]:
+                    end = min(first, begin + verdict_length[True])
+                    shares.append(float((~busy[core][begin - base:end - base]).mean()))
+            print(f"{label}: {name}: the second CRC pass adds {extra} cycles to a slot's verdict; the engine "
+                  f"idles in {mean(shares):.1%} of the verdict cycles of the {len(shares)} verdicts that read both "
+                  f"blocks, about {extra * sum(shares) / core_cycles:.1%} of the core cycles")
+        self.result(label, True, f"interval {rate_t:.3f} Gb/s of T bits, {seen_calls / total:.2f} calls a block, "
+                    f"reported without a target")
 
 
 def main():

@@ -1679,6 +1679,93 @@ def case_et_off_reverse(case):
     return 400_000
 
 
+class VerdictDecoder(Decoder):
+    """The model's decoder, noting after which call each verdict falls and what it read."""
+
+    def decode(self, systematic, parity, early=False, dump=False):
+        self.verdicts = []
+        return super().decode(systematic, parity, early=early, dump=True)
+
+    def _verdict(self, rows, target, sweep, changed, next_present, next_received):
+        reason = super()._verdict(rows, target, sweep, changed, next_present, next_received)
+        both = bool(self.profile.crc_next and next_present and self._crc_pass(rows, target)[0])
+        self.verdicts.append([len(self.records) - 1, target, sweep, int(both), int(reason[0])])
+        return reason
+
+
+def et_verdicts(profile, length, llr, calls):
+    """Verdicts of one chain in call order: last call of the sweep, target, sweep, whether
+    the CRC of block t+1 was read, and the stop reason."""
+    decoder_input = front_end(profile, length, np.asarray(llr, np.int8))
+    decoder = VerdictDecoder(profile, length)
+    result = decoder.decode(decoder_input.systematic, decoder_input.parity, early=True)
+    assert int(result.calls.sum()) == calls, "the verdict run does not repeat the model's calls"
+    return decoder.verdicts
+
+
+def case_et_throughput(case, jobs_per_slot=2, length=50):
+    """Every slot decodes 50-block chains at the operating point with the chosen profile, on the
+    memory of the throughput cases. The run records every engine call for the busy and verdict
+    figures."""
+    profile = default_profile(**ET_CHOSEN)
+    assert sched_of(profile) == ET_CHOSEN_SCHED and profile.k == 2
+    case.emit("LATENCY c8 c8")
+    case.emit("STALL 1e")
+    case.emit("REORDER 1")
+    case.emit("ENGINE_LOG 1")
+    case.write(jm.REG_CTRL, 1)
+    case.load_profile(0, profile, check=False)
+
+    slots = jm.NUM_SLOTS * case.model.num_cores
+    count = jobs_per_slot * slots
+    per_queue = -(-count // jm.NUM_QUEUES)
+    log2 = max(2, (per_queue - 1).bit_length())
+    jobs = {q: [] for q in range(jm.NUM_QUEUES)}
+    inputs = {}
+    for index in range(count):
+        tag = 0xE7D00000 + index
+        payload = case.payload(profile, length)
+        codeword = encode(profile, payload)
+        llr = Channel(ET_OPERATING_EBN0, codeword.layout.rate).transmit(codeword.bits, f"{case.name}-{tag}")
+        descriptor = case.decode_job(profile, 0, length, tag=tag, early=True, llr=llr, skew=index % 32)
+        stimulus = (f"L {length}, SH_SCHED {ET_CHOSEN_SCHED:#010x}, early termination on, "
+                    f"{ET_OPERATING_EBN0} dB, noise seed {case.name}-{tag}")
+        jobs[index % jm.NUM_QUEUES].append((descriptor, stimulus))
+        inputs[tag] = llr
+    for q in range(jm.NUM_QUEUES):
+        case.setup_queue(q, desc_log2=log2, cpl_log2=log2, irq_count=0, irq=False)
+    case.echo(f"{count} chains of {length} blocks at {ET_OPERATING_EBN0} dB with early termination on "
+              f"{slots} slots, 200-cycle latency, 30 % ready stalls")
+    case.mark("start")
+    for q in range(jm.NUM_QUEUES):
+        case.post(q, [descriptor for descriptor, _ in jobs[q]])
+    case.settle(4_000_000)
+    case.mark("done")
+    posted = [job for q in range(jm.NUM_QUEUES) for job in jobs[q]]
+    entries = record_decodes(case, posted)
+    case.checks.append({"type": "decode_outcome", "jobs": entries})
+
+    # Verdicts of every chain, for the engine's idle time around them
+    verdicts, job_calls = {}, {}
+    for descriptor, _ in posted:
+        key = f"{descriptor.tag:08x}"
+        job_calls[key] = len(case.model.calls[descriptor.tag][0][1])
+        verdicts[key] = et_verdicts(profile, length, inputs[descriptor.tag], job_calls[key])
+    words = [word for entry in entries for word in entry["status"]]
+    model_calls = sum(jm.pkg.status_fields(word)["calls"] for word in words)
+    case.echo(f"model: {model_calls} calls for {len(words)} blocks, {model_calls / len(words):.2f} a block")
+    case.checks.append({
+        "type": "et_throughput", "label": "early-termination throughput", "slots": slots,
+        "jobs_per_slot": jobs_per_slot, "t_len": profile.t_len, "payload_bits": profile.payload_bits,
+        "clock_mhz": 425.0, "groups": profile.t_len // 16, "stream_cycles": -(-profile.geometry.n_par // 8),
+        "calls_full": 2 * profile.w * profile.iv * profile.ih, "study_calls": 12.53, "study_blocks": 96_000,
+        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag, "in_addr": d.in_addr,
+                    "in_len": d.in_len} for d, _ in posted],
+        "calls": job_calls, "verdicts": verdicts,
+    })
+    return 6_000_000
+
+
 CASES = {
     "encode_default": case_encode_default,
     "decode_default": case_decode_default,
@@ -1707,6 +1794,7 @@ CASES = {
     "et_operating_point": case_et_operating_point,
     "et_msc2": case_et_msc2,
     "et_off_reverse": case_et_off_reverse,
+    "et_throughput": case_et_throughput,
 }
 
 

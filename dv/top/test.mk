@@ -159,3 +159,20 @@ test-harq-throughput:
 	echo "top harq_throughput: run took $$(( $$(date +%s) - start )) s"; \
 	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# Early termination at its operating point on every slot. The run records every engine
+# call, and the checker reports the engine's busy share and its idle cycles around verdicts.
+TESTS += top_et_throughput
+top_et_throughput_CMD = $(MAKE) test-et-throughput
+.PHONY: test-et-throughput
+
+test-et-throughput:
+	@echo "top: generating the early-termination throughput case"
+	@$(TOP_GEN) et_throughput
+	@echo "top et_throughput: 32 jobs of 50 blocks on 16 slots at 3.741 dB, chosen profile, 200-cycle latency, 30 % ready stalls"
+	@passed=0; failed=0; start=$$(date +%s); \
+	$(call top_tally,$(call top_sim_case,et_throughput,13,sim),et_throughput,$(TOP_BUILD)/et_throughput/sim.log); \
+	grep -E '^(early-termination throughput|call monitor):' $(TOP_BUILD)/et_throughput/sim.log || true; \
+	echo "top et_throughput: run took $$(( $$(date +%s) - start )) s"; \
+	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
