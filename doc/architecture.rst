@@ -279,8 +279,9 @@ meanwhile. With both slots busy the other slot keeps the engine running at the r
 one slot, whose calls never overlap, and with one slot busy the engine waits. Reading
 both blocks in the same T/16 cycles would halve the second cost, but it needs a second
 read port on the decision store and a second checker, and it is not built. The
-throughput target is measured with early termination off, and the throughput with
-early termination on has not been measured.
+throughput target is measured with early termination off. The throughput with early
+termination on, and the engine's idle cycles in each verdict, are reported by
+``make test-et-throughput``.
 
 Macro budget
 ~~~~~~~~~~~~

@@ -230,7 +230,8 @@ that is not written yet says so.
      - Throughput with early termination on
      - The architecture guide states the cost. The variant that reads both blocks in
        the same cycles is not built.
-     - Not measured. ``make test-throughput`` runs with early termination off.
+     - ``make test-et-throughput`` measures the rate with early termination on and
+       the engine's idle cycles in each verdict.
    * - R25
      - The first-sweep-reverse bit also changed jobs with early termination off, whose
        accuracy was measured with forward first sweeps only.

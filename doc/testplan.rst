@@ -209,6 +209,51 @@ sweep count of each block status word, and payload packing.
   ``votes_no_change``.
 - Cover points: ``block_status_cg``.
 
+Throughput
+~~~~~~~~~~
+
+The throughput cases keep every slot of the eight cores busy against the memory
+model with 200-cycle latency and 30 % random ready stalls. Each reports its rate
+in T bits and in payload bits at 425 MHz over an interval in which every slot
+is busy, and over the whole run from the first doorbell to the last block
+status write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - Test
+     - Stimulus
+     - Reported
+   * - ``top_throughput`` (``make test-throughput``)
+     - one chain of 12 blocks on each slot, early termination off
+     - Steady-state rate, judged against 2.0 Gb/s of T bits.
+   * - ``top_turnover`` (``make test-turnover``)
+     - 48 chains of 50 blocks, three on each slot, early termination off
+     - Rate over the turnover interval, judged against 2.0 Gb/s of T bits,
+       and where a slot's cycles go around a job change.
+   * - ``top_harq_throughput`` (``make test-harq-throughput``)
+     - 32 chains of 24 blocks with HARQ combining and storing
+     - Rate over the turnover interval, without a target.
+   * - ``top_et_throughput`` (``make test-et-throughput``)
+     - 32 chains of 50 blocks, two on each slot, at 3.741 dB with the chosen
+       early-termination profile
+     - Rate without a target, calls per block, the engine's busy share, its
+       idle cycles in each verdict and where the rest of its idle cycles fall,
+       and the input read rate. Every call, every block's status word and
+       payload and every completion record are compared with the model.
+
+In ``top_et_throughput`` the per-call monitor records the first and last output
+beat of every call. A call holds its engine from its first beat to its last
+plus the tail cycles, ceil(N/8) − T/16 (two for the default profile). The model
+gives the call after which each verdict falls and whether it read the CRC of
+block t+1. The gaps between two calls of a slot are sorted into gaps within a
+sweep, verdicts that go on and verdicts that stop. A stop's gap also holds the
+window change, so only its first cycles, as many as the median gap of the
+verdicts that go on with the same reads, count as the verdict. Each idle engine
+cycle is charged to the state of its core's two slots, a verdict first, then a
+window change, then a slot with no call to run.
+
 Common blocks
 ~~~~~~~~~~~~~
 
