@@ -59,7 +59,6 @@ module hnl_fe_context
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SPAN_W-1:0] span_r;
   logic extended;
-  logic stepped;
 
   // Pick a core round robin, then take its context in the next cycle through a registered select
   for (genvar core = 0; core < NUM_CORES_P; core++) begin : g_request
@@ -98,8 +97,7 @@ module hnl_fe_context
   end
 
   // Repeat each keep mask with its period, doubling the filled span every cycle
-  assign extended = (span_r >= SPAN_W'(KEEP_EXT_W));
-  assign stepped  = (SPAN_W'(slot_r.phase_step) < SPAN_W'(slot_r.period));
+  assign extended = (span_r >= SPAN_W'(PUNCT_PERIOD_MAX));
 
   always_comb begin
     state_nxt = state_r;
@@ -113,7 +111,7 @@ module hnl_fe_context
         state_nxt = CTX_EXTEND;
       end
       CTX_EXTEND: begin
-        if (extended && stepped) begin
+        if (extended) begin
           state_nxt = CTX_WRITE;
         end
       end
@@ -143,35 +141,28 @@ module hnl_fe_context
       slot_r.harq_store <= selected.job.flag_harq_store;
       slot_r.t_len <= selected.profile.fields.t_len;
       slot_r.n_par <= selected.profile.derived.n_par;
-      slot_r.kept <= selected.profile.derived.kept;
+      slot_r.kept_sum <= KEPT_SUM_W'(selected.profile.derived.kept[0])
+          + KEPT_SUM_W'(selected.profile.derived.kept[1]);
       slot_r.period <= period;
-      slot_r.phase_step <= PHASE_W'(LANES);
       span_r <= SPAN_W'(period);
       for (int comp = 0; comp < 2; comp++) begin
-        for (int step = 0; step < KEEP_EXT_W; step++) begin
-          slot_r.keep[comp][step] <= (step < PUNCT_PERIOD_MAX) && (step < int'(period))
-              && selected.profile.fields.punct_mask[comp][step%PUNCT_PERIOD_MAX];
+        for (int step = 0; step < PUNCT_PERIOD_MAX; step++) begin
+          slot_r.keep[comp][step] <= (step < int'(period))
+              && selected.profile.fields.punct_mask[comp][step];
         end
       end
-    end else if (state_r == CTX_EXTEND) begin
-      if (!extended) begin
-        for (int comp = 0; comp < 2; comp++) begin
-          slot_r.keep[comp] <= slot_r.keep[comp] | (slot_r.keep[comp] << span_r);
-        end
-        span_r <= span_r << 1;
+    end else if ((state_r == CTX_EXTEND) && !extended) begin
+      for (int comp = 0; comp < 2; comp++) begin
+        slot_r.keep[comp] <= slot_r.keep[comp] | (slot_r.keep[comp] << span_r);
       end
-      if (!stepped) begin
-        slot_r.phase_step <= PHASE_W'(SPAN_W'(slot_r.phase_step) - SPAN_W'(slot_r.period));
-      end
+      span_r <= span_r << 1;
     end
   end
 
-  // Store the context of the slot. The setup pipeline can stall between the
-  // read and the use of a context, so the wrapper holds the word read.
+  // Store the slot contexts
   hnl_ram_1r1w #(
       .DEPTH(SLOTS),
-      .WIDTH(SLOT_W),
-      .HOLD_READ(1'b1)
+      .WIDTH(SLOT_W)
   ) u_contexts (
       .i_clk(i_clk),
       .i_rd_en(i_rst_n && i_rd_en),
@@ -186,9 +177,10 @@ module hnl_fe_context
   assign o_busy = (state_r != CTX_IDLE);
 
   // Assertions
-  a_read_not_during_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> (state_r != CTX_WRITE))
-  else $error("%m: context read while a context is written");
+  a_read_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rd_en && (state_r == CTX_WRITE)) |-> (i_rd_slot != slot_id_r))
+  else $error("%m: context of slot %0d read while it is written", i_rd_slot);
 
   a_valid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> i_ctx_valid[pick_r])

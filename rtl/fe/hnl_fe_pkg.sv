@@ -8,12 +8,16 @@ package hnl_fe_pkg;
   localparam int HARQ_MAX = 127;
   localparam int PHASE_W = 5;
   localparam int KEEP_EXT_W = 48;
+  localparam int KEPT_SUM_W = STEP_W + 1;
+  localparam int PERIODS = 1 << PUNCT_PERIOD_W;
+  localparam int REPEAT_SHIFT_W = 5;
   localparam int LANE_COUNT_W = 5;
   localparam int FE_LOAD_DEPTH = 8;
   localparam int FE_DONE_DEPTH = 4;
   localparam int FE_ERROR_DEPTH = 16;
 
-  // What the front end keeps of a slot's job and profile
+  // What the front end keeps of a slot's job and profile. The keep masks are
+  // repeated over 32 positions only, which keeps the 16 slots within 4,096 bits.
   typedef struct packed {
     logic [JOB_ID_W-1:0] job_id;
     logic [AXI_ADDR_W-1:0] in_addr;
@@ -24,11 +28,40 @@ package hnl_fe_pkg;
     logic harq_store;
     logic [T_W-1:0] t_len;
     logic [STEP_W-1:0] n_par;
-    logic [1:0][STEP_W-1:0] kept;
+    logic [KEPT_SUM_W-1:0] kept_sum;
     logic [PUNCT_PERIOD_W-1:0] period;
-    logic [PHASE_W-1:0] phase_step;
-    logic [1:0][KEEP_EXT_W-1:0] keep;
+    logic [1:0][PUNCT_PERIOD_MAX-1:0] keep;
   } hnl_fe_slot_t;
+
+  typedef logic [PERIODS-1:0][PHASE_W-1:0] hnl_fe_phase_table_t;
+  typedef logic [PERIODS-1:0][REPEAT_SHIFT_W-1:0] hnl_fe_shift_table_t;
+
+  // Phase advance of one group of sixteen lanes, for each puncture period
+  function automatic hnl_fe_phase_table_t phase_step_table();
+    hnl_fe_phase_table_t steps;
+    for (int period = 0; period < PERIODS; period++) begin
+      steps[period] = (period == 0 || period > PUNCT_PERIOD_MAX) ? PHASE_W'(0) : PHASE_W'(LANES % period);
+    end
+    return steps;
+  endfunction
+
+  // Position 32+j of a repeated mask equals position 32+j-q, where q is the
+  // least multiple of the period that is at least 16. The table gives 32-q.
+  function automatic hnl_fe_shift_table_t repeat_shift_table();
+    hnl_fe_shift_table_t shifts;
+    int multiple;
+    for (int period = 0; period < PERIODS; period++) begin
+      multiple = PUNCT_PERIOD_MAX;
+      if (period > 0 && period <= PUNCT_PERIOD_MAX) begin
+        multiple = period * ((LANES + period - 1) / period);
+      end
+      shifts[period] = REPEAT_SHIFT_W'(PUNCT_PERIOD_MAX - multiple);
+    end
+    return shifts;
+  endfunction
+
+  localparam hnl_fe_phase_table_t PHASE_STEPS = phase_step_table();
+  localparam hnl_fe_shift_table_t REPEAT_SHIFTS = repeat_shift_table();
 
   // One load, from address setup to the datapath
   typedef struct packed {

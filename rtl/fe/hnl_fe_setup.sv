@@ -40,7 +40,7 @@ module hnl_fe_setup
 );
 
   localparam int TRANS_W = CHAIN_W + 1;
-  localparam int KEPT_W = STEP_W + 1;
+  localparam int KEPT_W = KEPT_SUM_W;
   localparam int SPLIT = 9;
   localparam int TRANS_HIGH_W = TRANS_W - SPLIT;
   localparam int BYTE_OFFSET_W = 30;
@@ -64,6 +64,14 @@ module hnl_fe_setup
     logic [BYTE_OFFSET_W:0] harq_in_low;
     logic [BYTE_OFFSET_W:0] harq_out_low;
   } addr_low_t;
+
+  // Extend a keep mask from 32 to 48 positions
+  function automatic logic [KEEP_EXT_W-1:0] extend_keep(logic [PUNCT_PERIOD_MAX-1:0] keep,
+                                                        logic [PUNCT_PERIOD_W-1:0] period);
+    logic [KEEP_EXT_W-PUNCT_PERIOD_MAX-1:0] extension;
+    extension = (KEEP_EXT_W - PUNCT_PERIOD_MAX)'(keep >> REPEAT_SHIFTS[period]);
+    return {extension, keep};
+  endfunction
 
   // Arbitration and pipeline control
   logic [NUM_CORES_P-1:0] request;
@@ -129,8 +137,10 @@ module hnl_fe_setup
   assign advance = !(in_pending_nxt || harq_rd_pending_nxt || harq_wr_pending_nxt || rec_pending_nxt);
   assign accept = i_enable && !i_ctx_busy && arb_valid && advance;
 
-  assign o_ctx_rd_en = accept;
-  assign o_ctx_rd_slot = i_load[arb_index].slot_id;
+  // Read the context of a load as it is taken, and again in every cycle that
+  // stage 0 holds, because the memory shows a word only in the cycle after its read
+  assign o_ctx_rd_en = accept || (valid_r[0] && !advance);
+  assign o_ctx_rd_slot = accept ? i_load[arb_index].slot_id : req_r[0].slot_id;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -150,7 +160,7 @@ module hnl_fe_setup
       ctx_r[1] <= i_ctx_rd_data;
       chain_part_r <= (req_r[0].transmission < TRANS_W'(i_ctx_rd_data.chain_len))
           ? req_r[0].transmission : TRANS_W'(i_ctx_rd_data.chain_len);
-      kept_sum_r[1] <= KEPT_W'(i_ctx_rd_data.kept[0]) + KEPT_W'(i_ctx_rd_data.kept[1]);
+      kept_sum_r[1] <= i_ctx_rd_data.kept_sum;
       parity_sum_r[1] <= KEPT_W'(i_ctx_rd_data.n_par) << 1;
       for (int stage = 2; stage < STAGES - 1; stage++) begin
         req_r[stage] <= req_r[stage-1];
@@ -263,8 +273,10 @@ module hnl_fe_setup
       rec_r.t_len <= ctx_r[5].t_len;
       rec_r.n_par <= ctx_r[5].n_par;
       rec_r.period <= ctx_r[5].period;
-      rec_r.phase_step <= ctx_r[5].phase_step;
-      rec_r.keep <= ctx_r[5].keep;
+      rec_r.phase_step <= PHASE_STEPS[ctx_r[5].period];
+      for (int comp = 0; comp < 2; comp++) begin
+        rec_r.keep[comp] <= extend_keep(ctx_r[5].keep[comp], ctx_r[5].period);
+      end
     end
   end
 
@@ -279,6 +291,14 @@ module hnl_fe_setup
   assign o_rec = rec_r;
 
   // Assertions
+  a_context_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |-> ($past(
+      o_ctx_rd_en
+  ) && ($past(
+      o_ctx_rd_slot
+  ) == req_r[0].slot_id)))
+  else $error("%m: stage 0 holds slot %0d without its context read", req_r[0].slot_id);
+
   a_load_from_own_core :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept |-> ((int'(i_load[arb_index].slot_id) >> 1) == int'(arb_index)))
