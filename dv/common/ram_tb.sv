@@ -105,16 +105,15 @@ module ram_tb;
       .o_errors    (errors[5])
   );
 
-  // One 128x64 macro in the macro view, holding its read data
+  // Four columns of 64x64 macros in the macro view, as a DMA write beat FIFO
   ram_1r1w_check #(
-      .NAME          ("ram_1r1w 128x56 held"),
-      .DEPTH         (128),
-      .WIDTH         (56),
-      .HOLD_READ     (1'b1),
+      .NAME          ("ram_1r1w 64x256"),
+      .DEPTH         (64),
+      .WIDTH         (256),
       .EXPECT_MACROS (1'b1),
       .EXPECT_ROWS   (1),
-      .EXPECT_COLUMNS(1)
-  ) u_held_1r1w (
+      .EXPECT_COLUMNS(4)
+  ) u_beat_1r1w (
       .i_clk       (clk),
       .i_four_state(four_state),
       .o_done      (done[6]),
