@@ -23,17 +23,18 @@ package hnl_dma_pkg;
 
   // Read data buffers in beats, each at least one burst of its client. Clients
   // with short transfers take eight-beat bursts so their buffers stay in registers.
+  // The others are as deep as the register files that hold them.
   localparam int SHORT_BURST = 8;
   localparam int RD_BUFFER_DESC = SHORT_BURST;
   localparam int RD_BUFFER_FE_INPUT = 128;
   localparam int RD_BUFFER_FE_HARQ = 128;
-  localparam int RD_BUFFER_ENC_INPUT = 32;
+  localparam int RD_BUFFER_ENC_INPUT = 64;
   localparam int RD_META_DEPTH = 8;
 
   // Write data buffers in beats
   localparam int WR_BUFFER_CPL = SHORT_BURST;
-  localparam int WR_BUFFER_FE_HARQ = 32;
-  localparam int WR_BUFFER_ENC_OUTPUT = 32;
+  localparam int WR_BUFFER_FE_HARQ = 64;
+  localparam int WR_BUFFER_ENC_OUTPUT = 64;
   localparam int WR_BUFFER_BLOCK = SHORT_BURST;
   localparam int WR_META_DEPTH = 4;
   localparam int WR_RESP_DEPTH = 16;
@@ -101,6 +102,17 @@ package hnl_dma_pkg;
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
   } hnl_wr_beat_t;
+
+  // A realigned write beat strobes one run of bytes, so its buffer keeps the
+  // run's ends in place of the strobes. The ends sit above the data, where the
+  // buffer keeps them in registers beside the data macros.
+  typedef struct packed {
+    logic [BEAT_BYTE_W-1:0] strb_end;
+    logic [LANE_IDX_W-1:0]  strb_start;
+    logic [AXI_DATA_W-1:0]  data;
+  } hnl_wr_buffered_t;
+
+  localparam int STRB_RUN_W = BEAT_BYTE_W + LANE_IDX_W;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]   id;

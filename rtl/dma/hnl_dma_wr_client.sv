@@ -60,7 +60,7 @@ module hnl_dma_wr_client
   localparam int META_W = $bits(hnl_realign_meta_t);
   localparam int SPLIT_W = $bits(hnl_wr_split_t);
   localparam int PENDING_W = $bits(hnl_wr_pending_t);
-  localparam int BEAT_W = $bits(hnl_wr_beat_t);
+  localparam int BUFFERED_W = $bits(hnl_wr_buffered_t);
   localparam int OOB_W = $clog2(WR_META_DEPTH + 1);
 
   // Request waiting for its bounds check
@@ -92,7 +92,8 @@ module hnl_dma_wr_client
   logic [BEAT_BYTE_W-1:0] out_tail;
   logic unused_out_error;
   logic realign_idle;
-  hnl_wr_beat_t out_beat;
+  hnl_wr_buffered_t out_beat;
+  hnl_wr_buffered_t beat_head;
   logic beat_push;
   logic beat_full;
   logic beat_empty;
@@ -240,21 +241,18 @@ module hnl_dma_wr_client
       .o_idle(realign_idle)
   );
 
-  // Strobe only the request's bytes
-  always_comb begin
-    out_beat.data = out_data;
-    for (int lane = 0; lane < BEAT_BYTES; lane++) begin
-      out_beat.strb[lane] = (!out_first || (lane >= int'(out_head)))
-          && (!out_last || (lane < int'(out_tail)));
-    end
-  end
+  // Mark the run of the request's bytes
+  assign out_beat.data = out_data;
+  assign out_beat.strb_start = out_first ? out_head : '0;
+  assign out_beat.strb_end = out_last ? out_tail : BEAT_BYTE_W'(BEAT_BYTES);
 
   assign out_ready = !beat_full;
   assign beat_push = out_valid && out_ready;
 
   hnl_dma_ram_fifo #(
-      .DEPTH(BUFFER_BEATS),
-      .WIDTH(BEAT_W)
+      .DEPTH (BUFFER_BEATS),
+      .WIDTH (BUFFERED_W),
+      .SIDE_W(STRB_RUN_W)
   ) u_beat_fifo (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -263,9 +261,17 @@ module hnl_dma_wr_client
       .o_full(beat_full),
       .i_pop(i_w_pop),
       .o_valid(o_w_valid),
-      .o_data(o_w_beat),
+      .o_data(beat_head),
       .o_empty(beat_empty)
   );
+
+  // Strobe the bytes of the head beat's run
+  always_comb begin
+    o_w_beat.data = beat_head.data;
+    for (int lane = 0; lane < BEAT_BYTES; lane++) begin
+      o_w_beat.strb[lane] = (lane >= int'(beat_head.strb_start)) && (lane < int'(beat_head.strb_end));
+    end
+  end
 
   // Count refused requests whose data has been consumed
   always_ff @(posedge i_clk) begin
