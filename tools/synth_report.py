@@ -23,6 +23,15 @@ INSTANCE_PATTERN = re.compile(r"^(?P<kind>flop|macro) (?P<cell>\S+) (?P<name>\S+
 
 PATHS_SHOWN = 5
 
+CORE_BUDGET_LABEL = "macro-budget"
+CORE_BUDGET_HEADER = ["Memory", "Instance", "Macro", "Count", "Reason"]
+OUTSIDE_BUDGET_LABEL = "macro-budget-outside"
+OUTSIDE_BUDGET_HEADER = ["Memory", "Instance", "Shape", "Macro", "Count", "Reason"]
+SEGMENT = r"[A-Za-z_*][\w*]*(\[(\*|\d+)\])*"
+INSTANCE_PATH_PATTERN = re.compile(rf"^{SEGMENT}(\.{SEGMENT})*$")
+MACRO_CELL_PATTERN = re.compile(r"^fake\w+$")
+REGISTERS = "registers"
+
 
 class ReportError(Exception):
     pass
@@ -88,7 +97,7 @@ def parse_estimate(path):
 
 
 def parse_instances(path):
-    flops = 0
+    flops = []
     macros = []
     for number, line in enumerate(read_lines(path), start=1):
         match = INSTANCE_PATTERN.match(line)
@@ -97,41 +106,109 @@ def parse_instances(path):
         if match["kind"] == "macro":
             macros.append((match["cell"], match["name"]))
         elif not match["cell"].startswith("fake"):
-            flops += 1
+            flops.append(match["name"])
     return flops, macros
 
 
-def parse_budget(path):
-    """Rows of the list table that follows the macro budget label."""
+def read_list_table(path, label, header):
+    """Cells of the list table that follows a label. Every line of the table
+    must be an option, a row, a cell or a cell's continuation."""
     lines = read_lines(path)
-    try:
-        start = lines.index(".. _macro-budget:")
-    except ValueError:
-        raise ReportError(f"{path}: no macro budget label") from None
+    starts = [index for index, line in enumerate(lines) if line.strip() == f".. _{label}:"]
+    if len(starts) != 1:
+        raise ReportError(f"{path}: {len(starts)} labels {label}, expected one")
+    index = starts[0] + 1
+    while index < len(lines) and not lines[index].strip():
+        index += 1
+    if index == len(lines) or not lines[index].startswith(".. list-table::"):
+        raise ReportError(f"{path}: no list table follows the label {label}")
     rows = []
-    for line in lines[start + 1:]:
-        if line.startswith("   * - "):
-            rows.append([line[7:].strip()])
-        elif line.startswith("     -") and rows:
+    for number in range(index + 1, len(lines)):
+        line = lines[number]
+        if not line.strip():
+            continue
+        if not line.startswith(" "):
+            break
+        if re.match(r"^   :[a-z-]+:", line) and not rows:
+            continue
+        if line.startswith("   * - ") or line.rstrip() == "   * -":
+            rows.append([line[6:].strip()])
+        elif (line.startswith("     - ") or line.rstrip() == "     -") and rows:
             rows[-1].append(line[6:].strip())
         elif line.startswith("       ") and rows:
             rows[-1][-1] = f"{rows[-1][-1]} {line.strip()}".strip()
-        elif line.strip() and not line.startswith(" ") and rows:
-            break
-    if len(rows) < 3 or rows[0][:4] != ["Memory", "Instance", "Macro", "Count"]:
-        raise ReportError(f"{path}: the macro budget table has no Memory, Instance, Macro, Count header")
+        else:
+            raise ReportError(f"{path}:{number + 1}: unparsed line in the table {label}: {line!r}")
+    if not rows or rows[0] != header:
+        raise ReportError(f"{path}: the table {label} has no {', '.join(header)} header")
+    for row in rows[1:]:
+        if len(row) != len(header):
+            raise ReportError(f"{path}: row {row!r} of the table {label} has {len(row)} cells, "
+                              f"expected {len(header)}")
+    return rows[1:]
+
+
+def instance_pattern(path, label, instance):
+    """An instance or register path, where [*] stands for any index and * for
+    any part of a name. It matches the path and everything below it."""
+    if not INSTANCE_PATH_PATTERN.match(instance):
+        raise ReportError(f"{path}: unparsed instance {instance!r} in the table {label}")
+    pattern = re.escape(instance).replace(r"\[\*\]", r"\[\d+\]").replace(r"\*", r"\w*")
+    return re.compile(rf"^{pattern}(\.|\[|\$|$)")
+
+
+def check_total(path, label, total, counts):
+    if total is None or total != sum(counts):
+        raise ReportError(f"{path}: the total of the table {label} is missing or is not the sum of its rows")
+
+
+def parse_budget(path):
+    """Memories of one core: name, instance pattern, macro cell and count."""
     memories = []
     total = None
-    for row in rows[1:]:
-        if len(row) < 4 or not row[3].isdigit():
+    for row in read_list_table(path, CORE_BUDGET_LABEL, CORE_BUDGET_HEADER):
+        if not row[3].isdigit():
             raise ReportError(f"{path}: unparsed macro budget row {row!r}")
         if row[0] == "Total":
             total = int(row[3])
             continue
-        pattern = re.escape(row[1]).replace(r"\[\*\]", r"\[\d+\]")
-        memories.append((row[0], re.compile(rf"^{pattern}(\.|$)"), row[2], int(row[3])))
-    if total is None or total != sum(memory[3] for memory in memories):
-        raise ReportError(f"{path}: the macro budget total is missing or is not the sum of its rows")
+        memories.append((row[0], instance_pattern(path, CORE_BUDGET_LABEL, row[1]), row[2], int(row[3])))
+    check_total(path, CORE_BUDGET_LABEL, total, [memory[3] for memory in memories])
+    return memories, total
+
+
+def parse_outside_budget(path):
+    """Memories outside the cores, named from the full-size top. A memory in
+    registers has the macro "registers" and a count of 0."""
+    memories = []
+    total = None
+    for row in read_list_table(path, OUTSIDE_BUDGET_LABEL, OUTSIDE_BUDGET_HEADER):
+        name, instance, shape, cell, count = row[:5]
+        if not count.isdigit():
+            raise ReportError(f"{path}: unparsed count in the outside budget row {row!r}")
+        if name == "Total":
+            if instance or shape or cell:
+                raise ReportError(f"{path}: unparsed outside budget total {row!r}")
+            total = int(count)
+            continue
+        if not name or not shape:
+            raise ReportError(f"{path}: outside budget row {row!r} lacks its memory or shape")
+        if cell == REGISTERS:
+            if int(count) != 0:
+                raise ReportError(f"{path}: outside budget row {row!r} has registers and macros")
+        elif not MACRO_CELL_PATTERN.match(cell) or int(count) == 0:
+            raise ReportError(f"{path}: unparsed macro in the outside budget row {row!r}")
+        memories.append({
+            "name": name,
+            "instance": instance,
+            "pattern": instance_pattern(path, OUTSIDE_BUDGET_LABEL, instance),
+            "cell": cell,
+            "count": int(count),
+        })
+    names = [memory["name"] for memory in memories]
+    if len(set(names)) != len(names):
+        raise ReportError(f"{path}: the outside budget names a memory twice")
+    check_total(path, OUTSIDE_BUDGET_LABEL, total, [memory["count"] for memory in memories])
     return memories, total
 
 
@@ -171,6 +248,62 @@ def check_budget(core, macros, memories):
     return counts, failures
 
 
+def parse_pairs(pairs, option):
+    mapping = {}
+    for pair in pairs:
+        top, _, path = pair.partition("=")
+        if not top or not path:
+            raise ReportError(f"unparsed {option} {pair!r}, expected TOP=PATH")
+        mapping[top] = path
+    return mapping
+
+
+def full_top_names(top, names, unit_paths, wrappers):
+    """Names as seen from the full-size top, and the instance that the build
+    holds, or None for the whole top. Builds of other units are not checked."""
+    if top in unit_paths:
+        path = unit_paths[top]
+        return [f"{path}.{name}" for name in names], path
+    if top in wrappers:
+        prefix = f"{wrappers[top]}."
+        return [name[len(prefix):] if name.startswith(prefix) else name for name in names], None
+    return list(names), None
+
+
+def under(memory, scope):
+    return scope is None or memory["instance"] == scope or memory["instance"].startswith(f"{scope}.")
+
+
+def check_outside(macros, flops, memories):
+    """Each macro must match exactly one memory, a memory in registers must
+    hold flops and no macro, and every count must match its budget."""
+    counts = collections.Counter()
+    flop_counts = collections.Counter()
+    failures = []
+    for cell, name in macros:
+        owners = [memory for memory in memories if memory["pattern"].match(name)]
+        if len(owners) != 1:
+            failures.append(f"macro {name} ({cell}) belongs to {len(owners)} memories of the outside "
+                            f"budget, expected one")
+            continue
+        counts[owners[0]["name"]] += 1
+        if cell != owners[0]["cell"]:
+            failures.append(f"{owners[0]['name']}: macro {name} is {cell}, the budget gives "
+                            f"{owners[0]['cell']}")
+    registers = [memory for memory in memories if memory["cell"] == REGISTERS]
+    for name in flops:
+        for memory in registers:
+            if memory["pattern"].match(name):
+                flop_counts[memory["name"]] += 1
+    for memory in memories:
+        if counts[memory["name"]] != memory["count"]:
+            failures.append(f"{memory['name']} has {counts[memory['name']]} macros, the budget gives "
+                            f"{memory['count']}")
+        if memory["cell"] == REGISTERS and flop_counts[memory["name"]] == 0:
+            failures.append(f"{memory['name']}: no flop under {memory['instance']}")
+    return counts, flop_counts, failures
+
+
 def summarize(args):
     output = Path(args.output_dir)
     failures = []
@@ -187,11 +320,17 @@ def summarize(args):
         "",
         f"cells                      {cells}",
         f"area (um2)                 {area:.1f}",
-        f"flops                      {flops}",
+        f"flops                      {len(flops)}",
         f"macros                     {len(macros)}",
     ]
     for cell, count in sorted(collections.Counter(cell for cell, _ in macros).items()):
         lines.append(f"  {cell:<24} {count}")
+
+    unit_paths = parse_pairs(args.unit_path, "--unit-path")
+    wrappers = parse_pairs(args.top_wrapper, "--top-wrapper")
+    macro_names, scope = full_top_names(args.top, [name for _, name in macros], unit_paths, wrappers)
+    macros = list(zip([cell for cell, _ in macros], macro_names))
+    flops, _ = full_top_names(args.top, flops, unit_paths, wrappers)
 
     if args.core_top and args.core_prefix and args.macro_budget:
         memories, total = parse_budget(Path(args.macro_budget))
@@ -211,6 +350,30 @@ def summarize(args):
                 lines.append(f"  outside the cores: {len(outside)}")
             for _, core_failures in results.values():
                 failures += core_failures
+
+    # Memories outside the cores: the whole top, or the part that a unit build holds
+    if args.outside_budget and (args.top in unit_paths or args.top in wrappers or args.top == args.cores_top):
+        memories, _ = parse_outside_budget(Path(args.outside_budget))
+        memories = [memory for memory in memories if under(memory, scope)]
+        if scope is None:
+            if not args.core_prefix:
+                raise ReportError("the whole top is checked against the outside budget without a core prefix")
+            _, outside = core_macros(args.top, macros, args.core_top, args.core_prefix)
+        else:
+            outside = macros
+        counts, flop_counts, outside_failures = check_outside(outside, flops, memories)
+        failures += outside_failures
+        lines.append(f"memories outside the cores against the budget of {args.outside_budget}")
+        lines.append(f"  {'memory':<36} {'budget':>9} {'found':>12}")
+        for memory in memories:
+            if memory["cell"] == REGISTERS:
+                found = f"{flop_counts[memory['name']]} flops"
+                lines.append(f"  {memory['name']:<36} {REGISTERS:>9} {found:>12}")
+            else:
+                lines.append(f"  {memory['name']:<36} {memory['count']:>9} {counts[memory['name']]:>12}"
+                             f"   {memory['cell']}")
+        budget = sum(memory["count"] for memory in memories)
+        lines.append(f"  {'total':<36} {budget:>9} {len(outside):>12}")
 
     lines += [
         f"setup slack, estimate (ps) {slack}",
@@ -236,6 +399,12 @@ def main():
     parser.add_argument("--cores-top", default="", help="top that must hold core instances")
     parser.add_argument("--macro-budget", default="",
                         help="document whose macro budget table each core must match")
+    parser.add_argument("--outside-budget", default="",
+                        help="document whose table of memories outside the cores each build must match")
+    parser.add_argument("--unit-path", action="append", default=[],
+                        help="TOP=PATH: the build TOP is the unit at PATH in the full-size top")
+    parser.add_argument("--top-wrapper", action="append", default=[],
+                        help="TOP=PATH: the build TOP holds the full-size top at PATH")
     args = parser.parse_args()
 
     try:
