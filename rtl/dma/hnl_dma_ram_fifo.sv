@@ -26,6 +26,8 @@ module hnl_dma_ram_fifo #(
   logic [COUNT_W-1:0] stored_r;
   logic read_valid_r;
   logic [1:0] out_count_r;
+  logic out_head_r;
+  logic out_tail_r;
   logic [OUT_DEPTH-1:0][WIDTH-1:0] out_data_r;
   logic [WIDTH-1:0] read_data;
   logic [1:0] out_after_pop;
@@ -86,6 +88,8 @@ module hnl_dma_ram_fifo #(
       stored_r <= '0;
       read_valid_r <= 1'b0;
       out_count_r <= '0;
+      out_head_r <= 1'b0;
+      out_tail_r <= 1'b0;
     end else begin
       if (i_push) begin
         wr_ptr_r <= next_ptr(wr_ptr_r);
@@ -96,22 +100,26 @@ module hnl_dma_ram_fifo #(
       stored_r <= stored_r + COUNT_W'(i_push) - COUNT_W'(read_issue);
       read_valid_r <= read_issue;
       out_count_r <= out_after_pop + 2'(read_valid_r);
+      if (i_pop) begin
+        out_head_r <= !out_head_r;
+      end
+      if (read_valid_r) begin
+        out_tail_r <= !out_tail_r;
+      end
     end
   end
 
-  // Keep the output queue in order, head at index 0
+  // Keep the output queue as a ring of two words. A pop only moves the head,
+  // so the consumer's ready does not fan out to every bit of the queue.
   always_ff @(posedge i_clk) begin
-    if (i_pop) begin
-      out_data_r[0] <= out_data_r[1];
-    end
     if (read_valid_r) begin
-      out_data_r[out_after_pop[0]] <= read_data;
+      out_data_r[out_tail_r] <= read_data;
     end
   end
 
   assign o_full  = (stored_r == COUNT_W'(DEPTH));
   assign o_valid = (out_count_r != '0);
-  assign o_data  = out_data_r[0];
+  assign o_data  = out_data_r[out_head_r];
   assign o_empty = (stored_r == '0) && !read_valid_r && (out_count_r == '0);
 
   // Assertions
@@ -127,5 +135,10 @@ module hnl_dma_ram_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(out_count_r) + int'(read_valid_r) <= OUT_DEPTH)
   else $error("%m: output queue overflow");
+
+  a_output_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (out_head_r == out_tail_r) == ((out_count_r == '0) || (out_count_r == 2'(OUT_DEPTH))))
+  else $error("%m: output queue pointers disagree with its count %0d", out_count_r);
 
 endmodule
