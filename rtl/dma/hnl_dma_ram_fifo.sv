@@ -31,7 +31,10 @@ module hnl_dma_ram_fifo #(
   logic [OUT_DEPTH-1:0][WIDTH-1:0] out_data_r;
   logic [WIDTH-1:0] read_data;
   logic [1:0] out_after_pop;
+  logic queue_room;
   logic read_issue;
+  logic [COUNT_W-1:0] stored_kept;
+  logic [COUNT_W-1:0] stored_taken;
   logic ram_rd_en;
   logic ram_wr_en;
 
@@ -41,8 +44,14 @@ module hnl_dma_ram_fifo #(
 
   // Read ahead while the output queue has room for the word. The RAM does
   // not hold its read data, so every word read is taken in the next cycle.
+  // The queue never holds more words than it has room for, so a pop always
+  // makes room. The pop, which comes late from the consumer, then only enters
+  // the last gate of the issue and selects between precomputed counts.
   assign out_after_pop = out_count_r - 2'(i_pop);
-  assign read_issue = (stored_r != '0) && ((out_after_pop + 2'(read_valid_r)) < 2'(OUT_DEPTH));
+  assign queue_room = (out_count_r + 2'(read_valid_r)) < 2'(OUT_DEPTH);
+  assign read_issue = (stored_r != '0) && (i_pop || queue_room);
+  assign stored_kept = stored_r + COUNT_W'(i_push);
+  assign stored_taken = stored_kept - 1'b1;
 
   // Keep the RAM idle in reset, when the pointers are not yet known
   assign ram_rd_en = i_rst_n && read_issue;
@@ -97,7 +106,7 @@ module hnl_dma_ram_fifo #(
       if (read_issue) begin
         rd_ptr_r <= next_ptr(rd_ptr_r);
       end
-      stored_r <= stored_r + COUNT_W'(i_push) - COUNT_W'(read_issue);
+      stored_r <= read_issue ? stored_taken : stored_kept;
       read_valid_r <= read_issue;
       out_count_r <= out_after_pop + 2'(read_valid_r);
       if (i_pop) begin
