@@ -288,9 +288,10 @@ Macro budget
 The RAM wrappers map an array of more than 4,096 bits to the PDK's macros and keep
 smaller arrays in registers. A macro's read data is valid only in the cycle after the
 read, because the macros do not hold their output. Every user takes the word in that
-cycle, except the front end's slot contexts, whose wrapper keeps the last word read in
-a hold register. The simulation models drive X on the read port after any cycle
-without a read, so a later use fails a test.
+cycle. A user whose pipeline can stall after a read reads the word again in every
+cycle that it holds, as the front end's setup stage does with a slot context. The
+simulation models and the register views of the wrappers drive X on the read port
+after any cycle without a read, so a later use fails a test.
 
 A wrapper tiles its array with the macro shape of least footprint, counting for every
 macro the 10 µm halo that the layout keeps around it. The halo makes each extra macro
@@ -359,6 +360,245 @@ The decision store (5,120 bits a slot) is also past the threshold but stays in
 registers, because R11 moved it there. A lower call reads and writes decisions of one
 word in the same cycle, which a 1R1W macro does not guarantee.
 
+Memories outside the cores
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The memories of the shared units follow the same rules. Shapes are given as depth ×
+width in bits for the full-size top. ``make synth`` reads this table as well, and a
+build of the full-size top, of the one-core top or of one of the units named here
+fails when a memory holds another number of macros, when a macro belongs to no row
+or to more than one, or when a memory in registers has no flop under its instance.
+An instance may stand for several, where ``[*]`` matches any index and ``*`` any part
+of a name.
+
+.. _macro-budget-outside:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 12 14 6 30
+
+   * - Memory
+     - Instance
+     - Shape
+     - Macro
+     - Count
+     - Reason
+   * - Slot contexts
+     - u_front_end.u_context.u_contexts
+     - 16 × 247
+     - registers
+     - 0
+     - Each keep mask is stored repeated over 32 positions, and the setup stage
+       extends it to 48, so the sixteen contexts take 3,952 bits. They took seven
+       half-empty 32 × 46 register files at 294 bits a context.
+   * - Load records
+     - u_front_end.u_records
+     - 8 × 176
+     - registers
+     - 0
+     - Loads whose reads are issued, waiting for the datapath.
+   * - Read error flags
+     - u_front_end.u_*_reader.u_errors
+     - 2 × (16 × 1)
+     - registers
+     - 0
+     - One flag for each read request of the input and HARQ streams.
+   * - Load completions
+     - u_front_end.u_done.u_*
+     - 4 × 7, 5 × 1
+     - registers
+     - 0
+     - Finished loads waiting for their error flags and HARQ write responses.
+   * - Descriptor read buffer
+     - u_dma.u_rd.g_client[0].u_client.u_data_fifo
+     - 8 × 257
+     - registers
+     - 0
+     - One eight-beat burst of descriptors.
+   * - Input read buffer
+     - u_dma.u_rd.g_client[1].u_client.u_data_fifo
+     - 128 × 257
+     - fakeregfile_128x64
+     - 4
+     - Eight bursts of 16 beats cover the memory latency at the front end's
+       rate. The 256 data bits fill four macros, and the error bit is kept in
+       registers beside them.
+   * - HARQ read buffer
+     - u_dma.u_rd.g_client[2].u_client.u_data_fifo
+     - 128 × 257
+     - fakeregfile_128x64
+     - 4
+     - As the input read buffer.
+   * - Encoder input read buffer
+     - u_dma.u_rd.g_client[3].u_client.u_data_fifo
+     - 64 × 257
+     - fakeregfile_64x64
+     - 4
+     - The encoder needs two bursts in flight. The buffer is as deep as the
+       macros, which were half empty at 32 beats.
+   * - Read request records
+     - u_dma.u_rd.g_client[*].u_client.u_meta_fifo
+     - 4 × (8 × 39)
+     - registers
+     - 0
+     - Realignment of each request in flight.
+   * - Read address queue
+     - u_dma.u_rd.u_ar_fifo
+     - 2 × 52
+     - registers
+     - 0
+     - Output stage of the AR channel.
+   * - Completion write buffer
+     - u_dma.u_wr.g_client[0].u_client.u_beat_fifo
+     - 8 × 267
+     - registers
+     - 0
+     - One eight-beat burst of completion records.
+   * - HARQ write buffer
+     - u_dma.u_wr.g_client[1].u_client.u_beat_fifo
+     - 64 × 267
+     - fakeregfile_64x64
+     - 4
+     - A beat a cycle in and out needs 1R1W. Each beat keeps the first and end
+       byte of its one run of strobes (11 bits) in place of 32 strobes, so the
+       256 data bits fill four macros and the run is kept in registers. Seven
+       32 × 46 register files held 32 beats with their strobes.
+   * - Encoder output write buffer
+     - u_dma.u_wr.g_client[2].u_client.u_beat_fifo
+     - 64 × 267
+     - fakeregfile_64x64
+     - 4
+     - As the HARQ write buffer.
+   * - Block output write buffer
+     - u_dma.u_wr.g_client[3].u_client.u_beat_fifo
+     - 8 × 267
+     - registers
+     - 0
+     - One eight-beat burst of block output.
+   * - Write request records
+     - u_dma.u_wr.g_client[*].u_client.u_*_meta_fifo
+     - 4 × (4 × 39, 4 × 61)
+     - registers
+     - 0
+     - Realignment and burst split of each checked request.
+   * - Write responses expected
+     - u_dma.u_wr.g_client[*].u_client.u_pending_fifo
+     - 4 × (16 × 2)
+     - registers
+     - 0
+     - One entry for each burst or refused request.
+   * - Write responses received
+     - u_dma.u_wr.g_client[*].u_client.u_b_fifo
+     - 4 × (8 × 1)
+     - registers
+     - 0
+     - Bus responses of each client, in order.
+   * - Bounds table
+     - u_dma.u_wr.u_bounds.u_table
+     - 128 × 81
+     - fakeregfile_128x64
+     - 2
+     - One entry for each job and write buffer. The job manager writes an entry
+       while checks read others, and the 81 bits take two columns.
+   * - Write channel queues
+     - u_dma.u_wr.u_*_fifo
+     - 2 × 52, 8 × 7, 2 × 289
+     - registers
+     - 0
+     - Output stages of the AW and W channels and the order of bursts.
+   * - Block output order
+     - u_dma.u_block_mux.u_*_order
+     - 2 × (16 × 3)
+     - registers
+     - 0
+     - Core of each block write, for its data and its response.
+   * - Block output requests
+     - u_dma.u_block_mux.u_req_fifo
+     - 2 × 71
+     - registers
+     - 0
+     - Output stage of the cores' block write requests.
+   * - Encoder permutation
+     - u_encoder.u_source.u_perm
+     - 64 × 160
+     - fakeram7_64x256
+     - 1
+     - The profile copy writes it before the job reads it, so one port serves.
+       One 64 × 256 macro takes less footprint than three 64 × 64 register
+       files.
+   * - Encoder block store
+     - u_encoder.u_store.rows_r
+     - 4 × 64 × 16
+     - registers
+     - 0
+     - The lower stream reads sixteen rows a cycle through the permutation,
+       which no macro can do.
+   * - Encoder parity words
+     - u_encoder.u_parity.g_component[*].g_half[*].u_half.words_r
+     - 4 × (17 × 64)
+     - registers
+     - 0
+     - Kept parity bits of one column, two halves for each component, so one
+       column's tail can be written while the next column starts.
+   * - Encoder write increments
+     - u_encoder.u_emit.incr_r
+     - 16 × 2
+     - registers
+     - 0
+     - One entry for each output write in flight.
+   * - Shadow permutation
+     - u_profile_store.u_shadow_perm
+     - 64 × 160
+     - fakeregfile_64x64
+     - 3
+     - Register writes change one entry of a group through the bit mask, which
+       the one-port macros lack.
+   * - Committed permutations
+     - u_profile_store.u_profile_perm
+     - 512 × 160
+     - fakeregfile_128x64
+     - 12
+     - Eight profiles of 64 groups. A commit writes one profile while copies
+       read another.
+   * - Completion counts
+     - u_job_mgr.u_counts
+     - 32 × 128
+     - registers
+     - 0
+     - Block, CRC pass, call and memory access counts of each completion
+       buffer entry, written when its job is done (4,096 bits).
+   * - Descriptor stages
+     - u_job_mgr.u_fetch.g_stage[*].u_stage_fifo
+     - 4 × (2 × 407)
+     - registers
+     - 0
+     - Fetched descriptors of each queue, waiting for dispatch.
+   * - Fetch returns
+     - u_job_mgr.u_fetch.u_return_fifo
+     - 4 × 23
+     - registers
+     - 0
+     - Descriptor reads in flight.
+   * - Completion order
+     - u_job_mgr.g_order[*].u_order_fifo
+     - 4 × (20 × 5)
+     - registers
+     - 0
+     - Jobs of each queue in the order that their completions are written.
+   * - Completion writes
+     - u_job_mgr.u_cpl_writer.u_outstanding
+     - 4 × 7
+     - registers
+     - 0
+     - Completion record writes in flight.
+   * - Total
+     -
+     -
+     -
+     - 38
+     - The macros were 51 before the front end's contexts went to registers
+       and the DMA write buffers to 64 × 64 register files.
+
 Jobs and memory traffic
 -----------------------
 
@@ -415,5 +655,7 @@ Budgets
      - about 2 KB, within 16 bursts of up to 16 beats
    * - Macros per core
      - 58, memory by memory in the macro budget above
+   * - Macros outside the cores
+     - 38, memory by memory in the table of memories outside the cores
    * - Code memory tap selects
      - about 1,100 two-input multiplexers per tap, up to 48 taps

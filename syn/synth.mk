@@ -22,9 +22,16 @@ SYNTH_TOPS ?= $(SYNTH_TOP)
 synth_selected = $(patsubst units,$(SYNTH_UNITS),$(SYNTH_TOPS))
 
 # Each core instance must hold the macros of the budget table in the
-# architecture guide, memory by memory
+# architecture guide, memory by memory, and the memories outside the cores
+# must match the guide's second table. A unit build is checked against the
+# rows under its instance in the top.
+SYNTH_UNIT_PATHS := hnl_front_end=u_front_end hnl_dma=u_dma hnl_encoder=u_encoder \
+	hnl_profile_store=u_profile_store hnl_job_mgr=u_job_mgr hnl_regs=u_regs \
+	hnl_power_ctrl=u_power_ctrl
 SYNTH_SUMMARY_FLAGS := --core-top hnl_core --core-prefix g_core --cores-top $(SYNTH_TOP) \
-	--macro-budget doc/architecture.rst
+	--macro-budget doc/architecture.rst --outside-budget doc/architecture.rst \
+	$(foreach pair,$(SYNTH_UNIT_PATHS),--unit-path $(pair)) \
+	--top-wrapper hnl_scpcc_top_1core=u_top
 
 .PHONY: synth
 
