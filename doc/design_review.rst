@@ -155,11 +155,11 @@ that is not written yet says so.
        not do.
      - Data corruption in silicon only
      - The FIFO takes every word into a two-entry output queue in the cycle after its
-       read. The context memory's wrapper holds the last word read. The macro models
-       and the wrappers' register views drive X after a cycle without a read.
+       read. The setup stage reads the slot context again in every cycle that it
+       holds a load. The macro models and the wrappers' register views drive X after
+       a cycle without a read.
      - ``make test TESTS='dma fe'`` (each failed in a run started before the fix);
-       ``make test TESTS='ram_sim ram_sim_macros'`` (X after an idle cycle, and the
-       held port)
+       ``make test TESTS='ram_sim ram_sim_macros'`` (X after an idle cycle)
    * - R18
      - When the whole bytes of an encoder write request filled its last beat exactly
        (64 bytes in the middle of a 160-byte stream for k = 4, J = 6, T = 256, CRC-32,

@@ -122,20 +122,20 @@ are still open (see Netlist simulation).
      - 52
      - pass
    * - ``hnl_dma``
-     - 98,132
-     - 19,247
-     - 25,210
-     - 28
-     - 3
-     - 347
+     - 105,800
+     - 20,667
+     - 26,157
+     - 22
+     - 50
+     - 354
      - pass
    * - ``hnl_front_end``
-     - 35,387
-     - 5,522
-     - 6,680
-     - 7
-     - 7
-     - 208
+     - 50,098
+     - 7,047
+     - 10,647
+     - 0
+     - 16
+     - 175
      - pass
    * - ``hnl_encoder``
      - 75,067
@@ -178,13 +178,24 @@ are still open (see Netlist simulation).
      - 992
      - pass
 
-``hnl_core``, ``hnl_dma`` and ``hnl_engine`` come from later runs than the
-other rows: the core and the DMA from the synthesis that starts their layout
-(``make pnr PNR_TOPS='hnl_core hnl_dma'``), after the memory rework, and the
-engine from its own run after the code memory became rings
-(``make synth SYNTH_TOPS=hnl_engine``). The core holds its 58 budgeted macros.
-Its worst path by the estimate is inside the engine, from ``u_vote.ctx_r`` to
-``u_vote.product_r`` (39 ps).
+``hnl_core``, ``hnl_dma``, ``hnl_front_end`` and ``hnl_engine`` come from
+later runs than the other rows: the core from the synthesis that starts its
+layout (``make pnr PNR_TOPS=hnl_core``), after the memory rework, the DMA and
+the front end from ``make synth SYNTH_TOPS='hnl_front_end hnl_dma'`` after the
+memories outside the cores were reorganised (the DMA's after its RAM FIFO's
+output queue became a ring), and the engine from its own run
+after the code memory became rings (``make synth SYNTH_TOPS=hnl_engine``). The
+core holds its 58 budgeted macros. Its worst path by the estimate is inside
+the engine, from ``u_vote.ctx_r`` to ``u_vote.product_r`` (39 ps).
+
+The reorganisation took the front end from 7 macros to none and the DMA from
+28 to 22. The front end's cell area grew by about 1,980 µm², mostly the slot
+contexts in registers, against the 6,718 µm² that its seven register files
+took with their halos. The DMA's macros take 16,335 µm² with their halos,
+where they took 18,882 µm², and its cell area grew by about 740 µm². The
+front end's worst path by the estimate runs
+from ``i_load_req_valid`` through the setup stage's pick into the read
+register of the slot contexts (16 ps).
 
 The full-size top (``make synth``) was synthesized again after the memory
 rework, the timing fixes below and the early-termination bits, but before the
@@ -193,7 +204,10 @@ window scheduler's base tables. It has 2,513,784 cells, 523,199 µm² of area,
 them), and it meets the clock by 2 ps by the estimate. Its timing report reads
 -145.6 ps, on the window scheduler's path from ``col_pos_r`` and ``sweep_r``
 into ``cand_r``, which the base tables then took off (see below). The run
-before the fixes had read -522 ps.
+before the fixes had read -522 ps. The memories outside the cores were
+reorganised after that run and hold 38 macros by their table in the
+architecture guide, which the one-core top matches, so the full-size top
+should hold 502. The full-size top has not been synthesized to confirm it.
 
 Paths mended in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -243,7 +257,8 @@ Macros
 
 The RAM wrapper maps every array of more than 4,096 bits to macros. The
 architecture guide gives the budget of one core memory by memory (58
-macros), and ``make synth`` compares every core against that table.
+macros) and of every memory outside the cores (38 macros), and ``make synth``
+compares every core and the memories outside them against those tables.
 
 .. list-table:: Macros of one core (``make synth SYNTH_TOPS=hnl_core``)
    :header-rows: 1
@@ -457,8 +472,9 @@ The layouts ran on the RTL of their day. The core ran before it counted its
 held load ends, before the early-termination bits reached the window
 scheduler and before its base tables. The front end, encoder, profile store and job manager ran before
 the core-count parameter and the access counters, and the job manager and the
-encoder also before pins moved to four layers. ``hnl_regs``,
-``hnl_power_ctrl``, ``hnl_dma`` and ``hnl_engine`` ran on their present RTL.
+encoder also before pins moved to four layers. The front end and the DMA ran
+before the memories outside the cores were reorganised. ``hnl_regs``,
+``hnl_power_ctrl`` and ``hnl_engine`` ran on their present RTL.
 
 Equivalence
 ~~~~~~~~~~~
@@ -502,8 +518,11 @@ they are bound to nets inside the RTL that a netlist does not keep.
 
 The netlist of both checks was synthesized before the core counted its
 held load ends. The one-core build (``make synth SYNTH_TOPS=hnl_scpcc_top_1core``),
-synthesized again after the early-termination bits, has 553,184 cells,
-108,850 µm² and 102 macros, and its estimate meets the clock by 13 ps.
+synthesized again after the memories outside the cores were reorganised, has
+559,213 cells, 110,133 µm² and 96 macros (58 in its core and 38 outside), and
+its estimate meets the clock by 27 ps. Its timing report reads -16.1 ps, on the
+encoder's ``out_valid_r`` fan-out in the table below, and no path of the front
+end or the DMA is among its 20 worst.
 
 The window scheduler's candidate call multiplied a ring index by the buffer
 size after the column offset, and read -165 ps into ``u_window.cand_r`` in the
@@ -539,5 +558,6 @@ What was not run
 - Layout of the units again on their present RTL, where a later change
   reached them (see Results under Layout). The core's base tables came after
   its layout.
-- Full-size synthesis after the window scheduler's base tables.
+- Full-size synthesis after the window scheduler's base tables and after the
+  memories outside the cores were reorganised.
 - The netlist checks on a netlist synthesized after the counted load ends.
