@@ -26,10 +26,15 @@ module hnl_dma_ram_fifo #(
   logic [COUNT_W-1:0] stored_r;
   logic read_valid_r;
   logic [1:0] out_count_r;
+  logic out_head_r;
+  logic out_tail_r;
   logic [OUT_DEPTH-1:0][WIDTH-1:0] out_data_r;
   logic [WIDTH-1:0] read_data;
   logic [1:0] out_after_pop;
+  logic queue_room;
   logic read_issue;
+  logic [COUNT_W-1:0] stored_kept;
+  logic [COUNT_W-1:0] stored_taken;
   logic ram_rd_en;
   logic ram_wr_en;
 
@@ -39,8 +44,14 @@ module hnl_dma_ram_fifo #(
 
   // Read ahead while the output queue has room for the word. The RAM does
   // not hold its read data, so every word read is taken in the next cycle.
+  // The queue never holds more words than it has room for, so a pop always
+  // makes room. The pop, which comes late from the consumer, then only enters
+  // the last gate of the issue and selects between precomputed counts.
   assign out_after_pop = out_count_r - 2'(i_pop);
-  assign read_issue = (stored_r != '0) && ((out_after_pop + 2'(read_valid_r)) < 2'(OUT_DEPTH));
+  assign queue_room = (out_count_r + 2'(read_valid_r)) < 2'(OUT_DEPTH);
+  assign read_issue = (stored_r != '0) && (i_pop || queue_room);
+  assign stored_kept = stored_r + COUNT_W'(i_push);
+  assign stored_taken = stored_kept - 1'b1;
 
   // Keep the RAM idle in reset, when the pointers are not yet known
   assign ram_rd_en = i_rst_n && read_issue;
@@ -86,6 +97,8 @@ module hnl_dma_ram_fifo #(
       stored_r <= '0;
       read_valid_r <= 1'b0;
       out_count_r <= '0;
+      out_head_r <= 1'b0;
+      out_tail_r <= 1'b0;
     end else begin
       if (i_push) begin
         wr_ptr_r <= next_ptr(wr_ptr_r);
@@ -93,25 +106,29 @@ module hnl_dma_ram_fifo #(
       if (read_issue) begin
         rd_ptr_r <= next_ptr(rd_ptr_r);
       end
-      stored_r <= stored_r + COUNT_W'(i_push) - COUNT_W'(read_issue);
+      stored_r <= read_issue ? stored_taken : stored_kept;
       read_valid_r <= read_issue;
       out_count_r <= out_after_pop + 2'(read_valid_r);
+      if (i_pop) begin
+        out_head_r <= !out_head_r;
+      end
+      if (read_valid_r) begin
+        out_tail_r <= !out_tail_r;
+      end
     end
   end
 
-  // Keep the output queue in order, head at index 0
+  // Keep the output queue as a ring of two words. A pop only moves the head,
+  // so the consumer's ready does not fan out to every bit of the queue.
   always_ff @(posedge i_clk) begin
-    if (i_pop) begin
-      out_data_r[0] <= out_data_r[1];
-    end
     if (read_valid_r) begin
-      out_data_r[out_after_pop[0]] <= read_data;
+      out_data_r[out_tail_r] <= read_data;
     end
   end
 
   assign o_full  = (stored_r == COUNT_W'(DEPTH));
   assign o_valid = (out_count_r != '0);
-  assign o_data  = out_data_r[0];
+  assign o_data  = out_data_r[out_head_r];
   assign o_empty = (stored_r == '0) && !read_valid_r && (out_count_r == '0);
 
   // Assertions
@@ -127,5 +144,10 @@ module hnl_dma_ram_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(out_count_r) + int'(read_valid_r) <= OUT_DEPTH)
   else $error("%m: output queue overflow");
+
+  a_output_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (out_head_r == out_tail_r) == ((out_count_r == '0) || (out_count_r == 2'(OUT_DEPTH))))
+  else $error("%m: output queue pointers disagree with its count %0d", out_count_r);
 
 endmodule
