@@ -2,7 +2,7 @@
 
 from .channel import QUANT_GAIN, Channel, DecoderInput, front_end, front_end_float, harq_combine, seed_of
 from .crc import CrcMatrix, crc_bits, crc_register
-from .decoder import CallFlags, CallRecord, CallResult, Decoder, DecodeResult, decode, run_call
+from .decoder import CallFlags, CallRecord, CallResult, Decoder, DecodeResult, Verdict, decode, run_call
 from .encoder import Codeword, column_sources, encode, pack_bits, unpack_bits
 from .permutation import check_permutation, make_permutation
 from .profile import ChainLayout, Profile, buffer_rows, default_profile, validate
@@ -24,6 +24,7 @@ __all__ = [
     "CallResult",
     "Decoder",
     "DecodeResult",
+    "Verdict",
     "decode",
     "run_call",
     "Codeword",

@@ -131,6 +131,19 @@ class CallRecord:
 
 
 @dataclasses.dataclass
+class Verdict:
+    """One early-termination verdict of a dumped decode, after the given sweep of a window."""
+
+    target: int
+    sweep: int
+    calls: int              # calls of the job up to the end of the sweep
+    target_pass: bool
+    next_checked: bool      # the CRC of block t+1 was read, after a target that passed
+    next_pass: bool
+    stop: int               # stop reason, BLK_STOP_ALL_SWEEPS when the window goes on
+
+
+@dataclasses.dataclass
 class DecodeResult:
     x_hat: np.ndarray       # (B, L, T) decisions at each target's window end
     payload: np.ndarray     # (B, L, T-C)
@@ -139,6 +152,7 @@ class DecodeResult:
     sweeps: np.ndarray      # (B, L)
     calls: np.ndarray       # (B, L)
     records: list = None    # CallRecord list in call order (dump mode)
+    verdicts: list = None   # Verdict list in call order (dump mode)
 
     @property
     def status(self):
@@ -226,6 +240,7 @@ class Decoder:
         self.extrinsic = [np.zeros((batch, length), dtype), np.zeros((batch, length), dtype)]
         self.decision = (self.channel < 0).astype(np.uint8)
         self.records = [] if dump else None
+        self.verdicts = [] if dump else None
         self.first_reverse = bool(early and p.first_reverse)
 
         shape = (batch, self.chain_length)
@@ -254,6 +269,8 @@ class Decoder:
                 if early and self._verdict_due(sweep):
                     stopping = self._verdict(active, target, sweep, changed, next_present, next_received)
                     stop[active, target] = stopping
+                    if self.verdicts is not None:
+                        self.verdicts.append(self._verdict_record(target, sweep, next_present, stopping[0]))
                     active = active[stopping == pkg.BLK_STOP_ALL_SWEEPS]
                     if not active.size:
                         break
@@ -264,7 +281,8 @@ class Decoder:
             if p.crc_len:
                 crc[:, target] = np.where(self._crc_pass(everyone, target), pkg.BLK_CRC_PASS, pkg.BLK_CRC_FAIL)
 
-        return DecodeResult(x_hat, x_hat[..., :p.payload_bits], crc, stop, sweeps, calls, self.records)
+        return DecodeResult(x_hat, x_hat[..., :p.payload_bits], crc, stop, sweeps, calls, self.records,
+                            self.verdicts)
 
     def _reverse(self, sweep):
         return bool(sweep % 2 == 0) != self.first_reverse
@@ -288,6 +306,14 @@ class Decoder:
         reason = np.where(passed, pkg.BLK_STOP_CRC, np.where(unchanged, pkg.BLK_STOP_NO_CHANGE,
                                                              pkg.BLK_STOP_ALL_SWEEPS))
         return np.where(floor, reason, pkg.BLK_STOP_ALL_SWEEPS).astype(np.uint8)
+
+    def _verdict_record(self, target, sweep, next_present, stopping):
+        """The CRC passes of one dumped verdict. Block t+1 is read only after a target that passed."""
+        checked = bool(self.profile.crc_len)
+        target_pass = checked and bool(self._crc_pass([0], target)[0])
+        next_checked = target_pass and self.rule.crc_scope == SCOPE_NEXT and next_present
+        next_pass = next_checked and bool(self._crc_pass([0], target + 1)[0])
+        return Verdict(target, sweep, len(self.records), target_pass, next_checked, next_pass, int(stopping))
 
     def _crc_pass(self, rows, target):
         p = self.profile

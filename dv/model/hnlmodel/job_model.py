@@ -398,6 +398,23 @@ def decode_accesses(profile, chain_length, sweeps):
     return min(calls + loads + clears + copy_accesses(p), COUNT_MAX)
 
 
+def stopped_decode(block_calls, block_crc_pass, calls):
+    """Blocks written and CRC passes counted by a decode that stops after the given calls.
+
+    The stop is taken to arrive once the last of those calls has ended. A verdict that
+    follows that call then completes, so a window whose last sweep it was is written
+    out, and the windows that ended within the calls are exactly the blocks written.
+    """
+    blocks = 0
+    total = 0
+    for window_calls in block_calls:
+        total += window_calls
+        if total > calls:
+            break
+        blocks += 1
+    return blocks, int(sum(block_crc_pass[:blocks]))
+
+
 def transmission_offsets(profile, chain_length, harq=False):
     """Byte offset of each transmission in the LLR stream (or the HARQ buffer), plus the end."""
     p = profile

@@ -238,3 +238,48 @@ def test_first_reverse_needs_early_termination():
     early = Decoder(reverse, 5).decode(decoder_input.systematic, decoder_input.parity, early=True, dump=True)
     assert early.records[0].column == reverse.w - 1
     print("first sweep reverse: no effect with early termination off, reverse first column with it on")
+
+
+@pytest.mark.parametrize("msc,ebn0_db", [(1, 3.0), (1, 3.741), (2, 4.0)])
+def test_verdict_records_follow_the_windows(msc, ebn0_db):
+    profile = chosen_profile(msc=msc, w=msc + 2)
+    chain_length = 8
+    _, decoder_input = chain(profile, chain_length, ebn0_db, 100 + msc)
+    result = Decoder(profile, chain_length).decode(decoder_input.systematic, decoder_input.parity, early=True,
+                                                   dump=True)
+    ends = np.cumsum(result.calls[0])
+    seen_next = 0
+    for verdict in result.verdicts:
+        record = result.records[verdict.calls - 1]
+        assert (record.target, record.sweep) == (verdict.target, verdict.sweep)
+        assert verdict.calls == len(result.records) or \
+            (result.records[verdict.calls].target, result.records[verdict.calls].sweep) != (record.target, record.sweep)
+        assert verdict.next_checked == (verdict.target_pass and verdict.target + 1 < chain_length)
+        assert not verdict.next_pass or verdict.next_checked
+        last = verdict.sweep == result.sweeps[0, verdict.target]
+        assert verdict.stop == (result.stop[0, verdict.target] if last else pkg.BLK_STOP_ALL_SWEEPS)
+        if verdict.stop == pkg.BLK_STOP_CRC:
+            assert verdict.target_pass and (verdict.next_pass or not verdict.next_checked)
+        assert (verdict.calls == ends[verdict.target]) == last
+        seen_next += verdict.next_checked
+    assert seen_next > 0
+    print(f"m_sc={msc} {ebn0_db} dB: {len(result.verdicts)} verdicts, {seen_next} read block t+1")
+
+
+def test_stop_in_a_verdict_writes_only_the_windows_it_ends():
+    from hnlmodel import job_model as jm
+    profile = chosen_profile()
+    chain_length = 6
+    _, decoder_input = chain(profile, chain_length, 3.741, 110)
+    result = Decoder(profile, chain_length).decode(decoder_input.systematic, decoder_input.parity, early=True,
+                                                   dump=True)
+    calls = result.calls[0].tolist()
+    passes = (result.crc[0] == pkg.BLK_CRC_PASS).tolist()
+    for verdict in result.verdicts:
+        blocks, crc_passes = jm.stopped_decode(calls, passes, verdict.calls)
+        ends_window = verdict.sweep == result.sweeps[0, verdict.target]
+        assert blocks == verdict.target + int(ends_window)
+        assert crc_passes == sum(passes[:blocks])
+    assert jm.stopped_decode(calls, passes, 0) == (0, 0)
+    assert jm.stopped_decode(calls, passes, sum(calls))[0] == chain_length
+    print(f"{len(result.verdicts)} verdicts, sweeps {result.sweeps[0].tolist()}")
