@@ -53,6 +53,7 @@ CASES = {
     "ring_c": (dict(ET_CHOSEN, msc=2, w=3, t_len=1024, crc_len=24), 4, 4.5, True),
     "ring_d": (dict(ET_CHOSEN, msc=1, w=3), 8, 3.0, True),
     "reverse_off": (ET_CHOSEN, 6, 3.0, False),
+    "abort_verdict": (ET_CHOSEN, 3, 4.0, True),
 }
 
 
@@ -144,6 +145,16 @@ def write_case(out, name):
                     f"{record.component} {int(record.changed)}\n")
     (folder / "calls.hex").write_text(hex_lines(words, 3))
     (folder / "calls.txt").write_text("".join(info))
+
+    # verdicts: what each one read, and the blocks and CRC passes of a stop that meets it
+    lines = []
+    block_calls = result.calls[0].tolist()
+    block_passes = (result.crc[0] == pkg.BLK_CRC_PASS).tolist()
+    for verdict in result.verdicts or []:
+        blocks, passes = job_model.stopped_decode(block_calls, block_passes, verdict.calls)
+        lines.append(f"{verdict.target} {verdict.sweep} {verdict.calls} {int(verdict.target_pass)} "
+                     f"{int(verdict.next_checked)} {int(verdict.next_pass)} {verdict.stop} {blocks} {passes}\n")
+    (folder / "verdicts.txt").write_text("".join(lines))
 
     # blocks: status words and packed payload bytes
     status = result.status[0]

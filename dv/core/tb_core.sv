@@ -68,7 +68,7 @@ module tb_core;
       .i_dispatch_valid(dispatch_valid),
       .i_dispatch_job(dispatch_job),
       .o_slot_free(slot_free),
-      .i_slot_stop(slot_stop),
+      .i_slot_stop(slot_stop_port),
       .o_done_valid(done_valid),
       .o_done(done),
       .i_done_ready(done_ready),
@@ -122,6 +122,15 @@ module tb_core;
   int payload_expected[NUM_SLOTS][$];
   bit profile_empty[NUM_SLOTS];
 
+  // Verdicts of the case, with the outcome of a stop that meets each one
+  int verdict_target[NUM_SLOTS][$];
+  int verdict_sweep[NUM_SLOTS][$];
+  int verdict_calls[NUM_SLOTS][$];
+  bit verdict_next[NUM_SLOTS][$];
+  int verdict_stop[NUM_SLOTS][$];
+  int verdict_blocks[NUM_SLOTS][$];
+  int verdict_passes[NUM_SLOTS][$];
+
   int chain_len[NUM_SLOTS];
   int t_len[NUM_SLOTS];
   int groups[NUM_SLOTS];
@@ -148,17 +157,11 @@ module tb_core;
   bit done_seen[NUM_SLOTS];
   hnl_job_status_e expect_status[NUM_SLOTS];
   int stop_after_calls[NUM_SLOTS];
-  int abort_check_cycle[NUM_SLOTS];
-  int check_cycles[NUM_SLOTS];
   bit abort_placed[NUM_SLOTS];
-  int abort_target[NUM_SLOTS];
-  int abort_sweep[NUM_SLOTS];
-  bit abort_next[NUM_SLOTS];
   logic [NUM_SLOTS-1:0] check_running;
-  int window_target[NUM_SLOTS];
-  int window_sweep[NUM_SLOTS];
   logic [NUM_SLOTS-1:0] next_checking;
   int job_seq;
+  longint last_done_cycle;
   bit dispatch_lock;
 
   task automatic read_hex(string path, ref int values[$], input int bits);
@@ -183,6 +186,42 @@ module tb_core;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     while ($fscanf(fd, "%h", value) == 1) values.push_back(value);
+    $fclose(fd);
+  endtask
+
+  task automatic read_verdicts(int slot, string folder);
+    int fd;
+    int values[9];
+    verdict_target[slot].delete();
+    verdict_sweep[slot].delete();
+    verdict_calls[slot].delete();
+    verdict_next[slot].delete();
+    verdict_stop[slot].delete();
+    verdict_blocks[slot].delete();
+    verdict_passes[slot].delete();
+    fd = $fopen({folder, "verdicts.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %sverdicts.txt", folder);
+    while ($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d",
+        values[0],
+        values[1],
+        values[2],
+        values[3],
+        values[4],
+        values[5],
+        values[6],
+        values[7],
+        values[8]
+    ) == 9) begin
+      verdict_target[slot].push_back(values[0]);
+      verdict_sweep[slot].push_back(values[1]);
+      verdict_calls[slot].push_back(values[2]);
+      verdict_next[slot].push_back(values[4] != 0);
+      verdict_stop[slot].push_back(values[6]);
+      verdict_blocks[slot].push_back(values[7]);
+      verdict_passes[slot].push_back(values[8]);
+    end
     $fclose(fd);
   endtask
 
@@ -271,6 +310,7 @@ module tb_core;
     status_expected[slot].delete();
     foreach (words[i]) status_expected[slot].push_back(longint'(unsigned'(words[i])));
 
+    read_verdicts(slot, folder);
     call_component[slot].delete();
     call_target[slot].delete();
     fd = $fopen({folder, "calls.txt"}, "r");
@@ -297,9 +337,64 @@ module tb_core;
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_probe
     assign check_running[slot] = dut.g_slot[slot].u_slot.u_check.busy_r
         || dut.g_slot[slot].u_slot.u_check.data_valid_r || dut.g_slot[slot].u_slot.u_check.finish_r;
-    assign window_target[slot] = int'(dut.g_slot[slot].u_slot.u_window.target_r);
-    assign window_sweep[slot] = int'(dut.g_slot[slot].u_slot.u_window.sweep_r);
     assign next_checking[slot] = dut.g_slot[slot].u_slot.u_window.next_checked_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Verdict timing: cycles since the end of each sweep's last call
+  // ---------------------------------------------------------------------------
+
+  localparam int VERDICT_SPAN_MAX = 400;
+
+  int verdict_index[NUM_SLOTS];
+  int verdict_cycle[NUM_SLOTS];
+  int verdict_first[NUM_SLOTS][int];
+  int verdict_last[NUM_SLOTS][int];
+  int verdict_pass_cycles[NUM_SLOTS][int];
+  int abort_verdict[NUM_SLOTS];
+  int abort_offset[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] verdict_abort;
+  hnl_stop_e [NUM_SLOTS-1:0] slot_stop_port;
+
+  function automatic int verdict_of_calls(int slot, int calls);
+    foreach (verdict_calls[slot][v]) begin
+      if (verdict_calls[slot][v] == calls) return v;
+    end
+    return -1;
+  endfunction
+
+  // Restart the count at the last beat of a sweep, and note when the CRC passes run
+  always @(posedge clk) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      automatic int v = verdict_index[slot];
+      if (verdict_cycle[slot] > 0 && verdict_cycle[slot] <= VERDICT_SPAN_MAX && v >= 0
+          && check_running[slot]) begin
+        if (!verdict_first[slot].exists(v)) verdict_first[slot][v] = verdict_cycle[slot];
+        verdict_last[slot][v] = verdict_cycle[slot];
+        if (next_checking[slot]) verdict_pass_cycles[slot][v]++;
+      end
+      if (verdict_cycle[slot] > 0 && verdict_cycle[slot] <= VERDICT_SPAN_MAX)
+        verdict_cycle[slot] <= verdict_cycle[slot] + 1;
+      if (done_seen[slot]) begin
+        verdict_index[slot] <= -1;
+        verdict_cycle[slot] <= 0;
+      end
+      if (rst_n && dut.out_valid && int'(dut.out_beat.slot) == slot && dut.out_beat.last) begin
+        v = verdict_of_calls(slot, calls_seen[slot] + 1);
+        if (v >= 0) begin
+          verdict_index[slot] <= v;
+          verdict_cycle[slot] <= 1;
+          verdict_pass_cycles[slot][v] = 0;
+        end
+      end
+    end
+  end
+
+  // Drive an armed abort in its exact cycle, then hold it through the registered stop
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_stop
+    assign verdict_abort[slot] = abort_offset[slot] > 0 && verdict_index[slot] == abort_verdict[slot]
+        && verdict_cycle[slot] == abort_offset[slot] && !done_seen[slot];
+    assign slot_stop_port[slot] = verdict_abort[slot] ? STOP_ABORT : slot_stop[slot];
   end
 
   // ---------------------------------------------------------------------------
@@ -311,7 +406,7 @@ module tb_core;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle - last_done_cycle > WATCHDOG_CYCLES) begin
       $fatal(1, "watchdog: no completion after %0d cycles", WATCHDOG_CYCLES);
     end
   end
@@ -709,6 +804,7 @@ module tb_core;
         if (done_valid[slot] && done_ready[slot]) begin
           check_done(slot, done[slot]);
           done_seen[slot] = 1'b1;
+          last_done_cycle = cycle;
           stop_nxt[slot]  = STOP_NONE;
         end
         ready_nxt[slot] = chance(50);
@@ -717,21 +813,12 @@ module tb_core;
           stop_nxt[slot] = STOP_ABORT;
         end
 
-        // Abort in a chosen cycle of the job's CRC passes
-        if (abort_check_cycle[slot] > 0 && !done_seen[slot] && !abort_placed[slot]
-            && check_running[slot]) begin
-          check_cycles[slot]++;
-          if (check_cycles[slot] >= abort_check_cycle[slot]) begin
-            abort_placed[slot] = 1'b1;
-            abort_target[slot] = window_target[slot];
-            abort_sweep[slot]  = window_sweep[slot];
-            abort_next[slot]   = next_checking[slot];
-            $display("[%0d] slot %0d: abort in the %s CRC pass of block %0d, sweep %0d", cycle,
-                     slot, next_checking[slot] ? "next block's" : "target's", window_target[slot],
-                     window_sweep[slot]);
-          end
+        // Abort in a chosen cycle after a sweep's last call, held until the job ends
+        if (verdict_abort[slot]) begin
+          abort_placed[slot] = 1'b1;
+          if (check_running[slot]) aborts_in_pass++;
         end
-        if (abort_check_cycle[slot] > 0 && abort_placed[slot] && !done_seen[slot]) begin
+        if (abort_offset[slot] > 0 && abort_placed[slot] && !done_seen[slot]) begin
           stop_nxt[slot] = STOP_ABORT;
         end
       end
@@ -774,7 +861,7 @@ module tb_core;
           $error("slot %0d: abort left %0d of %0d blocks written", slot, blocks, chain_len[slot]);
           errors++;
         end
-        if (abort_check_cycle[slot] > 0) check_verdict_abort(slot, blocks);
+        if (abort_offset[slot] > 0) check_verdict_abort(slot, blocks, result);
       end
       JOB_BUS_ERROR: begin
         if (blocks >= chain_len[slot]) begin
@@ -809,30 +896,27 @@ module tb_core;
     end
   endtask
 
-  // A verdict in progress completes, and its window is written when it ends there
-  task automatic check_verdict_abort(int slot, int blocks);
-    int target;
-    int sweeps;
-    int window_calls;
-    int expected_blocks;
-    int expected_calls;
-    target = abort_target[slot];
+  // A verdict in progress completes, and its window is written when it stops there or
+  // follows the last sweep. The job makes no call after it.
+  task automatic check_verdict_abort(int slot, int blocks, hnl_job_result_t result);
+    int v;
+    v = abort_verdict[slot];
     if (!abort_placed[slot]) begin
-      $error("slot %0d: abort in a CRC pass never placed", slot);
+      $error("slot %0d: abort %0d cycles after call %0d never placed", slot, abort_offset[slot],
+             verdict_calls[slot][v]);
       errors++;
       return;
     end
-    expected_calls = 0;
-    for (int b = 0; b < target; b++) begin
-      expected_calls += int'(status_expected[slot][b][BLK_CALLS_LSB+:BLK_CALLS_W]);
-    end
-    sweeps = int'(status_expected[slot][target][BLK_SWEEPS_LSB+:BLK_SWEEPS_W]);
-    window_calls = int'(status_expected[slot][target][BLK_CALLS_LSB+:BLK_CALLS_W]);
-    expected_calls += abort_sweep[slot] * (window_calls / sweeps);
-    expected_blocks = (sweeps == abort_sweep[slot]) ? target + 1 : target;
-    if (blocks != expected_blocks || calls_seen[slot] != expected_calls) begin
-      $error("slot %0d: verdict abort at block %0d left %0d blocks, %0d calls, expected %0d, %0d",
-             slot, target, blocks, calls_seen[slot], expected_blocks, expected_calls);
+    if (blocks != verdict_blocks[slot][v] || calls_seen[slot] != verdict_calls[slot][v]
+        || passes_ok[slot] != verdict_passes[slot][v]
+        || result.blocks != COUNT_W'(verdict_blocks[slot][v])
+        || result.calls != COUNT_W'(verdict_calls[slot][v])
+        || result.crc_passes != COUNT_W'(verdict_passes[slot][v])) begin
+      $error(
+          "slot %0d: abort %0d cycles into the verdict after sweep %0d of block %0d left %0d blocks (%0d in the record), %0d calls (%0d), %0d CRC passes (%0d), model %0d, %0d, %0d",
+          slot, abort_offset[slot], verdict_sweep[slot][v], verdict_target[slot][v], blocks,
+          result.blocks, calls_seen[slot], result.calls, passes_ok[slot], result.crc_passes,
+          verdict_blocks[slot][v], verdict_calls[slot][v], verdict_passes[slot][v]);
       errors++;
     end
   endtask
@@ -986,6 +1070,84 @@ module tb_core;
     $asserton;
   end
 
+  // Decode jobs on slot 1 until told to stop
+  bit background_on;
+  bit background_running;
+  int aborts_in_pass;
+
+  task automatic run_background();
+    background_running = 1'b1;
+    while (background_on) begin
+      start_job(1, JOB_OK, 0);
+      wait_done(1);
+    end
+    background_running = 1'b0;
+  endtask
+
+  // Pick the first verdict of each kind that reads block t+1 outside the last window: one
+  // that lets the window go on, one that stops it and one after the last sweep
+  function automatic void pick_verdicts(int slot, ref int chosen[$]);
+    int kind_of;
+    bit found[3];
+    chosen.delete();
+    foreach (verdict_calls[slot][v]) begin
+      if (!verdict_next[slot][v] || verdict_target[slot][v] + 1 >= chain_len[slot]) continue;
+      kind_of = (verdict_stop[slot][v] != 0) ? 1 : (verdict_sweep[slot][v] == field(slot, "ih")) ? 2 : 0;
+      if (!found[kind_of]) begin
+        found[kind_of] = 1'b1;
+        chosen.push_back(v);
+      end
+    end
+    if (chosen.size() != 3) $fatal(1, "case %s lacks a verdict of each kind", case_name[slot]);
+  endfunction
+
+  // One run to time the verdicts, then one aborted run for every cycle from the end of the
+  // sweep's last call to the end of the CRC pass of block t+1
+  task automatic sweep_verdict_aborts();
+    int chosen[$];
+    int runs;
+    load_case(0, "abort_verdict");
+    load_case(1, "pair_b");
+    background_on = 1'b1;
+    fork
+      run_background();
+    join_none
+    verdict_first[0].delete();
+    verdict_last[0].delete();
+    start_job(0, JOB_OK, 0);
+    wait_done(0);
+    pick_verdicts(0, chosen);
+    runs = 0;
+    aborts_in_pass = 0;
+    foreach (chosen[i]) begin
+      automatic int v = chosen[i];
+      automatic int last = verdict_last[0][v];
+      if (!verdict_first[0].exists(v)) $fatal(1, "no CRC pass seen after call %0d", verdict_calls[0][v]);
+      $display(
+          "[%0d] slot 0: verdict after sweep %0d of block %0d (call %0d, stop %0d): CRC passes from cycle %0d to %0d, %0d cycles on block t+1",
+          cycle, verdict_sweep[0][v], verdict_target[0][v], verdict_calls[0][v],
+          verdict_stop[0][v], verdict_first[0][v], verdict_last[0][v], verdict_pass_cycles[0][v]);
+      if (verdict_pass_cycles[0][v] == 0) begin
+        $error("slot 0: the verdict after call %0d read no block t+1", verdict_calls[0][v]);
+        errors++;
+      end
+      for (int offset = 1; offset <= last; offset++) begin
+        abort_verdict[0] = v;
+        abort_offset[0] = offset;
+        abort_placed[0] = 1'b0;
+        start_job(0, JOB_ABORTED, 0);
+        wait_done(0);
+        runs++;
+      end
+    end
+    abort_offset[0] = 0;
+    abort_verdict[0] = -1;
+    background_on = 1'b0;
+    while (background_running) @(posedge clk);
+    $display("[%0d] slot 0: %0d aborts placed, one in every cycle of %0d verdicts, %0d of them in a CRC pass",
+             cycle, runs, chosen.size(), aborts_in_pass);
+  endtask
+
   task automatic run_scenarios();
     errors = 0;
     cycle  = 0;
@@ -1001,7 +1163,11 @@ module tb_core;
     mem_en = 1'b1;
     rst_n = 1'b0;
     foreach (stop_after_calls[slot]) stop_after_calls[slot] = 0;
-    foreach (abort_check_cycle[slot]) abort_check_cycle[slot] = 0;
+    last_done_cycle = 0;
+    foreach (abort_offset[slot]) abort_offset[slot] = 0;
+    foreach (abort_verdict[slot]) abort_verdict[slot] = -1;
+    foreach (verdict_index[slot]) verdict_index[slot] = -1;
+    foreach (verdict_cycle[slot]) verdict_cycle[slot] = 0;
     foreach (profile_empty[slot]) profile_empty[slot] = 1'b0;
     foreach (job_id[slot]) job_id[slot] = '1;
     foreach (error_block[slot]) error_block[slot] = -1;
@@ -1131,23 +1297,9 @@ module tb_core;
     wait_done(0);
     wait_done(1);
 
-    // Abort in a CRC pass of a verdict, the other slot running
-    for (int round = 0; round < 2; round++) begin
-      $display("[%0d] scenario: abort during a verdict", cycle);
-      load_case(0, "chosen_a");
-      load_case(1, "ring_d");
-      abort_check_cycle[0] = 40 + $urandom % 1500;
-      check_cycles[0] = 0;
-      abort_placed[0] = 1'b0;
-      fork
-        start_job(0, JOB_ABORTED, 0);
-        start_job(1, JOB_OK, 0);
-      join
-      wait_done(0);
-      wait_done(1);
-      abort_check_cycle[0] = 0;
-      abort_placed[0] = 1'b0;
-    end
+    // Abort in every cycle of three verdicts that read block t+1, the other slot decoding
+    $display("[%0d] scenario: abort at every cycle of a verdict", cycle);
+    sweep_verdict_aborts();
 
     // The aborted slot takes the next job cleanly
     load_case(0, "abort_b");
