@@ -3,6 +3,7 @@
 
 import argparse
 import json
+from itertools import accumulate
 import os
 import sys
 
@@ -42,6 +43,7 @@ class Observed:
         self.dumps = {}
         self.marks = {}
         self.slots = []
+        self.slot_details = []
         self.end = None
         with open(path) as handle:
             for line in handle:
@@ -69,6 +71,7 @@ class Observed:
                     self.marks[" ".join(words[2:])] = int(words[1])
                 elif kind == "SLOT":
                     self.slots.append((int(words[1]), int(words[2]), int(words[3]), words[4], int(words[5], 16)))
+                    self.slot_details.append(self.slots[-1] + (tuple(int(word) for word in words[6:]),))
                 elif kind == "END":
                     self.end = int(words[1])
                 elif kind != "REG":
@@ -308,6 +311,129 @@ class Checker:
             self.result(name, not problems, "; ".join(problems))
         if "model" in check:
             self.result("model rule", check["model"]["ok"], check["model"]["detail"])
+
+    # -- stops, held writes and write counts ----------------------------------
+
+    def slot_event(self, event, tag):
+        """Details of each slot event of this kind for the job with this tag, in cycle order."""
+        return [(cycle, details) for cycle, _, _, kind, seen, details in self.observed.slot_details
+                if kind == event and seen == tag]
+
+    def verdict_abort(self, check):
+        """Jobs stopped by an abort, against the model's outcome for the calls they made.
+
+        A stop that reaches a slot within a verdict, counted from the end of the sweep's
+        last call, lets the verdict complete, and the job makes no further call. The
+        windows that ended within the calls made are written and nothing after them.
+        Elsewhere the job stops at its next call boundary: after a call in flight, and
+        between calls after the next one if the slot had already issued it, as the
+        engine takes a call a few cycles after the slot starts it. Where that last call
+        ends a sweep, the window's outcome depends on timing the specification leaves
+        open, and both block counts are allowed.
+        """
+        landed = {}
+        for job in check["jobs"]:
+            name = f"abort of job {job['tag']:#x}"
+            expect = next(j for j in self.jobs if j["index"] == job["index"])
+            dump = self.observed.dumps.get(f"job{job['index']}", {})
+            if any(job["record_addr"] + i not in dump for i in range(jm.CPL_BYTES)):
+                self.result(name, False, "its record was not recorded")
+                continue
+            record = jm.Record.from_bytes(bytes(dump[job["record_addr"] + i] for i in range(jm.CPL_BYTES)))
+            stops = self.slot_event("stop", job["tag"])
+            if not stops:
+                self.result(name, record.code == jm.JOB_OK and not job["timed"],
+                            f"no stop reached its slot, record status {record.code}")
+                continue
+            stop_cycle, (started, ended, last_end) = stops[0]
+            offset = stop_cycle - last_end
+            verdict_span = job["verdict_cycles"].get(str(ended))
+            in_verdict = started == ended and verdict_span is not None and offset <= verdict_span
+            if started > ended:
+                options = [started]
+                where = f"stop during call {started}"
+            elif in_verdict:
+                options = [ended]
+                where = f"stop {offset} cycles into the verdict after call {ended}"
+            else:
+                options = [ended, ended + 1]
+                where = f"stop {offset} cycles after call {ended} ended"
+            calls = record.calls if record.calls in options else options[0]
+            blocks, passes = jm.stopped_decode(job["block_calls"], job["block_crc_pass"], calls)
+            allowed = {blocks}
+            if calls > ended and calls in job["sweep_ends"]:
+                allowed.add(jm.stopped_decode(job["block_calls"], job["block_crc_pass"], calls - 1)[0])
+            length = len(job["block_calls"])
+
+            problems = []
+            whole = blocks == length and calls == sum(job["block_calls"])
+            if record.code not in ((jm.JOB_ABORTED, jm.JOB_OK) if whole else (jm.JOB_ABORTED,)):
+                problems.append(f"record status {record.code}, expected {jm.JOB_ABORTED}")
+            if record.calls not in options:
+                problems.append(f"{record.calls} calls, expected {' or '.join(map(str, options))}")
+            if record.blocks not in allowed:
+                problems.append(f"{record.blocks} blocks, expected {' or '.join(map(str, sorted(allowed)))}")
+            done = record.blocks if record.blocks in allowed else blocks
+            passes = sum(job["block_crc_pass"][:done])
+            if record.crc_passes != passes:
+                problems.append(f"{record.crc_passes} CRC passes, expected {passes}")
+            if record.mem_accesses > job["mem_whole"]:
+                problems.append(f"{record.mem_accesses} memory accesses, more than the whole job's {job['mem_whole']}")
+            for t in range(length):
+                for kind, region in (("payload", expect["payload"][t]), ("status", expect["status"][t])):
+                    count = len(region["expected"]) // 2
+                    seen = bytes(dump.get(region["addr"] + i, 0x100) & 0xFF for i in range(count))
+                    want = region["expected"] if t < done else region["original"]
+                    if seen.hex() != want:
+                        problems.append(f"block {t} {kind} is not {'written' if t < done else 'untouched'}")
+
+            timed = job["timed"]
+            if timed:
+                landed.setdefault(timed["kind"], []).append(in_verdict and ended == timed["calls"])
+                where = (f"{timed['kind']} verdict after call {timed['calls']}, abort written {timed['delay']} "
+                         f"cycles after that call ended: {where}")
+            if problems:
+                print(f"    stimulus: {job['stimulus']}")
+                print(f"    model: windows end after calls {list(accumulate(job['block_calls']))}, "
+                      f"verdicts of {job['verdict_cycles'].get(str(ended), 'no')} cycles after call {ended}")
+            self.result(name, not problems, "; ".join(problems + [where]) if problems else
+                        f"{where}, {record.calls} calls, {record.blocks} blocks")
+        for kind, hits in landed.items():
+            self.result(f"aborts in a verdict, {kind}", any(hits),
+                        f"{sum(hits)} of {len(hits)} stops reached the slot in the verdict")
+
+    def window_hold(self, check):
+        """Output writes of a block held past the start of the next window."""
+        for job in check["jobs"]:
+            windows = dict((details[0], cycle) for cycle, details in self.slot_event("window", job["tag"]))
+            held = 0
+            for t in range(job["blocks"] - 1):
+                start = windows.get(t + 1)
+                ends = [cycle for cycle, _, _ in self.written(job["out_addr"] + t * job["block_bytes"],
+                                                              job["block_bytes"])]
+                if start is not None and ends and max(ends) > start:
+                    held += 1
+            self.result(f"write ready held at window starts, job {job['tag']:#x}",
+                        len(windows) == job["blocks"] and held > 0,
+                        f"{len(windows)} window starts seen for {job['blocks']} blocks, {held} blocks written after "
+                        f"the next window started")
+
+    def writes_once(self, check):
+        """Every byte of a decode job's output and status buffers written once, by bursts that answered OKAY."""
+        for job in check["jobs"]:
+            problems = []
+            for label, base, count in (("output", job["out_addr"], job["out_bytes"]),
+                                       ("status", job["status_addr"], job["status_bytes"])):
+                spans = sorted((first, end) for _, first, end in self.written(base, count + jm.CPL_BYTES))
+                covered = 0
+                for (first, end), following in zip(spans, spans[1:] + [(None, None)]):
+                    covered += end - first
+                    if following[0] is not None and following[0] < end:
+                        problems.append(f"{label} bytes from {following[0]:#x} written twice")
+                        break
+                if covered != count or (spans and (spans[0][0] != base or spans[-1][1] != base + count)):
+                    problems.append(f"{covered} of {count} {label} bytes written")
+            self.result(f"writes of job {job['tag']:#x} once each", not problems, "; ".join(problems))
 
     # -- ordering and timing ---------------------------------------------------
 

@@ -82,6 +82,7 @@ module hnl_axi_mem_bfm
   int latency_max = 1;
   int stall_pct = 0;
   bit reorder = 1'b0;
+  longint unsigned wready_hold_until = 0;
   int log_fd = 0;
 
   // Statistics and results
@@ -96,6 +97,8 @@ module hnl_axi_mem_bfm
   longint unsigned read_beats = 0;
   longint unsigned write_beats = 0;
   longint unsigned bytes_written = 0;
+  longint unsigned wready_holds = 0;
+  longint unsigned wready_held_cycles = 0;
 
   // Channel state
   burst_t rd_pending[$];
@@ -143,6 +146,12 @@ module hnl_axi_mem_bfm
 
   function automatic void set_reorder(bit enable);
     reorder = enable;
+  endfunction
+
+  // Hold WREADY low until the given number of cycles from now, or longer if already held
+  function automatic void hold_wready(int cycles);
+    if (cycle + longint'(cycles) > wready_hold_until) wready_hold_until = cycle + longint'(cycles);
+    wready_holds++;
   endfunction
 
   function automatic void set_log(int fd);
@@ -495,10 +504,15 @@ module hnl_axi_mem_bfm
         o_bvalid <= 1'b0;
       end
 
-      // Stall the address and data channels at random
+      // Stall the address and data channels at random, and hold write data on request
       o_arready <= !stall();
       o_awready <= !stall();
-      o_wready <= !stall();
+      if (cycle < wready_hold_until) begin
+        o_wready <= 1'b0;
+        wready_held_cycles++;
+      end else begin
+        o_wready <= !stall();
+      end
     end
   end
 

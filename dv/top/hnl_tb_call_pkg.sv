@@ -93,6 +93,9 @@ package hnl_tb_call_pkg;
     int calls;
     int beats;
     bit failed;
+    int target;
+    longint unsigned last_end;
+    bit stopped;
   endclass
 
   // One core, found by the hierarchical path of its tracker
@@ -121,6 +124,10 @@ package hnl_tb_call_pkg;
   int log_fd = 0;
   longint unsigned cycle = 0;
   bit whole_seen[logic [31:0]];
+
+  // Window starts of decode jobs, counted for the testbench and logged when it asks
+  longint unsigned window_starts = 0;
+  bit window_log = 1'b0;
 
   function automatic void fail(string message);
     errors++;
@@ -188,6 +195,9 @@ package hnl_tb_call_pkg;
     state.calls = 0;
     state.beats = 0;
     state.failed = 1'b0;
+    state.target = -1;
+    state.last_end = 0;
+    state.stopped = 1'b0;
   endfunction
 
   function automatic void call_start(core_state core, int slot, int component);
@@ -208,6 +218,7 @@ package hnl_tb_call_pkg;
     slot_state state;
     job_calls job;
     int survivors;
+    int target;
     string detail;
     state = core.slot[slot];
     job = state.job;
@@ -228,6 +239,7 @@ package hnl_tb_call_pkg;
     end
     survivors = 0;
     detail = "";
+    target = -1;
     foreach (job.variant[v]) begin
       automatic variant_calls calls = job.variant[v];
       automatic beat_t want;
@@ -276,6 +288,7 @@ package hnl_tb_call_pkg;
         end
         continue;
       end
+      if (survivors == 0) target = calls.target[held];
       survivors++;
     end
     if (survivors == 0) begin
@@ -284,6 +297,14 @@ package hnl_tb_call_pkg;
       return;
     end
     beats_checked++;
+
+    // Count a window start at the first beat of a call for a new target block
+    if (state.beats == 0 && target != state.target) begin
+      state.target = target;
+      window_starts++;
+      if (log_fd != 0 && window_log)
+        $fdisplay(log_fd, "SLOT %0d %0d %0d window %h %0d", cycle, core.index, slot, state.tag, target);
+    end
     if (last != (state.beats == job.groups - 1)) begin
       fail($sformatf("%s, job %h: call %0d ends on group %0d of %0d", slot_name(core, slot), state.tag,
                      state.calls, state.beats, job.groups));
@@ -293,10 +314,32 @@ package hnl_tb_call_pkg;
     if (last) begin
       state.calls++;
       state.beats = 0;
+      state.last_end = cycle;
       calls_checked++;
     end else begin
       state.beats++;
     end
+  endfunction
+
+  // A stop seen by the core at the next edge, with the calls started and ended before it
+  function automatic void stop(core_state core, int slot);
+    slot_state state;
+    state = core.slot[slot];
+    if (!state.active || state.stopped) return;
+    state.stopped = 1'b1;
+    if (log_fd != 0)
+      $fdisplay(log_fd, "SLOT %0d %0d %0d stop %h %0d %0d %0d", cycle + 1, core.index, slot, state.tag,
+                state.starts, state.calls, state.last_end);
+  endfunction
+
+  // Calls that the running job with this tag has ended, or -1 when no slot runs it
+  function automatic int calls_of(logic [31:0] tag);
+    foreach (cores[c]) begin
+      foreach (cores[c].slot[s]) begin
+        if (cores[c].slot[s].active && cores[c].slot[s].tag == tag) return cores[c].slot[s].calls;
+      end
+    end
+    return -1;
   endfunction
 
   // Job end at the core's completion port

@@ -8,6 +8,7 @@ module hnl_tb_slot_tracker
     input logic            [NUM_SLOTS-1:0]        i_dispatch_valid,
     input hnl_job_t                               i_dispatch_job,
     input logic            [NUM_SLOTS-1:0]        i_slot_free,
+    input hnl_stop_e       [NUM_SLOTS-1:0]        i_slot_stop,
     input logic            [NUM_SLOTS-1:0]        i_done_valid,
     input hnl_job_result_t [NUM_SLOTS-1:0]        i_done,
     input logic            [NUM_SLOTS-1:0]        i_done_ready
@@ -26,6 +27,15 @@ module hnl_tb_slot_tracker
         if (i_done_valid[slot] && i_done_ready[slot]) hnl_tb_call_pkg::done(core, slot, i_done[slot]);
         if (i_dispatch_valid[slot] && i_slot_free[slot])
           hnl_tb_call_pkg::dispatch(core, slot, i_dispatch_job.tag, int'(i_dispatch_job.profile));
+      end
+    end
+  end
+
+  // Take stops between edges, so that the calls counted are those ended before the core sees them
+  always @(negedge i_clk) begin
+    if (i_rst_n) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (i_slot_stop[slot] != STOP_NONE) hnl_tb_call_pkg::stop(core, slot);
       end
     end
   end

@@ -210,6 +210,7 @@ module hnl_top_tb
       .i_dispatch_valid(i_dispatch_valid),
       .i_dispatch_job(i_dispatch_job),
       .i_slot_free(o_slot_free),
+      .i_slot_stop(i_slot_stop),
       .i_done_valid(o_done_valid),
       .i_done(o_done),
       .i_done_ready(i_done_ready)
@@ -224,6 +225,17 @@ module hnl_top_tb
       .i_out_valid(o_out_valid),
       .i_out(o_out)
   );
+
+  // Hold write data off at every window start while a case asks for it
+  int window_hold = 0;
+  longint unsigned window_starts_seen = 0;
+
+  always @(posedge clk) begin
+    if (hnl_tb_call_pkg::window_starts != window_starts_seen) begin
+      window_starts_seen = hnl_tb_call_pkg::window_starts;
+      if (window_hold > 0) u_mem.hold_wready(window_hold);
+    end
+  end
 
   // Check quiet outputs at every edge that sees the reset, the first one included
   always @(posedge clk) begin
@@ -524,6 +536,16 @@ module hnl_top_tb
           if (!(axi_awvalid && axi_awaddr >= a[0] && axi_awaddr < a[1]))
             fail($sformatf("no write request to %h..%h in %0d cycles", a[0], a[1], a[2]));
         end
+        "WINDOW_HOLD": begin
+          window_hold = int'(a[0]);
+          hnl_tb_call_pkg::window_log = (a[0] != 0);
+        end
+        "WAIT_CALLS": begin
+          start = cycle;
+          while (hnl_tb_call_pkg::calls_of(a[0][31:0]) < int'(a[1]) && cycle - start <= a[2]) @(posedge clk);
+          if (hnl_tb_call_pkg::calls_of(a[0][31:0]) < int'(a[1]))
+            fail($sformatf("job %h did not end %0d calls in %0d cycles", a[0], a[1], a[2]));
+        end
         "MIXED_SLOTS": begin
           if (hnl_tb_call_pkg::mixed_dispatches < int'(a[0]))
             fail($sformatf("%0d jobs started beside a job of another profile on one core, expected %0d or more",
@@ -568,6 +590,9 @@ module hnl_top_tb
     $display("tb: %0d read and %0d write bursts, peak outstanding %0d reads and %0d writes",
              u_mem.read_bursts, u_mem.write_bursts, u_mem.reads_outstanding_peak,
              u_mem.writes_outstanding_peak);
+    if (u_mem.wready_holds != 0)
+      $display("tb: write ready held at %0d window starts, low for %0d cycles in all", u_mem.wready_holds,
+               u_mem.wready_held_cycles);
     total = errors + u_mem.errors + u_axil.errors + u_irq.errors + hnl_tb_call_pkg::finish();
     if (total != 0) $fatal(1, "tb: case %s failed with %0d errors at cycle %0d", case_name, total, cycle);
     $display("tb: case %s ended at cycle %0d with no testbench errors", case_name, cycle);
