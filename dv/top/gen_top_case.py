@@ -1679,6 +1679,159 @@ def case_et_off_reverse(case):
     return 400_000
 
 
+WINDOW_HOLD_CYCLES = 600
+
+
+def output_checks(case, descriptors):
+    """Check entries for held output writes and for writes that land once each."""
+    held, once = [], []
+    for descriptor in descriptors:
+        profile = case.model.profiles[descriptor.profile]
+        block_bytes = profile.payload_bits // 8
+        held.append({"tag": descriptor.tag, "out_addr": descriptor.out_addr, "block_bytes": block_bytes,
+                     "blocks": descriptor.chain_length})
+        once.append({"tag": descriptor.tag, "out_addr": descriptor.out_addr,
+                     "out_bytes": block_bytes * descriptor.chain_length, "status_addr": descriptor.status_addr,
+                     "status_bytes": 4 * descriptor.chain_length})
+    return held, once
+
+
+def case_window_start_stall(case):
+    """Write ready held low from every window start, so that each block drains while the next window runs."""
+    fixed = default_profile()
+    chosen = default_profile(**ET_CHOSEN)
+    bring_up(case)
+    case.load_profile(0, fixed)
+    case.load_profile(1, chosen)
+    bases = [case.setup_queue(q, irq_count=0, irq=False) for q in range(2)]
+    for q, base in enumerate(bases):
+        record_checks(case, q, base, 4)
+
+    # Queue 0 holds the chains without early termination and queue 1 those with it, so
+    # that round robin puts one of each on both slots of cores 0 and 1
+    plan = [(0, fixed, 0, 5, 3.5, False), (1, chosen, 1, 6, ET_OPERATING_EBN0, True),
+            (0, fixed, 0, 4, 3.0, False), (1, chosen, 1, 6, 3.3, True)]
+    jobs = []
+    for index, (q, profile, slot, length, ebn0, early) in enumerate(plan):
+        tag = 0xE8D00000 + index
+        descriptor = case.decode_job(profile, slot, length, tag=tag, ebn0=ebn0, early=early, skew=(7 * index) % 32)
+        jobs.append((q, descriptor, f"L {length}, SH_SCHED {sched_of(profile):#010x}, early termination "
+                                    f"{'on' if early else 'off'}, {ebn0} dB, noise seed {case.name}-{tag}, write "
+                                    f"ready low for {WINDOW_HOLD_CYCLES} cycles from every window start"))
+    case.echo(f"four chains, write ready held low for {WINDOW_HOLD_CYCLES} cycles from every window start")
+    case.emit(f"WINDOW_HOLD {WINDOW_HOLD_CYCLES:x}")
+    for q in range(2):
+        case.post(q, [descriptor for queue, descriptor, _ in jobs if queue == q])
+    slots_busy(case, len(jobs))
+    case.settle(2_000_000)
+    case.emit("WINDOW_HOLD 0")
+    entries = record_decodes(case, [(descriptor, stimulus) for _, descriptor, stimulus in jobs])
+    held, once = output_checks(case, [descriptor for _, descriptor, _ in jobs])
+    case.checks += [{"type": "decode_outcome", "jobs": entries}, {"type": "window_hold", "jobs": held},
+                    {"type": "writes_once", "jobs": once}]
+
+    # The chains with early termination must hold windows that stop early and windows that run every sweep
+    fields = [jm.pkg.status_fields(word) for entry in entries[1::2] for word in entry["status"]]
+    assert {f["stop"] for f in fields} >= {0, 1}, "the chains with early termination miss a stop reason"
+    return 2_000_000
+
+
+VERDICT_ABORT_DELAYS = (0, 8, 16, 24, 32, 40, 48, 56)
+VERDICT_KINDS = ("continuing", "stopping", "last sweep")
+
+
+def sweep_ends(records):
+    """Calls of the job at the end of each sweep."""
+    return [index + 1 for index, record in enumerate(records)
+            if index + 1 == len(records) or (records[index + 1].target, records[index + 1].sweep)
+            != (record.target, record.sweep)]
+
+
+def verdict_cycles(profile, verdict):
+    """Cycles of a verdict's CRC passes, T/16 + 3 for each block it reads, as the design guide gives them."""
+    return (profile.t_len // 16 + 3) * (2 if verdict.next_checked else 1)
+
+
+def verdict_chains(case, profile, length, ebn0, wanted):
+    """Chains whose verdicts include each wanted kind, found among chains drawn in order.
+
+    A kind is the first verdict that reads block t+1, in a window before the last, and
+    that lets the window go on, stops it, or follows its last sweep.
+    """
+    found = {}
+    for index in range(40):
+        payload = case.payload(profile, length)
+        codeword = encode(profile, payload)
+        seed = f"{case.name}-chain{index}"
+        llr = np.asarray(Channel(ebn0, codeword.layout.rate).transmit(codeword.bits, seed), np.int8)
+        decoder_input = front_end(profile, length, llr)
+        result = decode(profile, decoder_input.systematic, decoder_input.parity, early=True, dump=True)
+        for verdict in result.verdicts:
+            if not verdict.next_checked:
+                continue
+            kind = "stopping" if verdict.stop else "last sweep" if verdict.sweep == profile.ih else "continuing"
+            if kind in wanted and kind not in found:
+                found[kind] = (llr, seed, result, verdict)
+        if len(found) == len(wanted):
+            return found
+    raise ValueError(f"no chain has a verdict of each kind {wanted}")
+
+
+def case_et_verdict_abort(case):
+    """Queue aborts written across verdicts that read two blocks, with the chosen profile."""
+    profile = default_profile(**ET_CHOSEN)
+    length, ebn0 = 3, 4.0
+    bring_up(case)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(0, desc_log2=3, cpl_log2=3, irq_count=0, irq=False)
+    record_checks(case, 0, cpl_base, 3)
+
+    chains = verdict_chains(case, profile, length, ebn0, VERDICT_KINDS)
+    companion_llr = chains["stopping"][0]
+    aborted = []
+    round_index = 0
+    for kind in VERDICT_KINDS:
+        llr, seed, result, verdict = chains[kind]
+        for delay in VERDICT_ABORT_DELAYS:
+            case.echo(f"abort {delay} cycles after the last call of sweep {verdict.sweep} of block {verdict.target}, "
+                      f"a {kind} verdict")
+            timed = case.decode_job(profile, 0, length, tag=0xE8E00000 + round_index, early=True, llr=llr,
+                                    skew=round_index % 32)
+            beside = case.decode_job(profile, 0, length, tag=0xE8F00000 + round_index, early=True,
+                                     llr=companion_llr, skew=(round_index * 3 + 7) % 32)
+            case.post(0, [timed, beside])
+            case.emit("AXIL_DELAY 0")
+            case.emit(f"WAIT_CALLS {timed.tag:x} {verdict.calls:x} 186a0")
+            if delay:
+                case.wait(delay)
+            case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT)
+            case.emit("AXIL_DELAY 2")
+            case.settle()
+            for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
+                case.check(jm.queue_reg(0, offset))
+            case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ENABLE)
+            case.ack(0)
+            stimulus = (f"L {length}, SH_SCHED {sched_of(profile):#010x}, early termination on, {ebn0} dB, noise "
+                        f"seed {seed}, abort written {delay} cycles after call {verdict.calls} ended, the last of "
+                        f"sweep {verdict.sweep} of block {verdict.target}")
+            aborted.append((timed, result, stimulus, {"kind": kind, "calls": verdict.calls, "delay": delay}))
+            aborted.append((beside, chains["stopping"][2], f"beside job {timed.tag:#x} on the other slot", None))
+            round_index += 1
+
+    by_tag = {expect.record.tag: (index, expect) for index, expect in enumerate(case.model.expects)}
+    jobs = []
+    for descriptor, result, stimulus, timed in aborted:
+        index, expect = by_tag[descriptor.tag]
+        assert not expect.exact, f"job {descriptor.tag:#x} has an exact outcome"
+        jobs.append({"tag": descriptor.tag, "index": index, "record_addr": expect.record_addr,
+                     "block_calls": expect.block_calls, "block_crc_pass": expect.block_crc_pass,
+                     "sweep_ends": sweep_ends(result.records), "mem_whole": expect.record.mem_accesses,
+                     "verdict_cycles": {str(v.calls): verdict_cycles(profile, v) for v in result.verdicts},
+                     "timed": timed, "stimulus": stimulus})
+    case.checks.append({"type": "verdict_abort", "jobs": jobs})
+    return 3_000_000
+
+
 CASES = {
     "encode_default": case_encode_default,
     "decode_default": case_decode_default,
@@ -1707,6 +1860,8 @@ CASES = {
     "et_operating_point": case_et_operating_point,
     "et_msc2": case_et_msc2,
     "et_off_reverse": case_et_off_reverse,
+    "window_start_stall": case_window_start_stall,
+    "et_verdict_abort": case_et_verdict_abort,
 }
 
 
