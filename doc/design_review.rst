@@ -207,8 +207,9 @@ that is not written yet says so.
      - Data corruption
      - Removed with R20, because window t never writes block t−1. The drain may run
        in any order against window t's calls.
-     - Core cases with random write-ready in ``make test-core``. A top-level case with
-       write-ready held low at each window start is not written.
+     - Core cases with random write-ready in ``make test-core``; top-level case
+       ``window_start_stall``, write-ready held low for 600 cycles from every window
+       start with early termination off and on (``make test TESTS=top``)
    * - R22
      - The text placed the h-only positions of block t+1 at its last sub-block
        [S_msc, T) when w = m_sc+1, but lower calls write positions Pi(p).
@@ -221,9 +222,13 @@ that is not written yet says so.
      - Ambiguous status and block count
      - A verdict in progress completes. A window that it stops, or whose I_H-th sweep
        has ended, is written out, and the job stops before its next call.
-     - Core scenario "abort during a verdict" (abort in a random cycle of either CRC
-       pass, checking blocks written and calls) in ``make test-core``. A top-level case
-       is not written.
+     - Core scenario "abort at every cycle of a verdict" (one run for every cycle from
+       the end of the sweep's last call to the end of block t+1's CRC pass, for a verdict
+       that goes on, one that stops the window and one after the I_H-th sweep, each
+       checked against the model's blocks, calls and CRC passes) in ``make test-core``;
+       top-level case ``et_verdict_abort`` (queue aborts written 0 to 56 cycles after
+       the sweep's last call on 24 jobs, ``make test TESTS=top``). A bus error during a
+       verdict is not tested.
    * - R24
      - With CRC next the verdict reads two blocks one after the other and costs about
        twice the stated T/16 cycles, during which the slot issues no call.

@@ -157,7 +157,7 @@ and with descriptors posted, and reset in traffic.
 
 - Tests: ``ctrl`` (job testbench), ``dma``, top-level cases ``job_errors``,
   ``abort``, ``abort_window``, ``desc_error_inflight``, ``reset_traffic``,
-  ``reset_activity`` and ``harq_retry``.
+  ``reset_activity``, ``harq_retry`` and ``et_verdict_abort``.
 - Cover points: ``job_status_cg``, ``hnl_queue_cover``, ``c_dispatch_flush``,
   ``c_core_abort_running_job``, ``c_core_bus_error_running_job``.
 
@@ -205,8 +205,29 @@ Early termination and output
 CRC pass and no-change stops from the minimum sweep count, the stop reason and
 sweep count of each block status word, and payload packing.
 
-- Tests: ``core``, top-level cases ``decode_default``, ``noiseless`` and
-  ``votes_no_change``.
+A stop that meets a verdict is tested in every cycle in the core test. The
+scenario "abort at every cycle of a verdict" takes three verdicts of the chosen
+profile that read block t+1 (one that lets the window go on, one that stops it
+and one after the I_H-th sweep) and aborts one run for each cycle from the end
+of the sweep's last call to the end of the second CRC pass, with the other slot
+decoding. Each run must leave the blocks, calls and CRC passes that the model
+gives for a stop in that verdict, with its status words and payloads. The
+top-level case ``et_verdict_abort`` writes the queue abort 0 to 56 cycles after
+the same kinds of sweep end on 24 jobs, each beside a job on the other slot.
+Its checker takes the calls that each slot had made when the stop reached it
+and compares the record, the status words and the payloads with the model's
+outcome for those calls. Outside a verdict it also allows the one call that a
+slot may have issued before the stop reached it.
+
+The output drain runs against held writes in the top-level case
+``window_start_stall``. The memory model holds write-ready low for 600 cycles
+from every window start, while two chains with early termination off and two
+with it on decode on two cores. The decode results, every call's extrinsics and
+the records must match the model, and every byte of the output and status
+buffers must be written exactly once.
+
+- Tests: ``core``, top-level cases ``decode_default``, ``noiseless``,
+  ``votes_no_change``, ``et_verdict_abort`` and ``window_start_stall``.
 - Cover points: ``block_status_cg``.
 
 Common blocks
