@@ -353,6 +353,7 @@ module tb_core;
   int verdict_pass_cycles[NUM_SLOTS][int];
   int abort_verdict[NUM_SLOTS];
   int abort_offset[NUM_SLOTS];
+  hnl_stop_e abort_kind[NUM_SLOTS];
   logic [NUM_SLOTS-1:0] verdict_abort;
   hnl_stop_e [NUM_SLOTS-1:0] slot_stop_port;
 
@@ -390,11 +391,11 @@ module tb_core;
     end
   end
 
-  // Drive an armed abort in its exact cycle, then hold it through the registered stop
+  // Drive an armed stop in its exact cycle, then hold it through the registered stop
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_stop
     assign verdict_abort[slot] = abort_offset[slot] > 0 && verdict_index[slot] == abort_verdict[slot]
         && verdict_cycle[slot] == abort_offset[slot] && !done_seen[slot];
-    assign slot_stop_port[slot] = verdict_abort[slot] ? STOP_ABORT : slot_stop[slot];
+    assign slot_stop_port[slot] = verdict_abort[slot] ? abort_kind[slot] : slot_stop[slot];
   end
 
   // ---------------------------------------------------------------------------
@@ -813,13 +814,13 @@ module tb_core;
           stop_nxt[slot] = STOP_ABORT;
         end
 
-        // Abort in a chosen cycle after a sweep's last call, held until the job ends
+        // Stop in a chosen cycle after a sweep's last call, held until the job ends
         if (verdict_abort[slot]) begin
           abort_placed[slot] = 1'b1;
-          if (check_running[slot]) aborts_in_pass++;
+          if (check_running[slot]) stops_in_pass++;
         end
         if (abort_offset[slot] > 0 && abort_placed[slot] && !done_seen[slot]) begin
-          stop_nxt[slot] = STOP_ABORT;
+          stop_nxt[slot] = abort_kind[slot];
         end
       end
       done_ready <= ready_nxt;
@@ -868,6 +869,7 @@ module tb_core;
           $error("slot %0d: bus error after the last block", slot);
           errors++;
         end
+        if (abort_offset[slot] > 0) check_verdict_abort(slot, blocks, result);
       end
       default: begin
         calls = 0;
@@ -902,7 +904,7 @@ module tb_core;
     int v;
     v = abort_verdict[slot];
     if (!abort_placed[slot]) begin
-      $error("slot %0d: abort %0d cycles after call %0d never placed", slot, abort_offset[slot],
+      $error("slot %0d: stop %0d cycles after call %0d never placed", slot, abort_offset[slot],
              verdict_calls[slot][v]);
       errors++;
       return;
@@ -913,8 +915,8 @@ module tb_core;
         || result.calls != COUNT_W'(verdict_calls[slot][v])
         || result.crc_passes != COUNT_W'(verdict_passes[slot][v])) begin
       $error(
-          "slot %0d: abort %0d cycles into the verdict after sweep %0d of block %0d left %0d blocks (%0d in the record), %0d calls (%0d), %0d CRC passes (%0d), model %0d, %0d, %0d",
-          slot, abort_offset[slot], verdict_sweep[slot][v], verdict_target[slot][v], blocks,
+          "slot %0d: %s %0d cycles into the verdict after sweep %0d of block %0d left %0d blocks (%0d in the record), %0d calls (%0d), %0d CRC passes (%0d), model %0d, %0d, %0d",
+          slot, abort_kind[slot].name(), abort_offset[slot], verdict_sweep[slot][v], verdict_target[slot][v], blocks,
           result.blocks, calls_seen[slot], result.calls, passes_ok[slot], result.crc_passes,
           verdict_blocks[slot][v], verdict_calls[slot][v], verdict_passes[slot][v]);
       errors++;
@@ -1073,7 +1075,7 @@ module tb_core;
   // Decode jobs on slot 1 until told to stop
   bit background_on;
   bit background_running;
-  int aborts_in_pass;
+  int stops_in_pass;
 
   task automatic run_background();
     background_running = 1'b1;
@@ -1102,10 +1104,14 @@ module tb_core;
   endfunction
 
   // One run to time the verdicts, then one aborted run for every cycle from the end of the
-  // sweep's last call to the end of the CRC pass of block t+1
-  task automatic sweep_verdict_aborts();
+  // sweep's last call to the end of block t+1's CRC pass. Bus errors take the same cycles
+  // of the verdict that stops its window only, to keep the coverage run short.
+  task automatic sweep_verdict_stops();
     int chosen[$];
+    int last[$];
     int runs;
+    int swept;
+    hnl_stop_e kinds[2];
     load_case(0, "abort_verdict");
     load_case(1, "pair_b");
     background_on = 1'b1;
@@ -1117,11 +1123,8 @@ module tb_core;
     start_job(0, JOB_OK, 0);
     wait_done(0);
     pick_verdicts(0, chosen);
-    runs = 0;
-    aborts_in_pass = 0;
     foreach (chosen[i]) begin
       automatic int v = chosen[i];
-      automatic int last = verdict_last[0][v];
       if (!verdict_first[0].exists(v)) $fatal(1, "no CRC pass seen after call %0d", verdict_calls[0][v]);
       $display(
           "[%0d] slot 0: verdict after sweep %0d of block %0d (call %0d, stop %0d): CRC passes from cycle %0d to %0d, %0d cycles on block t+1",
@@ -1131,21 +1134,34 @@ module tb_core;
         $error("slot 0: the verdict after call %0d read no block t+1", verdict_calls[0][v]);
         errors++;
       end
-      for (int offset = 1; offset <= last; offset++) begin
-        abort_verdict[0] = v;
-        abort_offset[0] = offset;
-        abort_placed[0] = 1'b0;
-        start_job(0, JOB_ABORTED, 0);
-        wait_done(0);
-        runs++;
+      last.push_back(verdict_last[0][v]);
+    end
+
+    kinds = '{STOP_ABORT, STOP_BUS_ERROR};
+    foreach (kinds[k]) begin
+      runs = 0;
+      swept = 0;
+      stops_in_pass = 0;
+      abort_kind[0] = kinds[k];
+      foreach (chosen[i]) begin
+        if (kinds[k] == STOP_BUS_ERROR && verdict_stop[0][chosen[i]] == 0) continue;
+        swept++;
+        for (int offset = 1; offset <= last[i]; offset++) begin
+          abort_verdict[0] = chosen[i];
+          abort_offset[0] = offset;
+          abort_placed[0] = 1'b0;
+          start_job(0, (kinds[k] == STOP_ABORT) ? JOB_ABORTED : JOB_BUS_ERROR, 0);
+          wait_done(0);
+          runs++;
+        end
       end
+      $display("[%0d] slot 0: %s in every cycle of the verdicts swept (%0d): %0d runs, %0d in a CRC pass",
+               cycle, kinds[k].name(), swept, runs, stops_in_pass);
     end
     abort_offset[0] = 0;
     abort_verdict[0] = -1;
     background_on = 1'b0;
     while (background_running) @(posedge clk);
-    $display("[%0d] slot 0: %0d aborts placed, one in every cycle of %0d verdicts, %0d of them in a CRC pass",
-             cycle, runs, chosen.size(), aborts_in_pass);
   endtask
 
   task automatic run_scenarios();
@@ -1166,6 +1182,7 @@ module tb_core;
     last_done_cycle = 0;
     foreach (abort_offset[slot]) abort_offset[slot] = 0;
     foreach (abort_verdict[slot]) abort_verdict[slot] = -1;
+    foreach (abort_kind[slot]) abort_kind[slot] = STOP_ABORT;
     foreach (verdict_index[slot]) verdict_index[slot] = -1;
     foreach (verdict_cycle[slot]) verdict_cycle[slot] = 0;
     foreach (profile_empty[slot]) profile_empty[slot] = 1'b0;
@@ -1297,9 +1314,10 @@ module tb_core;
     wait_done(0);
     wait_done(1);
 
-    // Abort in every cycle of three verdicts that read block t+1, the other slot decoding
-    $display("[%0d] scenario: abort at every cycle of a verdict", cycle);
-    sweep_verdict_aborts();
+    // Abort, and stop on a bus error, in every cycle of three verdicts that read block t+1,
+    // the other slot decoding
+    $display("[%0d] scenario: abort and bus error at every cycle of a verdict", cycle);
+    sweep_verdict_stops();
 
     // The aborted slot takes the next job cleanly
     load_case(0, "abort_b");
