@@ -222,13 +222,15 @@ that is not written yet says so.
      - Ambiguous status and block count
      - A verdict in progress completes. A window that it stops, or whose I_H-th sweep
        has ended, is written out, and the job stops before its next call.
-     - Core scenario "abort at every cycle of a verdict" (one run for every cycle from
-       the end of the sweep's last call to the end of block t+1's CRC pass, for a verdict
-       that goes on, one that stops the window and one after the I_H-th sweep, each
-       checked against the model's blocks, calls and CRC passes) in ``make test-core``;
-       top-level case ``et_verdict_abort`` (queue aborts written 0 to 56 cycles after
-       the sweep's last call on 24 jobs, ``make test TESTS=top``). A bus error during a
-       verdict is not tested.
+     - Core scenario "abort and bus error at every cycle of a verdict" (one aborted run
+       for every cycle from the end of the sweep's last call to the end of block t+1's
+       CRC pass, for a verdict that goes on, one that stops the window and one after the
+       I_H-th sweep, and a bus error in every cycle of the one that stops the window,
+       each checked against the model's blocks, calls and CRC passes) in
+       ``make test-core``; top-level case ``et_verdict_abort`` (queue aborts
+       written 0 to 56 cycles after the sweep's last call on 24 jobs,
+       ``make test TESTS=top``). At the top level a bus error during a verdict is not
+       tested.
    * - R24
      - With CRC next the verdict reads two blocks one after the other and costs about
        twice the stated T/16 cycles, during which the slot issues no call.
