@@ -1683,13 +1683,13 @@ class VerdictDecoder(Decoder):
     """The model's decoder, noting after which call each verdict falls and what it read."""
 
     def decode(self, systematic, parity, early=False, dump=False):
-        self.verdicts = []
+        self.call_verdicts = []
         return super().decode(systematic, parity, early=early, dump=True)
 
     def _verdict(self, rows, target, sweep, changed, next_present, next_received):
         reason = super()._verdict(rows, target, sweep, changed, next_present, next_received)
         both = bool(self.profile.crc_next and next_present and self._crc_pass(rows, target)[0])
-        self.verdicts.append([len(self.records) - 1, target, sweep, int(both), int(reason[0])])
+        self.call_verdicts.append([len(self.records) - 1, target, sweep, int(both), int(reason[0])])
         return reason
 
 
@@ -1700,7 +1700,7 @@ def et_verdicts(profile, length, llr, calls):
     decoder = VerdictDecoder(profile, length)
     result = decoder.decode(decoder_input.systematic, decoder_input.parity, early=True)
     assert int(result.calls.sum()) == calls, "the verdict run does not repeat the model's calls"
-    return decoder.verdicts
+    return decoder.call_verdicts
 
 
 def case_et_throughput(case, jobs_per_slot=2, length=50):
