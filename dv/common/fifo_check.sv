@@ -4,6 +4,7 @@ module fifo_check #(
     parameter string NAME = "fifo",
     parameter int DEPTH = 4,
     parameter int WIDTH = 8,
+    parameter bit REGISTER_HEAD = 1'b0,
     parameter int CYCLES = 3000
 ) (
     input  logic i_clk,
@@ -22,7 +23,8 @@ module fifo_check #(
 
   hnl_sync_fifo #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .REGISTER_HEAD(REGISTER_HEAD)
   ) u_dut (
       .i_clk  (i_clk),
       .i_rst_n(rst_n),

@@ -2,7 +2,7 @@
 
 module fifo_tb;
 
-  localparam int NUM_CHECKERS = 3;
+  localparam int NUM_CHECKERS = 6;
   localparam int TIMEOUT_CYCLES = 100000;
 
   logic clk;
@@ -46,6 +46,43 @@ module fifo_tb;
       .o_done  (done[2]),
       .o_checks(checks[2]),
       .o_errors(errors[2])
+  );
+
+  // Head and flags held in flops
+  fifo_check #(
+      .NAME("fifo 1x8, registered head"),
+      .DEPTH(1),
+      .WIDTH(8),
+      .REGISTER_HEAD(1'b1)
+  ) u_single_head (
+      .i_clk   (clk),
+      .o_done  (done[3]),
+      .o_checks(checks[3]),
+      .o_errors(errors[3])
+  );
+
+  fifo_check #(
+      .NAME("fifo 3x8, registered head"),
+      .DEPTH(3),
+      .WIDTH(8),
+      .REGISTER_HEAD(1'b1)
+  ) u_odd_head (
+      .i_clk   (clk),
+      .o_done  (done[4]),
+      .o_checks(checks[4]),
+      .o_errors(errors[4])
+  );
+
+  fifo_check #(
+      .NAME("fifo 20x5, registered head"),
+      .DEPTH(20),
+      .WIDTH(5),
+      .REGISTER_HEAD(1'b1)
+  ) u_order_head (
+      .i_clk   (clk),
+      .o_done  (done[5]),
+      .o_checks(checks[5]),
+      .o_errors(errors[5])
   );
 
   initial begin
