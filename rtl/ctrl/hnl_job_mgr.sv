@@ -301,7 +301,8 @@ module hnl_job_mgr
 
     hnl_sync_fifo #(
         .DEPTH(CPL_QUEUE_CAP),
-        .WIDTH(JOB_ID_W)
+        .WIDTH(JOB_ID_W),
+        .REGISTER_HEAD(1'b1)
     ) u_order_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
