@@ -241,8 +241,12 @@ module hnl_job_cpl_writer
         logic [RING_IDX_W-1:0] slot;
         ring_room_r[q] <= RING_ROOM_W'(i_view[q].wr_ptr - i_view[q].cpl_tail)
             < (RING_ROOM_W'(1) << i_view[q].cpl_size);
+
+        // An address is read only in the cycle after its queue's issue, which needs a head
         slot = i_view[q].wr_ptr & RING_IDX_W'((RING_ROOM_W'(1) << i_view[q].cpl_size) - 1'b1);
-        ring_addr_r[q] <= i_view[q].cpl_base + (AXI_ADDR_W'(slot) << 5);
+        if ((state_r == CPLW_IDLE) && i_head_valid[q]) begin
+          ring_addr_r[q] <= i_view[q].cpl_base + (AXI_ADDR_W'(slot) << 5);
+        end
       end
     end
   end

@@ -115,14 +115,20 @@ module hnl_job_fetch
         logic [RING_ROOM_W-1:0] ring_used;
         logic [RING_ROOM_W-1:0] ring_need;
         logic [ RING_IDX_W-1:0] slot;
+        logic                   room;
         ring_used = RING_ROOM_W'(i_view[q].wr_ptr - i_view[q].cpl_tail);
         ring_need = ring_used + RING_ROOM_W'(i_pending_cnt[q]) + 1'b1;
-        room_r[q] <= (i_view[q].fetch_ptr != i_view[q].desc_tail)
+        room = (i_view[q].fetch_ptr != i_view[q].desc_tail)
             && (i_held_cnt[q] < PENDING_W'(CPL_QUEUE_CAP))
             && (ring_need <= (RING_ROOM_W'(1) << i_view[q].cpl_size))
             && (32'(fetch_cnt_r[q]) + 32'(staged_cnt_r[q]) < STAGE_DEPTH);
+        room_r[q] <= room;
+
+        // Only a queue with room can be granted next cycle, so only its address is needed
         slot = i_view[q].fetch_ptr & RING_IDX_W'((RING_ROOM_W'(1) << i_view[q].desc_size) - 1'b1);
-        next_addr_r[q] <= i_view[q].desc_base + (AXI_ADDR_W'(slot) << 6);
+        if (room) begin
+          next_addr_r[q] <= i_view[q].desc_base + (AXI_ADDR_W'(slot) << 6);
+        end
       end
     end
   end

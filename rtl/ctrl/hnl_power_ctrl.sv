@@ -44,7 +44,9 @@ module hnl_power_ctrl
             // Sleep only after a run of idle cycles with no dispatch, so a
             // job dispatched just now has time to raise the core's busy.
             if (i_core_busy[c] || i_wake[c]) begin
-              count_r[c] <= '0;
+              if (count_r[c] != '0) begin
+                count_r[c] <= '0;
+              end
             end else if (count_r[c] == POWER_COUNT_W'(SLEEP_DELAY - 1)) begin
               state_r[c] <= CORE_ASLEEP;
               count_r[c] <= '0;
