@@ -209,7 +209,8 @@ module hnl_dma_wr
   // Send each burst's beats in address order
   hnl_sync_fifo #(
       .DEPTH(AXI_MAX_WRITES),
-      .WIDTH(ORDER_W)
+      .WIDTH(ORDER_W),
+      .REGISTER_HEAD(1'b1)
   ) u_order_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
