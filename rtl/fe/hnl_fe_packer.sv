@@ -54,13 +54,14 @@ module hnl_fe_packer
     end
   end
 
-  // Drop a whole beat once it is taken
+  // Drop a whole beat once it is taken. Bytes above the count are zero after every load, so
+  // the buffer loads only on an append or a pop.
   always_ff @(posedge i_clk) begin
     for (int index = 0; index < BUFFER_BYTES; index++) begin
-      if (!pop) begin
-        buffer_r[index] <= merged[index];
-      end else begin
+      if (pop) begin
         buffer_r[index] <= (index + BEAT_BYTES < BUFFER_BYTES) ? merged[index+BEAT_BYTES] : 8'h00;
+      end else if (append) begin
+        buffer_r[index] <= merged[index];
       end
     end
   end

@@ -35,14 +35,17 @@ module hnl_fe_reader
   logic [BUFFER_BYTES-1:0][7:0] merged;
   logic [BUFFER_BYTES+LANES-1:0][7:0] padded;
   logic [BEAT_BYTE_W-1:0] count_r;
+  logic [BEAT_BYTE_W-1:0] count_nxt;
+  logic room_r;
   logic accept;
   logic error_acc_r;
   logic error_empty;
   logic error_full;
   logic error_push;
 
-  // Append a beat behind the bytes held, then drop the bytes consumed
-  assign o_data_ready = i_enable && (count_r <= BEAT_BYTE_W'(LANES)) && !error_full;
+  // Append a beat behind the bytes held, then drop the bytes consumed. Room for a beat is
+  // registered so that the ready to the DMA starts at a flop.
+  assign o_data_ready = i_enable && room_r && !error_full;
   assign accept = i_data_valid && o_data_ready;
 
   always_comb begin
@@ -62,17 +65,24 @@ module hnl_fe_reader
   // Pad with zeros so every shifted index stays inside the vector
   assign padded = {{LANES{8'h00}}, merged};
 
+  // Bytes above the count are zero after every load, so an idle cycle changes nothing
   always_ff @(posedge i_clk) begin
-    for (int index = 0; index < BUFFER_BYTES; index++) begin
-      buffer_r[index] <= padded[SHIFT_W'(index)+SHIFT_W'(i_consume)];
+    if (accept || (i_consume != '0)) begin
+      for (int index = 0; index < BUFFER_BYTES; index++) begin
+        buffer_r[index] <= padded[SHIFT_W'(index)+SHIFT_W'(i_consume)];
+      end
     end
   end
+
+  assign count_nxt = count_r + (accept ? i_data.bytes : '0) - BEAT_BYTE_W'(i_consume);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
+      room_r  <= 1'b1;
     end else begin
-      count_r <= count_r + (accept ? i_data.bytes : '0) - BEAT_BYTE_W'(i_consume);
+      count_r <= count_nxt;
+      room_r  <= count_nxt <= BEAT_BYTE_W'(LANES);
     end
   end
 
@@ -110,6 +120,10 @@ module hnl_fe_reader
   assign o_error_valid = !error_empty;
 
   // Assertions
+  a_room_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) room_r == (count_r <= BEAT_BYTE_W'(LANES)))
+  else $error("%m: registered room disagrees with the count");
+
   a_consume_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(i_consume) <= int'(count_r))
   else $error("%m: consumed %0d bytes with %0d held", i_consume, count_r);

@@ -41,23 +41,27 @@ module hnl_fe_setup
 
   localparam int TRANS_W = CHAIN_W + 1;
   localparam int KEPT_W = STEP_W + 1;
-  localparam int SPLIT = 9;
-  localparam int TRANS_HIGH_W = TRANS_W - SPLIT;
+  localparam int PIECES = 3;
+  localparam int PIECE_W = (TRANS_W + PIECES - 1) / PIECES;
+  localparam int PART_W = PIECE_W + KEPT_W;
   localparam int BYTE_OFFSET_W = 30;
   localparam int ADDR_HIGH_W = AXI_ADDR_W - BYTE_OFFSET_W;
   localparam int STAGES = 7;
 
   // Offsets are sums of products of the transmission with per-profile counts. Each
-  // product is taken in two halves of the transmission number, and each address
+  // product is taken in three pieces of the transmission number, and each address
   // in two halves, so no stage holds more than one narrow multiply or add.
   typedef struct packed {
-    logic [SPLIT+T_W-1:0] sys_low;
-    logic [TRANS_HIGH_W+T_W-1:0] sys_high;
-    logic [SPLIT+KEPT_W-1:0] in_low;
-    logic [TRANS_HIGH_W+KEPT_W-1:0] in_high;
-    logic [SPLIT+KEPT_W-1:0] harq_low;
-    logic [TRANS_HIGH_W+KEPT_W-1:0] harq_high;
+    logic [PIECES-1:0][PART_W-1:0] sys;
+    logic [PIECES-1:0][PART_W-1:0] in;
+    logic [PIECES-1:0][PART_W-1:0] harq;
   } partials_t;
+
+  // Add the partial products at their piece offsets
+  function automatic logic [BYTE_OFFSET_W-1:0] join_pieces(logic [PIECES-1:0][PART_W-1:0] parts);
+    return BYTE_OFFSET_W'(parts[0]) + (BYTE_OFFSET_W'(parts[1]) << PIECE_W)
+        + (BYTE_OFFSET_W'(parts[2]) << (2 * PIECE_W));
+  endfunction
 
   typedef struct packed {
     logic [BYTE_OFFSET_W:0] in_low;
@@ -73,6 +77,7 @@ module hnl_fe_setup
   logic accept;
   logic advance;
   logic [STAGES-2:0] valid_r;
+  logic [STAGES-2:0] load;
 
   // Stage contents
   hnl_load_req_t req_r[0:STAGES-2];
@@ -140,67 +145,79 @@ module hnl_fe_setup
     end
   end
 
+  // Each stage loads only behind a valid one
+  assign load = {(STAGES - 1) {advance}} & {valid_r[STAGES-3:0], accept};
+
   // Wait for the context read in stage 0, then take it and clip the transmission
   always_ff @(posedge i_clk) begin
-    if (advance) begin
-      if (accept) begin
-        req_r[0] <= i_load[arb_index];
-      end
+    if (load[0]) begin
+      req_r[0] <= i_load[arb_index];
+    end
+    if (load[1]) begin
       req_r[1] <= req_r[0];
       ctx_r[1] <= i_ctx_rd_data;
       chain_part_r <= (req_r[0].transmission < TRANS_W'(i_ctx_rd_data.chain_len))
           ? req_r[0].transmission : TRANS_W'(i_ctx_rd_data.chain_len);
       kept_sum_r[1] <= KEPT_W'(i_ctx_rd_data.kept[0]) + KEPT_W'(i_ctx_rd_data.kept[1]);
       parity_sum_r[1] <= KEPT_W'(i_ctx_rd_data.n_par) << 1;
-      for (int stage = 2; stage < STAGES - 1; stage++) begin
+    end
+    for (int stage = 2; stage < STAGES - 1; stage++) begin
+      if (load[stage]) begin
         req_r[stage] <= req_r[stage-1];
         ctx_r[stage] <= ctx_r[stage-1];
       end
-      for (int stage = 2; stage <= 3; stage++) begin
+    end
+    for (int stage = 2; stage <= 3; stage++) begin
+      if (load[stage]) begin
         kept_sum_r[stage]   <= kept_sum_r[stage-1];
         parity_sum_r[stage] <= parity_sum_r[stage-1];
       end
     end
   end
 
-  // Stage 2: partial products of the two halves of the transmission number
+  // Stage 2: partial products of the three pieces of the transmission number
   always_ff @(posedge i_clk) begin
-    if (advance) begin
-      partials_r.sys_low <= chain_part_r[SPLIT-1:0] * ctx_r[1].t_len;
-      partials_r.sys_high <= chain_part_r[TRANS_W-1:SPLIT] * ctx_r[1].t_len;
-      partials_r.in_low <= req_r[1].transmission[SPLIT-1:0] * kept_sum_r[1];
-      partials_r.in_high <= req_r[1].transmission[TRANS_W-1:SPLIT] * kept_sum_r[1];
-      partials_r.harq_low <= req_r[1].transmission[SPLIT-1:0] * parity_sum_r[1];
-      partials_r.harq_high <= req_r[1].transmission[TRANS_W-1:SPLIT] * parity_sum_r[1];
+    if (load[2]) begin
+      for (int piece = 0; piece < PIECES; piece++) begin
+        logic [PIECE_W-1:0] chain_piece;
+        logic [PIECE_W-1:0] trans_piece;
+        chain_piece = PIECE_W'(chain_part_r >> (piece * PIECE_W));
+        trans_piece = PIECE_W'(req_r[1].transmission >> (piece * PIECE_W));
+        partials_r.sys[piece]  <= PART_W'(chain_piece) * PART_W'(ctx_r[1].t_len);
+        partials_r.in[piece]   <= PART_W'(trans_piece) * PART_W'(kept_sum_r[1]);
+        partials_r.harq[piece] <= PART_W'(trans_piece) * PART_W'(parity_sum_r[1]);
+      end
     end
   end
 
   // Stage 3: whole products
   always_ff @(posedge i_clk) begin
-    if (advance) begin
-      sys_offset_r <= BYTE_OFFSET_W'(partials_r.sys_low) + (BYTE_OFFSET_W'(partials_r.sys_high) << SPLIT);
-      in_parity_r <= BYTE_OFFSET_W'(partials_r.in_low) + (BYTE_OFFSET_W'(partials_r.in_high) << SPLIT);
-      harq_parity_r <= BYTE_OFFSET_W'(partials_r.harq_low) + (BYTE_OFFSET_W'(partials_r.harq_high) << SPLIT);
+    if (load[3]) begin
+      sys_offset_r  <= join_pieces(partials_r.sys);
+      in_parity_r   <= join_pieces(partials_r.in);
+      harq_parity_r <= join_pieces(partials_r.harq);
     end
   end
 
   // Stage 4: offsets into the input and HARQ buffers, and the byte counts
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (load[4]) begin
       in_offset_r <= sys_offset_r + in_parity_r;
       harq_offset_r <= sys_offset_r + harq_parity_r;
       in_bytes_r[4] <= (req_r[3].has_systematic ? XFER_LEN_W'(ctx_r[3].t_len) : '0)
           + XFER_LEN_W'(kept_sum_r[3]);
       harq_bytes_r[4] <= (req_r[3].has_systematic ? XFER_LEN_W'(ctx_r[3].t_len) : '0)
           + XFER_LEN_W'(parity_sum_r[3]);
-      in_bytes_r[5] <= in_bytes_r[4];
+    end
+    if (load[5]) begin
+      in_bytes_r[5]   <= in_bytes_r[4];
       harq_bytes_r[5] <= harq_bytes_r[4];
     end
   end
 
   // Stage 5: low halves of the addresses, with their carries
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (load[5]) begin
       addr_low_r.in_low <= (BYTE_OFFSET_W + 1)'(ctx_r[4].in_addr[BYTE_OFFSET_W-1:0])
           + (BYTE_OFFSET_W + 1)'(in_offset_r);
       addr_low_r.harq_in_low <= (BYTE_OFFSET_W + 1)'(ctx_r[4].harq_in_addr[BYTE_OFFSET_W-1:0])
@@ -231,7 +248,7 @@ module hnl_fe_setup
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance && valid_r[STAGES-2]) begin
       in_req_r.addr <= {
         ctx_r[5].in_addr[AXI_ADDR_W-1:BYTE_OFFSET_W] + ADDR_HIGH_W'(addr_low_r.in_low[BYTE_OFFSET_W]),
         addr_low_r.in_low[BYTE_OFFSET_W-1:0]
