@@ -101,8 +101,10 @@ module hnl_engine_outbox
       fill_r <= '0;
       left_r <= '0;
     end else begin
-      tags_r <= tags_nxt;
-      fill_r <= base + append;
+      if (emit || append != '0) begin
+        tags_r <= tags_nxt;
+        fill_r <= base + append;
+      end
       if (i_valid) begin
         left_r <= call_left - CALL_UNITS_W'(append);
       end

@@ -29,6 +29,10 @@ module hnl_engine_vote
   hnl_eng_row_t row_r[NUM_STAGES];
   hnl_eng_ctx_t ctx_r[NUM_STAGES];
 
+  // One copy of the call's scale for the four multipliers of each step. Synthesis would join
+  // equal registers and put all 32 multipliers back on one net, so the copies are kept.
+  (* keep *) logic [ROW_STEPS-1:0][SCALE_W-1:0] scale_r;
+
   sum_t [ROW_STEPS-1:0][K_MAX-1:0] sum_r;
   rel_t [ROW_STEPS-1:0][K_MAX-1:0] rel_r;
   logic [ROW_STEPS-1:0][K_MAX-1:0] hard_sum_r;
@@ -90,6 +94,12 @@ module hnl_engine_vote
   end
 
   always_ff @(posedge i_clk) begin
+    if (stage_in[SUM_STAGE].valid && stage_in[SUM_STAGE].first) begin
+      scale_r <= {ROW_STEPS{i_ctx.scale}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (stage_in[SUM_STAGE].valid) begin
       sum_r <= sums;
       rel_r <= rels;
@@ -109,8 +119,7 @@ module hnl_engine_vote
       for (int stream = 0; stream < K_MAX; stream++) begin
         vote = SUM_W'(rel_r[step][stream]) + sum_r[step][stream];
         errors[step][stream] = vote[VOTE_W-1];
-        products[step][stream] = PROD_W'(sum_r[step][stream])
-            * signed'({1'b0, ctx_r[SUM_STAGE].scale});
+        products[step][stream] = PROD_W'(sum_r[step][stream]) * signed'({1'b0, scale_r[step]});
       end
     end
   end
@@ -165,6 +174,11 @@ module hnl_engine_vote
       i_messages, i_ctx.tap_valid
   ))
   else $error("%m: message on an unused tap");
+
+  a_scale_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_r[SUM_STAGE].valid |-> scale_r == {ROW_STEPS{ctx_r[SUM_STAGE].scale}})
+  else $error("%m: scale copies disagree with the call context");
 
   a_results_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row.valid |-> !$isunknown(o_results))
