@@ -46,11 +46,16 @@ SYNTH_LIBS := \
 # Summary checks of each run, set by the caller
 SYNTH_SUMMARY_FLAGS ?=
 
+# Clock gates on register enables, for a power check only: set to 1. A run that
+# writes stages for the layout and the equivalence check never gates.
+SYNTH_CLOCK_GATING ?= 0
+
 # The synthesis log goes to the output folder, and the run passes only if its
 # record ends in pass and the summary finds every section and no miss.
 # $(call synth_run,TOP,FILELIST,OUTPUT_DIR[,STAGES_DIR])
-synth_run = mkdir -p $(3) && rm -f $(3)/run.json $(3)/report.txt && \
-	{ $(SYNTH) --run-record $(3)/run.json tools/synth.tcl $(1) $(2) $(3) syn/constraints.sdc \
+synth_run = mkdir -p $(3) && rm -f $(3)/run.json $(3)/report.txt $(3)/registers.txt && \
+	{ SYNTH_CLOCK_GATING=$(if $(4),0,$(SYNTH_CLOCK_GATING)) \
+		$(SYNTH) --run-record $(3)/run.json tools/synth.tcl $(1) $(2) $(3) syn/constraints.sdc \
 		$(JOBS) $(or $(4),-) $(SYNTH_LIBS) > $(3)/synth.log 2>&1 || true; } && \
 	python3 tools/synth_report.py --top $(1) --output-dir $(3) $(SYNTH_SUMMARY_FLAGS)
 

@@ -53,6 +53,13 @@ read_rtl -top $top -define HNL_ASIC_MACROS {*}$include_options {*}$sources
 link_design $top
 read_sdc $sdc_file
 
+# Gate register enables only where the caller asks for it. The layout flow and the
+# equivalence check take the netlist without clock gates.
+set clock_gating [expr {[info exists ::env(SYNTH_CLOCK_GATING)] && $::env(SYNTH_CLOCK_GATING) eq "1"}]
+if {$clock_gating} {
+  set_clock_gating
+}
+
 # Keep the inner stages only where an equivalence check will read them
 if {$stages_dir eq "-"} {
   synthesize
@@ -68,6 +75,9 @@ report_memories > $output_dir/memories.rpt
 report_checks -path_count 20 > $output_dir/timing.rpt
 report_estimate -path_count 4 > $output_dir/estimate.rpt
 report_worst_slack -max > $output_dir/worst_slack.rpt
+if {$clock_gating} {
+  write_register_record $output_dir/registers.txt
+}
 
 # List flops and macros, a line each, for the run summary
 set registers [all_registers -cells -edge_triggered]

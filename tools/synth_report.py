@@ -20,6 +20,8 @@ ESTIMATE_PATTERN = re.compile(
     r"^Path from (?P<start>\S+) to (?P<end>\S+): starts at .*, slack (?P<slack>-?[\d.]+)$"
 )
 INSTANCE_PATTERN = re.compile(r"^(?P<kind>flop|macro) (?P<cell>\S+) (?P<name>\S+)$")
+ENABLE_PATTERN = re.compile(r"\$_S?DFFC?E_\w*$")
+GATED_PATTERN = re.compile(r"behind the clock gate (?P<gate>\S+)")
 
 PATHS_SHOWN = 5
 
@@ -89,6 +91,7 @@ def parse_estimate(path):
 
 def parse_instances(path):
     flops = 0
+    enabled = 0
     macros = []
     for number, line in enumerate(read_lines(path), start=1):
         match = INSTANCE_PATTERN.match(line)
@@ -98,7 +101,27 @@ def parse_instances(path):
             macros.append((match["cell"], match["name"]))
         elif not match["cell"].startswith("fake"):
             flops += 1
-    return flops, macros
+            enabled += bool(ENABLE_PATTERN.search(match["name"]))
+    return flops, enabled, macros
+
+
+def parse_gating(path):
+    """Kept register bits and those behind a clock gate, from the register record."""
+    kept = 0
+    gates = set()
+    gated = 0
+    for number, line in enumerate(body(read_lines(path)), start=1):
+        fields = line.split("\t")
+        if len(fields) != 6:
+            raise ReportError(f"{path}: unparsed line {line!r}")
+        if fields[1] != "kept":
+            continue
+        kept += 1
+        match = GATED_PATTERN.search(fields[5])
+        if match:
+            gated += 1
+            gates.add(match["gate"])
+    return kept, gated, len(gates)
 
 
 def parse_budget(path):
@@ -180,7 +203,7 @@ def summarize(args):
     report_slack = parse_single(output / "worst_slack.rpt", SLACK_PATTERN, "slack")
     checked_paths = parse_timing(output / "timing.rpt")
     estimated_paths = parse_estimate(output / "estimate.rpt")
-    flops, macros = parse_instances(output / "instances.txt")
+    flops, enabled, macros = parse_instances(output / "instances.txt")
 
     lines = [
         f"Synthesis of {args.top} at the slow corner, clock {period} ps",
@@ -188,8 +211,15 @@ def summarize(args):
         f"cells                      {cells}",
         f"area (um2)                 {area:.1f}",
         f"flops                      {flops}",
-        f"macros                     {len(macros)}",
+        f"  with an enable           {enabled}",
     ]
+    if (output / "registers.txt").is_file():
+        kept, gated, gates = parse_gating(output / "registers.txt")
+        lines += [
+            f"  behind clock gates       {gated} of {kept} register bits",
+            f"  clock gates              {gates}",
+        ]
+    lines.append(f"macros                     {len(macros)}")
     for cell, count in sorted(collections.Counter(cell for cell, _ in macros).items()):
         lines.append(f"  {cell:<24} {count}")
 
