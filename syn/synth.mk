@@ -1,6 +1,7 @@
 # Full-size synthesis, outside CI
 
-SYNTH_DIR := build/syn
+# A run with clock gates, a power check only, has a folder of its own
+SYNTH_DIR := $(if $(filter 1,$(SYNTH_CLOCK_GATING)),build/syn_gated,build/syn)
 
 # File list of each build. Units without a list of their own are read from
 # the top's list.
