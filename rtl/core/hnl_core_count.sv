@@ -60,22 +60,23 @@ module hnl_core_count
     end
   end
 
-  // Register the sums, then add them with saturation
+  // Register the sums, then add them with saturation. A zero increment loads nothing, so
+  // that synthesis can gate the counts of an idle slot.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       increment_r <= '0;
       count_r <= '0;
     end else begin
-      increment_r <= increment;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         logic [COUNT_W:0] sum;
+        if ((increment[slot] != '0) || (increment_r[slot] != '0)) begin
+          increment_r[slot] <= increment[slot];
+        end
         sum = {1'b0, count_r[slot]} + (COUNT_W + 1)'(increment_r[slot]);
         if (i_start[slot]) begin
           count_r[slot] <= '0;
-        end else if (sum[COUNT_W]) begin
-          count_r[slot] <= '1;
-        end else begin
-          count_r[slot] <= sum[COUNT_W-1:0];
+        end else if (increment_r[slot] != '0) begin
+          count_r[slot] <= sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
         end
       end
     end

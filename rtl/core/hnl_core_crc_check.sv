@@ -65,12 +65,16 @@ module hnl_core_crc_check
       pass_r <= 1'b0;
     end else begin
       done_r <= 1'b0;
-      lookahead_r <= crc_lookahead(poly_r);
       finish_r <= data_valid_r && data_last_r;
       data_valid_r <= busy_r;
       data_last_r <= busy_r && (row_r == i_groups - GROUP_W'(1));
       if (busy_r) begin
         data_kind_r <= row_kind(row_r, payload_bits_r);
+      end
+
+      // Take the lookahead of the new polynomial in the first row's cycle
+      if (busy_r && !data_valid_r) begin
+        lookahead_r <= crc_lookahead(poly_r);
       end
       if (i_start) begin
         busy_r <= 1'b1;

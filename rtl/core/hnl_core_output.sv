@@ -139,7 +139,6 @@ module hnl_core_output
     end else begin
       data_valid_r <= reading;
       finish_r <= rows_done;
-      lookahead_r <= crc_lookahead(block_r.crc_poly);
       if (reading) begin
         row_r <= row_r + 1'b1;
         data_row_r <= row_r;
@@ -171,6 +170,7 @@ module hnl_core_output
           end
         end
         O_PAYLOAD_REQUEST: begin
+          lookahead_r <= crc_lookahead(block_r.crc_poly);
           if (i_wr_req_ready && tags_ready) begin
             state_r <= O_FILL;
             crc_r <= block_r.crc_init;
