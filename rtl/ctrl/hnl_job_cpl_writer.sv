@@ -122,8 +122,11 @@ module hnl_job_cpl_writer
 
   assign o_issue_valid = issue;
   assign o_issue_entry = pick_entry;
-  assign o_counts_rd_en = issue;
-  assign o_counts_rd_addr = pick_entry;
+
+  // Read the job counts from the registered entry, a cycle after the pick, so that the pick
+  // does not reach the counts memory. They join the record while its request waits.
+  assign o_counts_rd_en = (state_r == CPLW_READ);
+  assign o_counts_rd_addr = cur_entry_r;
 
   // ---------------------------------------------------------------------------
   // Build the record and send it
@@ -157,12 +160,12 @@ module hnl_job_cpl_writer
           beat_r <= '0;
           beat_r[CPL_TAG*8+:32] <= i_ent_tag[cur_entry_r];
           beat_r[CPL_STATUS*8+:32] <= status_word;
-          if (i_ent_counts_valid[cur_entry_r]) begin
-            beat_r[CPL_BLOCKS*8+:CPL_COUNTS_W] <= i_counts_rd_data;
-          end
           state_r <= CPLW_REQ;
         end
         CPLW_REQ: begin
+          if (i_ent_counts_valid[cur_entry_r]) begin
+            beat_r[CPL_BLOCKS*8+:CPL_COUNTS_W] <= i_counts_rd_data;
+          end
           if (i_wreq_ready) begin
             state_r <= CPLW_DATA;
           end

@@ -314,12 +314,16 @@ module hnl_job_mgr
         .o_data (order_head_entry[q])
     );
 
+    // Form both counts ahead of the pop, which comes late from the completion writer's pick
     always_ff @(posedge i_clk) begin
+      logic [PENDING_W-1:0] pending_kept;
+      pending_kept = pending_cnt_r[q] + PENDING_W'(order_push[q]);
       if (!i_rst_n) begin
         pending_cnt_r[q] <= '0;
+      end else if (order_pop[q] && order_head_valid[q]) begin
+        pending_cnt_r[q] <= pending_kept - 1'b1;
       end else begin
-        pending_cnt_r[q] <= pending_cnt_r[q] + PENDING_W'(order_push[q])
-            - PENDING_W'(order_pop[q] && order_head_valid[q]);
+        pending_cnt_r[q] <= pending_kept;
       end
     end
   end
@@ -409,10 +413,12 @@ module hnl_job_mgr
     end
   end
 
-  // Job counts, written at done and read by the completion writer
+  // Job counts, written at done and read by the completion writer, which takes them in the
+  // cycles after the read while its request waits
   hnl_ram_1r1w #(
       .DEPTH(CPL_ENTRIES),
-      .WIDTH(CPL_COUNTS_W)
+      .WIDTH(CPL_COUNTS_W),
+      .HOLD_READ(1'b1)
   ) u_counts (
       .i_clk(i_clk),
       .i_rd_en(counts_rd_en && i_rst_n),
