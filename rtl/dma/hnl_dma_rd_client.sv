@@ -45,9 +45,9 @@ module hnl_dma_rd_client
   logic split_valid_r;
   logic [AXI_ADDR_W-1:0] split_addr_r;
   logic [BEATS_W-1:0] split_left_r;
+  logic [BURST_BEATS_W-1:0] burst_beats_r;
   logic [BURST_BEATS_W-1:0] to_block;
   logic [AXI_ADDR_W-1:0] next_block;
-  logic [BURST_BEATS_W-1:0] burst_beats;
   logic [CREDIT_W-1:0] credit_r;
   logic req_fire;
 
@@ -107,28 +107,38 @@ module hnl_dma_rd_client
   assign req_fire = i_req_valid && o_req_ready;
 
   // Cut the request at every block of MAX_BURST beats, which divides 4 KB
-  assign to_block = BURST_BEATS_W'(MAX_BURST) - BURST_BEATS_W'(split_addr_r[BLOCK_LSB-1:BEAT_LSB]);
-  assign burst_beats = (split_left_r < BEATS_W'(to_block)) ? BURST_BEATS_W'(split_left_r) : to_block;
+  function automatic logic [BURST_BEATS_W-1:0] burst_size(
+      logic [BLOCK_LSB-BEAT_LSB-1:0] beat_in_block, logic [BEATS_W-1:0] left);
+    logic [BURST_BEATS_W-1:0] room;
+    room = BURST_BEATS_W'(MAX_BURST) - BURST_BEATS_W'(beat_in_block);
+    return (left < BEATS_W'(room)) ? BURST_BEATS_W'(left) : room;
+  endfunction
 
   // A burst that leaves beats over ends on a block boundary, so the next one starts the next block
+  assign to_block = BURST_BEATS_W'(MAX_BURST) - BURST_BEATS_W'(split_addr_r[BLOCK_LSB-1:BEAT_LSB]);
   assign next_block = {split_addr_r[AXI_ADDR_W-1:BLOCK_LSB] + 1'b1, {BLOCK_LSB{1'b0}}};
-  assign o_burst_valid = split_valid_r && (credit_r >= CREDIT_W'(burst_beats));
+  assign o_burst_valid = split_valid_r && (credit_r >= CREDIT_W'(burst_beats_r));
   assign o_burst_addr = split_addr_r;
-  assign o_burst_beats = burst_beats;
+  assign o_burst_beats = burst_beats_r;
 
+  // Size each burst as its request or the burst before it is taken, so that the arbitration
+  // starts from flops
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       split_valid_r <= 1'b0;
       split_addr_r  <= '0;
       split_left_r  <= '0;
+      burst_beats_r <= '0;
     end else if (req_fire) begin
       split_valid_r <= 1'b1;
       split_addr_r  <= {i_req.addr[AXI_ADDR_W-1:BEAT_LSB], {BEAT_LSB{1'b0}}};
       split_left_r  <= bus_beats;
+      burst_beats_r <= burst_size(i_req.addr[BLOCK_LSB-1:BEAT_LSB], bus_beats);
     end else if (i_burst_grant) begin
-      split_valid_r <= (split_left_r != BEATS_W'(burst_beats));
+      split_valid_r <= (split_left_r != BEATS_W'(burst_beats_r));
       split_addr_r  <= next_block;
-      split_left_r  <= split_left_r - BEATS_W'(burst_beats);
+      split_left_r  <= split_left_r - BEATS_W'(burst_beats_r);
+      burst_beats_r <= burst_size('0, split_left_r - BEATS_W'(burst_beats_r));
     end
   end
 
@@ -137,7 +147,7 @@ module hnl_dma_rd_client
     if (!i_rst_n) begin
       credit_r <= CREDIT_W'(BUFFER_BEATS);
     end else begin
-      credit_r <= credit_r - (i_burst_grant ? CREDIT_W'(burst_beats) : '0) + CREDIT_W'(data_pop);
+      credit_r <= credit_r - (i_burst_grant ? CREDIT_W'(burst_beats_r) : '0) + CREDIT_W'(data_pop);
     end
   end
 
@@ -228,14 +238,21 @@ module hnl_dma_rd_client
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(BUFFER_BEATS))
   else $error("%m: credit count %0d past the buffer", credit_r);
 
+  a_burst_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      split_valid_r |-> burst_beats_r == burst_size(
+      split_addr_r[BLOCK_LSB-1:BEAT_LSB], split_left_r
+  ))
+  else $error("%m: registered burst size disagrees with the request left");
+
   a_continue_at_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_burst_grant && (split_left_r != BEATS_W'(burst_beats))) |-> (burst_beats == to_block))
+      (i_burst_grant && (split_left_r != BEATS_W'(burst_beats_r))) |-> (burst_beats_r == to_block))
   else $error("%m: burst stops inside a block with beats left");
 
   a_burst_in_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_burst_valid |-> ((int'(split_addr_r[BLOCK_LSB-1:BEAT_LSB]) + int'(burst_beats)) <= MAX_BURST))
+      o_burst_valid |-> ((int'(split_addr_r[BLOCK_LSB-1:BEAT_LSB]) + int'(burst_beats_r)) <= MAX_BURST))
   else $error("%m: burst crosses a burst block");
 
   a_data_stable :
