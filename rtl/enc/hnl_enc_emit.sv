@@ -90,6 +90,7 @@ module hnl_enc_emit
   logic [ENC_COL_LEN_W-1:0] parity_round_r;
   logic [ENC_COL_LEN_W-1:0] carry_len_r;
   logic [AXI_ADDR_W-1:0] addr_sum_r;
+  logic addr_due_r;
   logic has_sys;
   logic last_column;
   logic [ENC_COL_LEN_W-1:0] column_len;
@@ -196,6 +197,7 @@ module hnl_enc_emit
       parity_len_r <= '0;
       parity_round_r <= '0;
       carry_len_r <= '0;
+      addr_due_r <= 1'b0;
     end else if (i_start) begin
       state_r <= EMIT_COLUMN;
       column_r <= '0;
@@ -211,7 +213,9 @@ module hnl_enc_emit
       sys_len_r <= ENC_COL_LEN_W'(i_t_len) + ENC_COL_LEN_W'(i_kept[0]) + ENC_COL_LEN_W'(i_kept[1]);
       parity_len_r <= ENC_COL_LEN_W'(i_kept[0]) + ENC_COL_LEN_W'(i_kept[1]);
       parity_round_r <= ENC_COL_LEN_W'(i_kept[0]) + ENC_COL_LEN_W'(i_kept[1]) + ENC_COL_LEN_W'(7);
+      addr_due_r <= 1'b0;
     end else begin
+      addr_due_r <= 1'b0;
       if (i_column_done) begin
         parity_ready_r <= parity_ready_r + 1'b1;
       end
@@ -229,6 +233,7 @@ module hnl_enc_emit
               done_columns_r <= done_target;
             end
             carry_len_r <= carry_len;
+            addr_due_r <= 1'b1;
             word_r <= '0;
             if (has_sys) begin
               left_r  <= STEP_W'(i_t_len);
@@ -292,9 +297,11 @@ module hnl_enc_emit
     end
   end
 
-  // Form the next column's address while the column is sent
+  // Form the next column's address once, in the cycle after its carry is known
   always_ff @(posedge i_clk) begin
-    addr_sum_r <= addr_r + AXI_ADDR_W'(carry_len_r >> 3);
+    if (addr_due_r) begin
+      addr_sum_r <= addr_r + AXI_ADDR_W'(carry_len_r >> 3);
+    end
   end
 
   // Hold one stream piece

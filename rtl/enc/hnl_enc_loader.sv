@@ -51,6 +51,7 @@ module hnl_enc_loader
   logic [ENC_BLOCK_COUNT_W-1:0] to_issue_r;
   logic [AXI_ADDR_W-1:0] next_addr_r;
   logic [AXI_ADDR_W-1:0] addr_sum_r;
+  logic addr_due_r;
   logic [$clog2(ENC_RD_AHEAD+1)-1:0] in_flight_r;
   logic issue;
   logic block_loaded;
@@ -128,17 +129,30 @@ module hnl_enc_loader
     end
   end
 
-  // Form the next address a cycle early, because requests are at least two cycles apart
+  // Form the next address a cycle after each start or request, because requests are at
+  // least two cycles apart
   always_ff @(posedge i_clk) begin
-    addr_sum_r <= next_addr_r + AXI_ADDR_W'(i_payload_bytes);
+    if (!i_rst_n) begin
+      addr_due_r <= 1'b0;
+    end else begin
+      addr_due_r <= i_start || issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (addr_due_r) begin
+      addr_sum_r <= next_addr_r + AXI_ADDR_W'(i_payload_bytes);
+    end
   end
 
   assign o_rd_req_valid = req_valid_r;
   assign o_rd_req = req_r;
 
-  // Stage up to two beats
+  // Stage up to two beats. A full stage takes no beat in the cycle that frees it, so that the
+  // ready to the DMA comes from flops. The refill follows a cycle later, while the rows of the
+  // other staged beat are written.
   assign beat_take = i_rd_data_valid && o_rd_data_ready;
-  assign o_rd_data_ready = i_drain || (i_enable && ((staged_r != 2'(STAGE_DEPTH)) || beat_done));
+  assign o_rd_data_ready = i_drain || (i_enable && (staged_r != 2'(STAGE_DEPTH)));
   assign push = beat_take && !i_drain;
   assign beat_valid = staged_r != '0;
   assign beat_last = stage_last_r[0];

@@ -34,6 +34,9 @@ module hnl_enc_parity_half
   logic [STEP_W-1:0] total_r;
   logic flush_r;
   logic busy_r;
+  logic full_valid_r;
+  logic [ENC_WORD_IDX_W-1:0] full_word_r;
+  logic [ENC_WORD_W-1:0] full_data_r;
 
   logic [ENC_WORD_W-1:0] base_stage;
   logic [FILL_W-1:0] base_fill;
@@ -84,12 +87,34 @@ module hnl_enc_parity_half
     end
   end
 
-  // Write full and closing words
+  // Hold each full word for a cycle before it is written. The input valid would otherwise
+  // select the data of every word in the buffer, and that net is too wide to meet the clock.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_valid_r <= 1'b0;
+    end else begin
+      full_valid_r <= i_valid && word_full;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_valid && word_full) begin
-      words_r[base_word] <= joined[ENC_WORD_W-1:0];
-    end else if (flush_r && (fill_r != '0)) begin
-      words_r[word_r] <= stage_r;
+      full_word_r <= base_word;
+      full_data_r <= joined[ENC_WORD_W-1:0];
+    end
+  end
+
+  // Write full and closing words. The closing word follows its column's last full word, so
+  // both can land in the same cycle and never in the same word.
+  always_ff @(posedge i_clk) begin
+    for (int word = 0; word < ENC_PAR_WORDS; word++) begin
+      logic full_here;
+      logic closing_here;
+      full_here = full_valid_r && (full_word_r == ENC_WORD_IDX_W'(word));
+      closing_here = flush_r && (fill_r != '0) && (word_r == ENC_WORD_IDX_W'(word));
+      if (full_here || closing_here) begin
+        words_r[word] <= full_here ? full_data_r : stage_r;
+      end
     end
   end
 
@@ -119,6 +144,11 @@ module hnl_enc_parity_half
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && word_full |-> base_word < ENC_WORD_IDX_W'(ENC_PAR_WORDS))
   else $error("%m: column parity past the buffer");
+
+  a_one_word_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      full_valid_r && flush_r && (fill_r != '0) |-> full_word_r != word_r)
+  else $error("%m: full and closing word written to one place");
 
   a_kept_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> total_r == i_expected)

@@ -77,6 +77,7 @@ module hnl_enc_setup
   logic tap_used;
 
   check_state_e check_state_r;
+  logic multiply_r;
   logic [CHECK_STEPS_W-1:0] check_step_r;
   logic [SYS_PRODUCT_W-1:0] chain_shift_r;
   logic [PAR_PRODUCT_W-1:0] columns_shift_r;
@@ -167,10 +168,12 @@ module hnl_enc_setup
     end
   end
 
-  // Check the buffer lengths, multiplying one bit a cycle
+  // Check the buffer lengths, multiplying one bit a cycle. A flag of its own marks the
+  // multiply, so that the state decode stays off the sums.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       check_state_r <= CHECK_IDLE;
+      multiply_r <= 1'b0;
       check_step_r <= '0;
       chain_shift_r <= '0;
       columns_shift_r <= '0;
@@ -186,6 +189,7 @@ module hnl_enc_setup
       length_ok_r <= 1'b0;
     end else if (i_start) begin
       check_state_r <= CHECK_MULTIPLY;
+      multiply_r <= 1'b1;
       check_step_r <= '0;
       chain_shift_r <= SYS_PRODUCT_W'(i_chain_len);
       columns_shift_r <= PAR_PRODUCT_W'(i_chain_len) + PAR_PRODUCT_W'(i_msc);
@@ -199,33 +203,35 @@ module hnl_enc_setup
       par_bits_r <= PAR_PRODUCT_W'(7);
       length_ok_r <= 1'b0;
     end else begin
-      case (check_state_r)
-        CHECK_MULTIPLY: begin
-          if (payload_factor_r[0]) begin
-            in_bytes_r <= in_bytes_r + IN_PRODUCT_W'(chain_shift_r);
-          end
-          if (t_factor_r[0]) begin
-            sys_bits_r <= sys_bits_r + chain_shift_r;
-          end
-          if (kept_factor_r[0]) begin
-            par_bits_r <= par_bits_r + columns_shift_r;
-          end
-          chain_shift_r <= chain_shift_r << 1;
-          columns_shift_r <= columns_shift_r << 1;
-          payload_factor_r <= payload_factor_r >> 1;
-          t_factor_r <= t_factor_r >> 1;
-          kept_factor_r <= kept_factor_r >> 1;
-          // Extend the CRC inverse series by one term a step
-          for (int n = 1; n < LANES; n++) begin
-            if (check_step_r == CHECK_STEPS_W'(n)) begin
-              crc_inverse_r[n] <= enc_crc_inverse_term(crc_poly_r, crc_inverse_r, n);
-            end
-          end
-          check_step_r <= check_step_r + 1'b1;
-          if (check_step_r == CHECK_STEPS_W'(LANES - 1)) begin
-            check_state_r <= CHECK_ADD;
+      if (multiply_r) begin
+        if (payload_factor_r[0]) begin
+          in_bytes_r <= in_bytes_r + IN_PRODUCT_W'(chain_shift_r);
+        end
+        if (t_factor_r[0]) begin
+          sys_bits_r <= sys_bits_r + chain_shift_r;
+        end
+        if (kept_factor_r[0]) begin
+          par_bits_r <= par_bits_r + columns_shift_r;
+        end
+        chain_shift_r <= chain_shift_r << 1;
+        columns_shift_r <= columns_shift_r << 1;
+        payload_factor_r <= payload_factor_r >> 1;
+        t_factor_r <= t_factor_r >> 1;
+        kept_factor_r <= kept_factor_r >> 1;
+        // Extend the CRC inverse series by one term a step
+        for (int n = 1; n < LANES; n++) begin
+          if (check_step_r == CHECK_STEPS_W'(n)) begin
+            crc_inverse_r[n] <= enc_crc_inverse_term(crc_poly_r, crc_inverse_r, n);
           end
         end
+        check_step_r <= check_step_r + 1'b1;
+        if (check_step_r == CHECK_STEPS_W'(LANES - 1)) begin
+          check_state_r <= CHECK_ADD;
+          multiply_r <= 1'b0;
+        end
+      end
+
+      case (check_state_r)
         CHECK_ADD: begin
           total_bits_r <= TOTAL_W'(sys_bits_r) + TOTAL_W'(par_bits_r);
           in_ok_r <= 32'(in_bytes_r) <= i_in_len;
@@ -290,6 +296,11 @@ module hnl_enc_setup
 
   // Assertions
 `ifndef SYNTHESIS
+  a_multiply_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      multiply_r == (check_state_r == CHECK_MULTIPLY))
+  else $error("%m: multiply flag disagrees with the check state");
+
   a_profile_k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start |=> (i_k >= 3'd1) && (i_k <= 3'(K_MAX)))
