@@ -21,7 +21,8 @@ ESTIMATE_PATTERN = re.compile(
 )
 INSTANCE_PATTERN = re.compile(r"^(?P<kind>flop|macro) (?P<cell>\S+) (?P<name>\S+)$")
 ENABLE_PATTERN = re.compile(r"\$_S?DFFC?E_\w*$")
-GATED_PATTERN = re.compile(r"behind the clock gate (?P<gate>\S+)")
+# Gates that synthesis adds, not the clock gate cells that the design places itself
+GATED_PATTERN = re.compile(r"behind the clock gate (?P<gate>clockgate\$\S+)")
 
 PATHS_SHOWN = 5
 
@@ -106,7 +107,7 @@ def parse_instances(path):
 
 
 def parse_gating(path):
-    """Kept register bits and those behind a clock gate, from the register record."""
+    """Kept register bits and those behind a gate that synthesis added, from the register record."""
     kept = 0
     gates = set()
     gated = 0
@@ -216,8 +217,8 @@ def summarize(args):
     if (output / "registers.txt").is_file():
         kept, gated, gates = parse_gating(output / "registers.txt")
         lines += [
-            f"  behind clock gates       {gated} of {kept} register bits",
-            f"  clock gates              {gates}",
+            f"  behind added clock gates {gated} of {kept} register bits",
+            f"  added clock gates        {gates}",
         ]
     lines.append(f"macros                     {len(macros)}")
     for cell, count in sorted(collections.Counter(cell for cell, _ in macros).items()):
