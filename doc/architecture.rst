@@ -388,6 +388,87 @@ that the synchronous reset reaches every flop. Assertions bound into every core 
 top-level testbench check these rules in every cycle, and the case ``power_waves``
 reads ``CORE_AWAKE`` across waves of jobs (``make test TESTS=top``).
 
+Inside an awake core and in the rest of the subsystem, a register loads only when it
+has something to load, so that synthesis can turn its enable into a clock gate. Data
+pipeline registers load behind their valid, counters load on a nonzero step, and values
+that are formed from job constants load once per job, block or request. The table lists
+the registers that were changed to load this way. Narrow control registers that change
+in most busy cycles (valid flags, state, small counters and the row tag beside the engine
+pipeline) load every cycle.
+
+.. list-table:: Registers that load only on new data
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Registers
+     - Load only when
+     - Loaded before
+   * - ``hnl_core_count``: ``count_r``, ``increment_r`` of each slot
+     - the increment is not zero, or the slot is dispatched
+     - every cycle, adding a zero increment while idle
+   * - ``hnl_core_crc_check``, ``hnl_core_output``: ``lookahead_r``
+     - once per block, after the polynomial is taken
+     - every cycle, from an unchanged polynomial
+   * - ``hnl_engine_outbox``: ``tags_r``, ``fill_r``
+     - a unit is appended or a beat leaves
+     - every cycle, their own value while idle
+   * - ``hnl_fe_reader`` (input and HARQ): ``buffer_r``, 48 bytes
+     - a beat is taken or bytes are consumed
+     - every cycle
+   * - ``hnl_fe_packer``: ``buffer_r``, 48 bytes
+     - bytes are appended or a beat leaves
+     - every cycle
+   * - ``hnl_fe_setup``: every stage register (request, slot context, products, offsets,
+       addresses and DMA requests)
+     - the stage before it holds a valid load
+     - whenever the pipeline advanced, which it does in every idle cycle
+   * - ``hnl_enc_emit``, ``hnl_enc_loader``: ``addr_sum_r``
+     - the cycle after a column's carry or a read request is known
+     - every cycle, from unchanged operands
+   * - ``hnl_job_fetch``: ``next_addr_r`` of each queue
+     - the queue has room to fetch
+     - every cycle, for all four queues
+   * - ``hnl_job_cpl_writer``: ``ring_addr_r`` of each queue
+     - the writer is idle and the queue has a record in order
+     - every cycle, for all four queues
+   * - ``hnl_power_ctrl``: ``count_r`` of an awake core
+     - it steps, or it is cleared from a value other than zero
+     - every cycle while the core was busy, clearing a zero count
+
+Bytes above the count of the front end's byte buffers are zero after every load, so a
+buffer that neither takes nor gives bytes keeps its value without a load. The copies of
+the call's scale in the engine's vote stage (``scale_r``) load once per call, but they
+are kept apart from each other for timing, and a kept register holds its value through a
+multiplexer rather than a clock gate.
+
+Synthesis counts the flops with an enable in its summary. In the one-core top
+(``make synth SYNTH_TOPS=hnl_scpcc_top_1core``) they rose from 92,037 of 94,887 flops to
+94,118 of 95,347. With ``SYNTH_CLOCK_GATING=1`` synthesis also turns the enables into
+clock gates and counts the register bits behind the gates that it added, as a check. It
+leaves a small set of bits that share an enable without a gate, where the gate would cost
+more than it saves. The layout flow and the equivalence check take netlists without clock
+gates.
+
+.. list-table:: Register bits behind added clock gates (``make synth SYNTH_TOPS=<build> SYNTH_CLOCK_GATING=1``)
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Build
+     - Before these changes
+     - After
+   * - ``hnl_core``
+     - 22,318 of 32,837 (1,470 gates)
+     - 22,432 of 32,874 (1,479 gates)
+   * - ``hnl_front_end``
+     - 5,942 of 6,973 (407 gates)
+     - 6,264 of 7,009 (446 gates)
+   * - ``hnl_encoder``
+     - 12,043 of 13,179 (786 gates)
+     - 13,020 of 13,508 (849 gates)
+   * - ``hnl_job_mgr``
+     - 12,681 of 13,235 (1,022 gates)
+     - 13,039 of 13,263 (1,053 gates)
+
 Budgets
 -------
 

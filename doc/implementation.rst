@@ -90,8 +90,7 @@ clock was met with nothing left over. Two setup slacks are given. The
 estimate times the netlist with estimated wires, clock tree and the buffers
 that layout adds, and it must not be negative. The timing report takes ideal
 clocks and unbuffered nets. Every path that it showed negative in the unit
-runs has been mended in the RTL (see below). Two paths of the one-core top
-are still open (see Netlist simulation).
+runs and in the one-core top has been mended in the RTL (see below).
 
 .. list-table:: Units (``make synth SYNTH_TOPS=units``)
    :header-rows: 1
@@ -223,20 +222,169 @@ Paths mended in the RTL
        core's ready waits on another core's valid.
 
 After the fixes ``hnl_core`` reads 190 ps and ``hnl_dma`` 240 ps in the timing
-report. One path is left for layout to buffer, because its only excess is
-the fan-out of one net.
+report.
 
-.. list-table:: Paths left to layout
+The one-core top showed further paths negative in the timing report. Most of
+them ended on a net of high fan-out, or on a handshake that crosses from one
+unit into the read or write FIFOs of the DMA. Each was mended in the RTL, with
+no timing exception. The table gives the worst slack of each path in the
+one-core top before the fixes and the worst slack that is left on the same
+path after them, where a path that a fix removed is given by the registers it
+started from or ended at. Slacks past the twenty paths of the report were read
+by timing the saved netlist of the same build again.
+
+.. list-table:: Paths of the one-core top mended in the RTL (``make synth SYNTH_TOPS=hnl_scpcc_top_1core``, slack in ps)
    :header-rows: 1
-   :widths: 40 15 45
+   :widths: 36 10 10 44
 
    * - Path
-     - Report (ps)
-     - After layout
-   * - ``u_encoder.u_parity.g_component[0].u_main.out_valid_r`` to the
-       ``words_r`` of the parity halves, in ``hnl_scpcc_top_1core``
-     - -17
-     - ``hnl_encoder`` routed: 405 ps worst setup slack at WC
+     - Before
+     - After
+     - Fix
+   * - Job manager order FIFO ``rd_ptr_r`` through the completion writer's
+       pick to the ring's ``wr_ptr_r``
+     - -137
+     - 114
+     - The order FIFOs hold their head entry, valid and ready in flops
+       (``REGISTER_HEAD`` of ``hnl_sync_fifo``). After the fix the worst path
+       from a head runs into an order FIFO count.
+   * - Encoder packer ``fill_r`` to the emitter's ``chunk_r`` and to the
+       packer's own ``acc_r``
+     - -127
+     - 648
+     - The packer registers its ready and the one-hot bit and byte offsets of
+       the next fill level. A piece is placed and the carried byte picked by
+       these offsets, so no fill bit steers the whole accumulator.
+   * - DMA write order FIFO ``rd_ptr_r`` to the pop of a client's beat FIFO
+     - -120
+     - 363
+     - The order FIFO holds its head in flops (``REGISTER_HEAD``).
+   * - Front-end HARQ reader ``count_r`` to the DMA read data FIFO
+     - -84
+     - 154
+     - Each stream reader registers whether a beat fits, so its ready to the
+       DMA starts at a flop.
+   * - Front-end setup ``req_r`` to ``partials_r``
+     - -31
+     - 280
+     - The products of the transmission number are taken in three pieces of
+       6 bits instead of two of 9.
+   * - Encoder ``blocks_released_r`` through the loader's row logic to the
+       DMA read data FIFO
+     - -0.2
+     - 254
+     - The loader takes a beat only while its two-beat stage has room, not in
+       the cycle that frees it, so its ready comes from flops. The refill one
+       cycle later costs no row, as the other staged beat's rows are written
+       meanwhile.
+   * - Encoder ``u_main.out_valid_r`` to every word of the parity halves
+     - 68
+     - 424
+     - Each parity half holds a full word for a cycle before it writes it, so
+       the puncture output's valid selects 64 bits instead of the data of every
+       buffer word. The closing word of a column is written in the same cycle
+       as its last full word, so the column is done in the same cycle as
+       before. This path was -30 to -207 ps in earlier runs.
+   * - Engine vote ``ctx_r`` (the scale) to ``product_r``
+     - 348
+     - 62
+     - Each step's four multipliers read a copy of the scale of their own
+       (``scale_r``). The copies carry the attribute ``keep``, because
+       synthesis joins equal registers and would put all 32 multipliers back
+       on one net. This path was the worst of ``hnl_core`` by the estimate
+       (9 ps), where the worst is now 28 ps on another path.
+
+Synthesis spends spare time on area, so the slack left after a fix is not a
+measure of the fix. The ripple adder of the vote's products, for example, took
+back most of the time that the scale copies freed. Three more paths turned
+negative while these were mended, each in a build that the fixes had changed,
+and were mended too:
+
+.. list-table:: Paths that turned negative during the fixes (slack in ps)
+   :header-rows: 1
+   :widths: 36 22 42
+
+   * - Path
+     - Build and slack
+     - Fix
+   * - DMA read client ``split_addr_r`` through the burst size, the credit
+       check and the arbiter to another client's ``credit_r``
+     - one-core top, -12
+     - Each client registers the size of its next burst when the request or
+       the burst before it is taken.
+   * - Encoder length check ``check_state_r`` to ``sys_bits_r``
+     - ``hnl_encoder``, -40
+     - The multiply steps of the length check have a flag of their own, so the
+       state decode stays off the sums.
+   * - Order FIFO head to the job count read (``u_counts``)
+     - ``hnl_job_mgr``, -8
+     - The completion writer reads the counts from its registered entry one
+       cycle after the pick and adds them to the record while the request
+       waits, with the memory holding its read. Records keep their timing.
+
+After all the fixes no build reads a negative slack in either report.
+
+.. list-table:: Builds after the fixes (slack in ps)
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - Build (``make synth SYNTH_TOPS=...``)
+     - Cells
+     - Flops
+     - Estimate
+     - Report
+     - Report before
+   * - ``hnl_scpcc_top_1core``
+     - 556,602
+     - 95,347
+     - 14
+     - 59
+     - -137
+   * - ``hnl_core``
+     - 287,482
+     - 32,876
+     - 28
+     - 94
+     - 69
+   * - ``hnl_engine``
+     - 149,382
+     - 13,305
+     - 29
+     - 205
+     -
+   * - ``hnl_dma``
+     - 98,583
+     - 25,241
+     - 161
+     - 200
+     - 347
+   * - ``hnl_front_end``
+     - 37,881
+     - 7,009
+     - 7
+     - 201
+     - 187
+   * - ``hnl_encoder``
+     - 76,944
+     - 13,505
+     - 155
+     - 15
+     - 118
+   * - ``hnl_job_mgr``
+     - 55,290
+     - 13,263
+     - 8
+     - 21
+     - 102
+   * - ``hnl_power_ctrl``
+     - 350
+     - 56
+     - 1,078
+     - 1,087
+     -
+
+The column before gives the same build on the RTL before these fixes, where it
+was run.
 
 Macros
 ~~~~~~
@@ -509,28 +657,9 @@ The window scheduler's candidate call multiplied a ring index by the buffer
 size after the column offset, and read -165 ps into ``u_window.cand_r`` in the
 one-core top. Tables of base addresses, filled from constant multiples of the
 profile sizes when a job starts, took the multiplies off that path, which then
-reads +279 ps (the same build, timed again on the saved netlists). Three paths
-of the ideal-clock report remain negative, and each moves from run to run
-with the synthesis tool's choices rather than with the RTL:
-
-.. list-table:: Negative paths of the ideal-clock report that remain
-   :header-rows: 1
-   :widths: 42 20 38
-
-   * - Path
-     - Slack (ps)
-     - After layout of its unit
-   * - Encoder ``u_main.out_valid_r`` to every word of the parity halves
-       (unbuffered fan-out of one net), one-core top
-     - -30 to -207
-     - ``hnl_encoder``: 405 ps at WC
-   * - Job manager order FIFO ``rd_ptr_r`` to ``count_r``, one-core top
-     - -46 to -174
-     - ``hnl_job_mgr``: 132 ps at WC
-   * - Engine ``u_member.member_sels_r`` to ``u_syndrome.groups_r``,
-       ``hnl_core`` after the base tables (+36 ps before)
-     - -2
-     - ``hnl_core``: 353 ps at WC
+reads +279 ps (the same build, timed again on the saved netlists). The paths
+that remained negative after that are mended in the RTL (see Paths mended in
+the RTL).
 
 What was not run
 ----------------
