@@ -670,3 +670,5 @@ What was not run
   its layout.
 - Full-size synthesis after the window scheduler's base tables.
 - The netlist checks on a netlist synthesized after the counted load ends.
+- Layout, the equivalence check and the netlist checks after the paths of the
+  one-core top were mended. Every unit's layout predates those fixes.
