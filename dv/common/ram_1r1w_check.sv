@@ -4,6 +4,7 @@ module ram_1r1w_check #(
     parameter string NAME = "ram_1r1w",
     parameter int DEPTH = 32,
     parameter int WIDTH = 16,
+    parameter bit HOLD_READ = 1'b0,
     parameter int RANDOM_CYCLES = 2000,
     parameter bit EXPECT_MACROS = 1'b0,
     parameter int EXPECT_ROWS = 1,
@@ -29,7 +30,8 @@ module ram_1r1w_check #(
 
   hnl_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .HOLD_READ(HOLD_READ)
   ) u_dut (
       .i_clk    (i_clk),
       .i_rd_en  (rd_en),
@@ -95,9 +97,11 @@ module ram_1r1w_check #(
 
     @(posedge i_clk);
     #1;
-    expected = read_word;
-    expected_known = do_read && !collision;
-    expected_x = !do_read || collision;
+    if (do_read || !HOLD_READ) begin
+      expected = read_word;
+      expected_known = do_read && !collision;
+      expected_x = !do_read || collision;
+    end
     rd_en = 1'b0;
     wr_en = 1'b0;
 
@@ -143,7 +147,7 @@ module ram_1r1w_check #(
     end
     $display("%s: filled %0d words", NAME, DEPTH);
 
-    // Read back with idle cycles between, which must leave the read port X
+    // Read back with idle cycles between, which must leave the read port X or held
     for (int addr = 0; addr < DEPTH; addr++) begin
       access (1'b1, ADDR_W'(addr), 1'b0, '0, '0, '0);
       if (addr % 3 == 0) begin

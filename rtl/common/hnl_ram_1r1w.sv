@@ -3,8 +3,9 @@
 module hnl_ram_1r1w
   import hnl_ram_pkg::*;
 #(
-    parameter  int DEPTH  = 64,
-    parameter  int WIDTH  = 32,
+    parameter int DEPTH = 64,
+    parameter int WIDTH = 32,
+    parameter bit HOLD_READ = 1'b0,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
@@ -40,6 +41,7 @@ module hnl_ram_1r1w
     logic [ROWS-1:0] rd_en_rows;
     logic [ROWS-1:0] wr_en_rows;
     logic [ROWS-1:0][PADDED_W-1:0] rd_data_padded;
+    logic [WIDTH-1:0] macro_rd_data;
 
     // Split addresses and pad data to whole macros
     assign rd_local = MACRO_ADDR_W'(i_rd_addr);
@@ -72,21 +74,38 @@ module hnl_ram_1r1w
 
       // Guard the row index, which can pass the last row of an odd depth
       always_comb begin
-        o_rd_data = '0;
+        macro_rd_data = '0;
         if (32'(rd_row_r) < ROWS) begin
-          o_rd_data = rd_data_padded[rd_row_r][WIDTH-1:0];
+          macro_rd_data = rd_data_padded[rd_row_r][WIDTH-1:0];
         end
 `ifndef SYNTHESIS
         // Pass on the X of a row index that no read has set yet
         if ($isunknown(rd_row_r)) begin
-          o_rd_data = 'x;
+          macro_rd_data = 'x;
         end
 `endif
       end
     end else begin : g_single_row
       assign rd_en_rows = i_rd_en;
       assign wr_en_rows = i_wr_en;
-      assign o_rd_data  = rd_data_padded[0][WIDTH-1:0];
+      assign macro_rd_data = rd_data_padded[0][WIDTH-1:0];
+    end
+
+    if (HOLD_READ) begin : g_hold
+      logic read_r;
+      logic [WIDTH-1:0] hold_r;
+
+      // Keep the last word read for users that take it later
+      always_ff @(posedge i_clk) begin
+        read_r <= i_rd_en;
+        if (read_r) begin
+          hold_r <= macro_rd_data;
+        end
+      end
+
+      assign o_rd_data = read_r ? macro_rd_data : hold_r;
+    end else begin : g_direct
+      assign o_rd_data = macro_rd_data;
     end
 
     // Place the macro array
@@ -162,8 +181,8 @@ module hnl_ram_1r1w
       end
 `ifndef SYNTHESIS
       // Return X after a cycle without a read, as the macros do, so that no
-      // user can rely on the data being held.
-      if (!i_rd_en) begin
+      // user can rely on the data being held unless it asked for a hold.
+      if (!i_rd_en && !HOLD_READ) begin
         rd_data_r <= 'x;
       end
 `endif
