@@ -63,7 +63,7 @@ help:
 	@echo "make coverage line, branch and cover-point coverage of the Verilator runs"
 	@echo "make synth    full-size synthesis at the slow corner (SYNTH_TOPS=units for each unit)"
 	@echo "make pnr      layout of one core at both corners, with the equivalence check"
-	@echo "make study-fixed, make study-et: the model studies"
+	@echo "make study-fixed, make study-et, make study-taps: the model studies"
 	@echo "make list-tests, make clean"
 
 # Units whose share of the mutant table runs in CI: each joined when its own tests passed
