@@ -1679,6 +1679,157 @@ def case_et_off_reverse(case):
     return 400_000
 
 
+# ---------------------------------------------------------------------------
+# Limits and stops that the cases above do not reach
+# ---------------------------------------------------------------------------
+
+# Keep masks of a 32-step puncture pattern that no shorter period repeats
+PUNCT32_MASKS = (0xB5E37D6F, 0x7ADBE5B6)
+
+
+def corner_profiles():
+    """Profiles at the limits that side_profiles leaves out, one per profile slot."""
+    small_taps, small_m = build_taps(1, 4, m_max=7, seed=0)
+    return [
+        ("k 1, m 7, T 32, I_V 4, I_H 1, puncture period 32",
+         default_profile(k=1, m=small_m, taps=small_taps, t_len=32, w=3, iv=4, ih=1, min_sweeps=1,
+                         punct_period=32, punct_mask=PUNCT32_MASKS)),
+        ("T 64, I_H 8", default_profile(t_len=64, ih=8, min_sweeps=1)),
+        ("extrinsic scale 0", default_profile(scale=0)),
+    ]
+
+
+def case_profile_corners(case):
+    """Decode jobs on a profile of m 7 and T 32 with one sweep, on one with eight sweeps,
+    and on one whose extrinsic scale is 0."""
+    profiles = corner_profiles()
+    small, eight, unscaled = (profile for _, profile in profiles)
+    assert small.m <= 7 and small.t_len == 16 * (small.msc + 1)
+    bring_up(case)
+    for slot, (label, profile) in enumerate(profiles):
+        assert not jm.validate(profile), (label, jm.validate(profile))
+        case.echo(f"profile slot {slot}: {label}")
+        case.load_profile(slot, profile)
+        for addr in (jm.REG_SH_CODE, jm.REG_SH_BLOCK, jm.REG_SH_SCHED, jm.REG_SH_PUNCT):
+            case.check(addr)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    record_checks(case, 0, cpl_base, 4)
+
+    case.echo("decode jobs on the three profiles, eight sweeps with early termination off")
+    plan = [(0, 6, 6.0, False), (0, 4, 5.0, True), (1, 3, 3.5, False), (2, 2, 3.5, True)]
+    jobs = [case.decode_job(profiles[slot][1], slot, length, tag=0xC0A00 + index, ebn0=ebn0, early=early,
+                            skew=(7 * index) % 32)
+            for index, (slot, length, ebn0, early) in enumerate(plan)]
+    case.post(0, jobs)
+    case.settle()
+
+    # Every target block of the one-sweep and eight-sweep jobs must show its sweeps
+    expects = case.model.expects[-len(jobs):]
+    for expect, (slot, _, _, early) in zip(expects, plan):
+        assert expect.exact and expect.record.code == jm.JOB_OK, f"job on slot {slot} does not complete"
+        sweeps = {jm.pkg.status_fields(int.from_bytes(region.expected, "little"))["sweeps"]
+                  for region in expect.status}
+        if slot == 0:
+            assert sweeps == {1}, sweeps
+        if slot == 1:
+            assert sweeps == {jm.pkg.IH_MAX}, sweeps
+    return 600_000
+
+
+def case_queue_limits(case):
+    """A full descriptor ring, a doorbell past it, and fetches held by a full completion buffer."""
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+
+    case.echo("fill a ring of four entries while fetching is off, then ring past it")
+    case.write(jm.REG_CTRL, 0)
+    cpl2 = case.setup_queue(2, desc_log2=2, cpl_log2=3, irq_count=0, irq=False)
+    record_checks(case, 2, cpl2, 3)
+    case.post(2, [case.encode_job(profile, 0, 1, tag=0x0F200 + i, skew=i) for i in range(4)])
+    case.check(jm.queue_reg(2, jm.Q_DESC_HEAD))
+    case.check(jm.queue_reg(2, jm.Q_DESC_TAIL))
+    response = case.write(jm.queue_reg(2, jm.Q_DESC_TAIL), 5)
+    assert response == jm.SLVERR
+    case.check(jm.queue_reg(2, jm.Q_DESC_TAIL))
+    case.write(jm.REG_CTRL, 1)
+    case.settle()
+    case.check(jm.queue_reg(2, jm.Q_DESC_HEAD))
+
+    # Records are written in ring order, so the encode records of a queue wait in the
+    # completion buffer until the long decode job ahead of them ends
+    case.echo("hold every completion buffer entry with encode records behind long decode jobs")
+    case.ack(2)
+    cpl0 = case.setup_queue(0, desc_log2=5, cpl_log2=5, irq_count=0, irq=False)
+    cpl1 = case.setup_queue(1, desc_log2=4, cpl_log2=4, irq_count=0, irq=False)
+    record_checks(case, 0, cpl0, 5)
+    record_checks(case, 1, cpl1, 4)
+    first = [case.decode_job(profile, 0, 16, tag=0x0F000, ebn0=3.5)]
+    first += [case.encode_job(profile, 0, 1, tag=0x0F001 + i, skew=i) for i in range(23)]
+    second = [case.decode_job(profile, 0, 16, tag=0x0F100, ebn0=3.5, skew=5)]
+    second += [case.encode_job(profile, 0, 1, tag=0x0F101 + i, skew=i + 7) for i in range(11)]
+    case.post(0, first)
+    case.post(1, second)
+    heads = [case.model.queues[q].desc_head for q in (0, 1)]
+    assert heads == [jm.CPL_QUEUE_CAP, len(second)], heads
+    assert sum(len(queue.inflight) for queue in case.model.queues) == jm.CPL_ENTRIES
+    for q, head in enumerate(heads):
+        case.poll(jm.queue_reg(q, jm.Q_DESC_HEAD), head, 0xFFFF, 40_000)
+
+    case.echo("a third queue under its own limit fetches nothing while the buffer is full")
+    case.post(2, [case.encode_job(profile, 0, 1, tag=0x0F204 + i, skew=i) for i in range(2)])
+    case.wait(300)
+    for q in range(3):
+        case.check(jm.queue_reg(q, jm.Q_DESC_HEAD))
+    case.poll(jm.REG_SLOT_BUSY, 3, 3, 10)
+    case.settle()
+    for q in range(3):
+        case.check(jm.queue_reg(q, jm.Q_CPL_HEAD))
+    return 1_000_000
+
+
+def case_bus_error_running(case):
+    """A write error on the first status word of a long decode job, which stops while it runs."""
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    record_checks(case, 0, cpl_base, 4)
+
+    case.echo("decode eight blocks with SLVERR on the status word of block 0, beside a clean job")
+    failing = case.decode_job(profile, 0, 8, tag=0xBE00, ebn0=3.5, early=False)
+    lo = failing.status_addr
+    case.emit(f"WRERR {lo:x} {lo + 4:x} 2")
+    case.memory.add_write_error(lo, lo + 4)
+    beside = case.decode_job(profile, 0, 3, tag=0xBE01, ebn0=3.5, early=True, skew=7)
+    case.post(0, [failing, beside])
+    case.settle()
+
+    # The front end stores a transmission's LLRs while the window runs on earlier blocks
+    case.echo("decode eight blocks and store their LLRs, with SLVERR on the store of transmission 5")
+    case.emit("CLEAR_ERR")
+    case.memory.clear_errors()
+    sizes = jm.chain_sizes(profile, 8)
+    storing = case.decode_job(profile, 0, 8, tag=0xBE02, ebn0=3.5, early=False, skew=11)
+    storing.harq_store = True
+    storing.harq_out_addr = case.alloc(sizes["harq"], 64, 3)
+    storing.harq_len = sizes["harq"]
+    case.allow(storing.harq_out_addr, sizes["harq"])
+    lo = storing.harq_out_addr + jm.transmission_offsets(profile, 8, harq=True)[5] + 70
+    case.emit(f"WRERR {lo:x} {lo + 1:x} 2")
+    case.memory.add_write_error(lo, lo + 1)
+    case.post(0, [storing])
+    case.settle()
+
+    case.echo("the slot takes a job after the stops")
+    case.emit("CLEAR_ERR")
+    case.memory.clear_errors()
+    case.post(0, [case.decode_job(profile, 0, 2, tag=0xBE03, ebn0=4.0, early=True, skew=13)])
+    case.settle()
+    case.check(jm.queue_reg(0, jm.Q_CPL_HEAD))
+    return 800_000
+
+
 CASES = {
     "encode_default": case_encode_default,
     "decode_default": case_decode_default,
@@ -1707,6 +1858,9 @@ CASES = {
     "et_operating_point": case_et_operating_point,
     "et_msc2": case_et_msc2,
     "et_off_reverse": case_et_off_reverse,
+    "profile_corners": case_profile_corners,
+    "queue_limits": case_queue_limits,
+    "bus_error_running": case_bus_error_running,
 }
 
 

@@ -12,7 +12,8 @@ TOP_GEN := python3 dv/top/gen_top_case.py --out $(TOP_BUILD) --cores $(TOP_CORES
 TOP_CHECK := python3 dv/top/check_top_case.py
 TOP_CASES := encode_default decode_default two_queues noiseless commit_errors job_errors abort \
 	reset_traffic harq_punctured votes_no_change commit_race desc_error_inflight harq_retry \
-	harq_saturation power_waves profiles abort_window reset_activity
+	harq_saturation power_waves profiles abort_window reset_activity profile_corners queue_limits \
+	bus_error_running
 TOP_RANDOM_STATES := 1 2
 
 # Cases that fail against the design run as tests of their own, top_<case>, so that
