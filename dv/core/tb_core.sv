@@ -148,6 +148,7 @@ module tb_core;
   bit done_seen[NUM_SLOTS];
   hnl_job_status_e expect_status[NUM_SLOTS];
   int stop_after_calls[NUM_SLOTS];
+  hnl_stop_e stop_reason[NUM_SLOTS];
   int abort_check_cycle[NUM_SLOTS];
   int check_cycles[NUM_SLOTS];
   bit abort_placed[NUM_SLOTS];
@@ -714,7 +715,7 @@ module tb_core;
         ready_nxt[slot] = chance(50);
         if (stop_after_calls[slot] > 0 && calls_seen[slot] >= stop_after_calls[slot]
             && !done_seen[slot]) begin
-          stop_nxt[slot] = STOP_ABORT;
+          stop_nxt[slot] = stop_reason[slot];
         end
 
         // Abort in a chosen cycle of the job's CRC passes
@@ -1001,6 +1002,7 @@ module tb_core;
     mem_en = 1'b1;
     rst_n = 1'b0;
     foreach (stop_after_calls[slot]) stop_after_calls[slot] = 0;
+    foreach (stop_reason[slot]) stop_reason[slot] = STOP_ABORT;
     foreach (abort_check_cycle[slot]) abort_check_cycle[slot] = 0;
     foreach (profile_empty[slot]) profile_empty[slot] = 1'b0;
     foreach (job_id[slot]) job_id[slot] = '1;
@@ -1165,6 +1167,21 @@ module tb_core;
     join
     wait_done(0);
     wait_done(1);
+
+    // Bus-error stop at a call boundary in the middle of a window, the other slot running
+    $display("[%0d] scenario: bus-error stop with unfinished target blocks", cycle);
+    load_case(0, "abort_a");
+    load_case(1, "abort_b");
+    stop_after_calls[0] = 30 + $urandom % 40;
+    stop_reason[0] = STOP_BUS_ERROR;
+    fork
+      start_job(0, JOB_BUS_ERROR, 0);
+      start_job(1, JOB_OK, 0);
+    join
+    wait_done(0);
+    wait_done(1);
+    stop_after_calls[0] = 0;
+    stop_reason[0] = STOP_ABORT;
 
     // Error response on a block write, and a failed load on the other slot
     $display("[%0d] scenario: bus errors", cycle);
