@@ -26,15 +26,17 @@ module hnl_block_cover
     end
   end
 
-  // Stop reason and sweeps of every finished target block
-  covergroup block_status_cg;
-    stop: coverpoint taken.stop {
+  // Stop reason and sweeps of every finished target block. The block is passed to
+  // sample(), because Verilator reads a covergroup's module signals from one
+  // instance only, and the top level has one instance per core.
+  covergroup block_status_cg with function sample (hnl_out_block_t block);
+    stop: coverpoint block.stop {
       bins all_sweeps = {BLK_STOP_ALL_SWEEPS};
       bins crc_pass = {BLK_STOP_CRC};
       bins no_change = {BLK_STOP_NO_CHANGE};
     }
-    sweeps: coverpoint taken.sweeps {bins one = {1}; bins most = {IH_MAX};}
-    crc: coverpoint taken.crc_len {
+    sweeps: coverpoint block.sweeps {bins one = {1}; bins most = {IH_MAX};}
+    crc: coverpoint block.crc_len {
       bins none = {0}; bins crc16 = {16}; bins crc24 = {24}; bins crc32 = {32};
     }
   endgroup
@@ -43,7 +45,7 @@ module hnl_block_cover
 
   always @(posedge i_clk) begin
     if (i_rst_n && take) begin
-      block_status.sample();
+      block_status.sample(taken);
     end
   end
 
