@@ -49,7 +49,9 @@ the bound module and never drive it. The lists ``dv/ctrl/ctrl_cover.f``,
 them to the coverage builds only, so the tests themselves are built as before.
 Because Verilator's ``get_coverage()`` returns 0, the counts are read from the
 coverage database. Covergroups are named per module, since Verilator merges
-instances of one covergroup type.
+instances of one covergroup type. A covergroup in a module with several
+instances takes its values as ``sample()`` arguments, because Verilator reads
+the module signals that a covergroup names from one instance only.
 
 .. list-table::
    :header-rows: 1
@@ -108,8 +110,8 @@ Register access with partial strobes, the shadow lock while a commit runs, the
 commit checks in the order of their codes, derived values, and commits that meet
 profile copies of the same slot.
 
-- Tests: ``ctrl`` (profile testbench), top-level cases ``commit_errors`` and
-  ``commit_race``.
+- Tests: ``ctrl`` (profile testbench), top-level cases ``commit_errors``,
+  ``commit_race`` and ``profile_corners``.
 - Cover points: ``commit_code_cg``, ``profile_commit_cg``.
 
 Profiles in use
@@ -120,9 +122,12 @@ and 4, J of 4 and 6, m_sc of 1 and 2 with the smallest and largest window,
 T from 16·(m_sc+1) to 1,024 with w·T of 4,096, I_V and I_H at both ends, and
 each CRC length.
 
-- Tests: ``core``, top-level case ``profiles``. The ``engine`` test also runs k = 4, J = 6,
-  m = 63 with T = 1,024 and m_sc = 2 profiles, which the cover points do not
-  count because they watch the profile copies into the cores.
+- Tests: ``core``, top-level cases ``profiles`` and ``profile_corners``. The
+  second decodes with m = 7, T = 32, I_V = 4, I_H = 1 and a puncture period of
+  32 in one profile, and with an extrinsic scale of 0 in another. The
+  ``engine`` test also runs k = 4, J = 6, m = 63 with T = 1,024 and m_sc = 2
+  profiles, which the cover points do not count because they watch the
+  profile copies into the cores.
 - Cover points: ``profile_run_cg``.
 
 Queues and dispatch
@@ -144,7 +149,10 @@ A descriptor ring holding all its entries, a doorbell past it, a completion ring
 with no room, the per-queue limit of the completion buffer and a full entry
 table.
 
-- Tests: ``ctrl`` (job testbench), top-level case ``two_queues``.
+- Tests: ``ctrl`` (job testbench), top-level cases ``two_queues`` and
+  ``queue_limits``. The second fills a ring of four entries while fetching is
+  off and rings past it, then holds all 32 entries with encode records that
+  wait behind two long decode jobs, while a third queue has descriptors posted.
 - Cover points: ``c_desc_ring_full``, ``c_doorbell_refused``,
   ``c_fetch_cpl_ring_full``, ``c_fetch_queue_cap``, ``c_fetch_entries_full``.
 
@@ -155,9 +163,14 @@ Bus errors on reads and writes, descriptor read errors, completion write errors,
 bad descriptors, short buffers, empty profile slots, abort with jobs running
 and with descriptors posted, and reset in traffic.
 
-- Tests: ``ctrl`` (job testbench), ``dma``, top-level cases ``job_errors``,
-  ``abort``, ``abort_window``, ``desc_error_inflight``, ``reset_traffic``,
-  ``reset_activity`` and ``harq_retry``.
+- Tests: ``ctrl`` (job testbench), ``dma``, ``core``, top-level cases
+  ``job_errors``, ``abort``, ``abort_window``, ``desc_error_inflight``,
+  ``reset_traffic``, ``reset_activity``, ``harq_retry`` and
+  ``bus_error_running``. The last stops two running decode jobs, one on an
+  error in a status word write and one on an error in a HARQ store.
+  ``c_core_bus_error_running_job`` is hit in the ``core`` test, whose job
+  manager sends a bus-error stop in the middle of a window. No top-level case
+  has yet been seen to send this stop to a busy slot.
 - Cover points: ``job_status_cg``, ``hnl_queue_cover``, ``c_dispatch_flush``,
   ``c_core_abort_running_job``, ``c_core_bus_error_running_job``.
 
@@ -205,8 +218,9 @@ Early termination and output
 CRC pass and no-change stops from the minimum sweep count, the stop reason and
 sweep count of each block status word, and payload packing.
 
-- Tests: ``core``, top-level cases ``decode_default``, ``noiseless`` and
-  ``votes_no_change``.
+- Tests: ``core``, top-level cases ``decode_default``, ``noiseless``,
+  ``votes_no_change`` and ``profile_corners`` (eight sweeps with early
+  termination off).
 - Cover points: ``block_status_cg``.
 
 Common blocks
