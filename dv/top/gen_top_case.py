@@ -1703,7 +1703,7 @@ def case_profile_corners(case):
     """Decode jobs on a profile of m 7 and T 32 with one sweep, on one with eight sweeps,
     and on one whose extrinsic scale is 0."""
     profiles = corner_profiles()
-    small, eight, unscaled = (profile for _, profile in profiles)
+    small = profiles[0][1]
     assert small.m <= 7 and small.t_len == 16 * (small.msc + 1)
     bring_up(case)
     for slot, (label, profile) in enumerate(profiles):
@@ -1725,7 +1725,7 @@ def case_profile_corners(case):
 
     # Every target block of the one-sweep and eight-sweep jobs must show its sweeps
     expects = case.model.expects[-len(jobs):]
-    for expect, (slot, _, _, early) in zip(expects, plan):
+    for expect, (slot, *_) in zip(expects, plan):
         assert expect.exact and expect.record.code == jm.JOB_OK, f"job on slot {slot} does not complete"
         sweeps = {jm.pkg.status_fields(int.from_bytes(region.expected, "little"))["sweeps"]
                   for region in expect.status}
@@ -1789,7 +1789,7 @@ def case_queue_limits(case):
 
 
 def case_bus_error_running(case):
-    """A write error on the first status word of a long decode job, which stops while it runs."""
+    """Write errors on a status word and on a HARQ store, each stopping a long decode job as it runs."""
     profile = default_profile()
     bring_up(case)
     case.load_profile(0, profile)
