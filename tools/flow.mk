@@ -1,8 +1,13 @@
 # Simulation, elaboration and synthesis commands
 
-# Simulator
+# Simulator. Each run holds one job slot of make, so it simulates and builds on
+# one thread: by default Poppy starts a thread for each processor it may use,
+# which on the turnover case cost two thirds more processor time and was no
+# faster. A run ends at its 50th error, as the top-level Verilator runs do,
+# because a fault that stops progress can otherwise fill the log with the same
+# assertion for millions of cycles. The run fails either way.
 SIM := poppy sim
-SIM_FLAGS := --timescale 1ns/1ps
+SIM_FLAGS := --timescale 1ns/1ps --threads 1 --build-threads 1 --stop-after-errors 50
 
 # Netlists run with the cell models untimed
 SIM_NETLIST_FLAGS := -nospecify
