@@ -8,6 +8,10 @@ MAKEFLAGS += --no-builtin-rules --no-print-directory
 BUILD_DIR := build/infra
 JOBS ?= $(shell nproc)
 
+# A make that already has a job server passes it on, so nested makes and
+# Verilator's C++ builds share its JOBS slots. Only an outermost make opens one.
+PARALLEL = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
+
 # Shipped builds as top:filelist
 BUILDS := hnl_common_lint_top:lint/hnl_common_lint.f
 BUILDS += hnl_engine:rtl/engine/hnl_engine.f
@@ -52,7 +56,8 @@ include $(sort $(wildcard dv/*/test.mk))
 include dv/model/study.mk syn/synth.mk pnr/pnr.mk
 include formal/formal.mk dv/coverage/coverage.mk
 
-.PHONY: ci lint test elab synth clean help list-tests run-tests FORCE
+.PHONY: ci lint lint-runs lint-summary elab elab-runs elab-summary test synth clean help list-tests \
+	run-tests FORCE
 
 help:
 	@echo "make ci       lint, elab, mutants, formal, coverage and test, as CI runs them"
@@ -69,6 +74,26 @@ help:
 # Units whose share of the mutant table runs in CI: each joined when its own tests passed
 MUTANT_UNITS := engine core ctrl dma fe enc
 
+# $(call check_run,LABEL,STEM,COMMAND) runs COMMAND into STEM.log and writes
+# STEM.result, and never fails itself
+check_run = if ( $(3) ) > $(2).log 2>&1; then \
+	  echo pass > $(2).result; echo "$(1): pass"; \
+	else \
+	  echo "exit $$?" > $(2).result; cat $(2).log; echo "$(1): FAIL"; \
+	fi
+
+# $(call tally,STEP,RESULT_FILES) names each run that did not pass, counts
+# them and fails if there is one
+tally = failed=0; \
+	for file in $(2); do \
+	  result=$$(cat $$file 2>/dev/null || echo missing); \
+	  if [ "$$result" != pass ]; then \
+	    failed=$$((failed + 1)); echo "$(1) $$(basename $$file .result): $$result"; \
+	  fi; \
+	done; \
+	echo "$(1): $$(( $(words $(2)) - failed )) of $(words $(2)) passed"; \
+	[ $$failed -eq 0 ]
+
 # Run every check even after a failure, and fail at the end. The tests run last, so
 # their closing count is the last line.
 ci:
@@ -82,52 +107,58 @@ ci:
 	$(MAKE) test || status=1; \
 	exit $$status
 
+# Lint and elaboration, one run per build, view and tool, as TOP.VIEW.TOOL
+BUILD_TOPS := $(foreach build,$(BUILDS),$(firstword $(subst :, ,$(build))))
+VIEWS := register macro
+LINT_DIR := $(BUILD_DIR)/lint
+LINT_RUNS := $(foreach top,$(BUILD_TOPS),$(foreach view,$(VIEWS),$(top).$(view).verilator $(top).$(view).slang))
+ELAB_DIR := $(BUILD_DIR)/elab
+ELAB_RUNS := $(foreach top,$(BUILD_TOPS),$(foreach view,$(VIEWS),$(top).$(view)))
+
+comma := ,
+run_top = $(word 1,$(subst ., ,$(1)))
+run_view = $(word 2,$(subst ., ,$(1)))
+run_tool = $(word 3,$(subst ., ,$(1)))
+build_list = $(patsubst $(1):%,%,$(filter $(1):%,$(BUILDS)))
+
+LINT_VIEW_register :=
+LINT_VIEW_macro = $(MACRO_VIEW)
+ELAB_VIEW_register :=
+ELAB_VIEW_macro = $(ELAB_MACRO_VIEW)
+
+# $(call lint_TOOL,TOP,VIEW_OPTIONS,FILELIST)
+lint_verilator = $(VERILATOR_LINT) $(2) -f $(3) --top-module $(1)
+lint_slang = $(SLANG_LINT) $(2) -f $(3) --top $(1)
+
 lint:
-	@failed=0; \
-	for build in $(BUILDS); do \
-	  top=$${build%%:*}; list=$${build#*:}; \
-	  for view in register macro; do \
-	    if [ $$view = macro ]; then extra="$(MACRO_VIEW)"; else extra=""; fi; \
-	    for tool in verilator slang; do \
-	      if [ $$tool = verilator ]; then \
-	        command="$(VERILATOR_LINT) $$extra -f $$list --top-module $$top"; \
-	      else \
-	        command="$(SLANG_LINT) $$extra -f $$list --top $$top"; \
-	      fi; \
-	      if $$command > $(BUILD_DIR)/lint.log 2>&1; then \
-	        echo "lint $$top ($$view view, $$tool): pass"; \
-	      else \
-	        cat $(BUILD_DIR)/lint.log; \
-	        echo "lint $$top ($$view view, $$tool): FAIL"; \
-	        failed=$$((failed + 1)); \
-	      fi; \
-	    done; \
-	  done; \
-	done; \
-	[ $$failed -eq 0 ]
+	@$(MAKE) $(PARALLEL) lint-runs
+	@$(MAKE) lint-summary
+
+lint-runs: $(LINT_RUNS:%=$(LINT_DIR)/%.result)
+
+lint-summary:
+	@$(call tally,lint,$(LINT_RUNS:%=$(LINT_DIR)/%.result))
+
+$(LINT_DIR)/%.result: FORCE
+	@mkdir -p $(LINT_DIR)
+	@$(call check_run,lint $(call run_top,$*) ($(call run_view,$*) view$(comma) $(call run_tool,$*)),$\
+		$(LINT_DIR)/$*,$(call lint_$(call run_tool,$*),$(call run_top,$*),$\
+		$(LINT_VIEW_$(call run_view,$*)),$(call build_list,$(call run_top,$*))))
 
 elab:
-	@failed=0; \
-	for build in $(BUILDS); do \
-	  top=$${build%%:*}; list=$${build#*:}; \
-	  for view in register macro; do \
-	    record=$(BUILD_DIR)/elab_$${top}_$$view.json; \
-	    if [ $$view = macro ]; then \
-	      ok=0; ( $(call elab_run,$$top,$$list,$(ELAB_MACRO_VIEW),$$record) ) \
-	        > $(BUILD_DIR)/elab.log 2>&1 || ok=1; \
-	    else \
-	      ok=0; ( $(call elab_run,$$top,$$list,,$$record) ) > $(BUILD_DIR)/elab.log 2>&1 || ok=1; \
-	    fi; \
-	    if [ $$ok -eq 0 ]; then \
-	      echo "elab $$top ($$view view): pass"; \
-	    else \
-	      cat $(BUILD_DIR)/elab.log; \
-	      echo "elab $$top ($$view view): FAIL"; \
-	      failed=$$((failed + 1)); \
-	    fi; \
-	  done; \
-	done; \
-	[ $$failed -eq 0 ]
+	@$(MAKE) $(PARALLEL) elab-runs
+	@$(MAKE) elab-summary
+
+elab-runs: $(ELAB_RUNS:%=$(ELAB_DIR)/%.result)
+
+elab-summary:
+	@$(call tally,elab,$(ELAB_RUNS:%=$(ELAB_DIR)/%.result))
+
+$(ELAB_DIR)/%.result: FORCE
+	@mkdir -p $(ELAB_DIR)
+	@$(call check_run,elab $(call run_top,$*) ($(call run_view,$*) view),$(ELAB_DIR)/$*,$\
+		$(call elab_run,$(call run_top,$*),$(call build_list,$(call run_top,$*)),$\
+		$(ELAB_VIEW_$(call run_view,$*)),$(ELAB_DIR)/$*.json))
 
 list-tests:
 	@for name in $(TESTS); do echo $$name; done
