@@ -36,28 +36,66 @@ VERILATOR := verilator
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --timing lint/verilator.vlt
 SLANG_LINT := slang -q -Werror
 
-# $(call verilator_run,NAME,SOURCES,TOP,SEED,PLUSARGS) builds in its own folder, then runs
-VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j $(JOBS) \
+VERILATOR_SIM_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps $(PARALLEL) \
 	lint/verilator.vlt
-verilator_run = mkdir -p $(BUILD_DIR)/verilator/$(1) && \
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(2) --top-module $(3) -Mdir $(BUILD_DIR)/verilator/$(1) && \
-	$(BUILD_DIR)/verilator/$(1)/V$(3) +verilator+seed+$(4) $(5)
+
+# The units' C++ is not optimized. Their runs take seconds, and the core, whose
+# run is the longest, took the same processor time to build and run at -O0 as at -O1.
+VERILATOR_UNIT_CXX := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# $(call verilator_run,NAME,SOURCES,TOP,ARGUMENTS[,OPTIONS]) builds NAME with
+# coverage in its own folder and runs it once. The run is both a test and the
+# coverage data $(COVERAGE_DIR)/NAME.dat, which VERILATOR_RUNS lists.
+VERILATOR_DIR := $(BUILD_DIR)/verilator
+verilator_run = mkdir -p $(VERILATOR_DIR)/$(1) $(COVERAGE_DIR) && rm -f $(COVERAGE_DIR)/$(1).dat && \
+	echo "$(1): Verilator build" && start=$$(date +%s) && \
+	{ $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) $(VERILATOR_UNIT_CXX) $(5) $(2) --top-module $(3) \
+		-Mdir $(VERILATOR_DIR)/$(1) > $(VERILATOR_DIR)/$(1)/build.log 2>&1 || \
+		{ tail -n 30 $(VERILATOR_DIR)/$(1)/build.log; false; }; } && \
+	echo "$(1): built in $$(( $$(date +%s) - start )) s, Verilator run" && \
+	$(VERILATOR_DIR)/$(1)/V$(3) +verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat $(4)
+VERILATOR_RUNS :=
 
 # Tests. Each dv/<unit>/test.mk adds names to TESTS and gives each name a
-# command in <name>_CMD. A test passes when its command exits with 0.
+# command in <name>_CMD. A test passes when its command exits with 0. A test
+# can instead name parts in <name>_PARTS: tests of their own, not in TESTS,
+# that run in parallel, and the test passes when every part passes.
 TESTS :=
 TEST_DIR := $(BUILD_DIR)/tests
-TEST_JOBS ?= $(JOBS)
 TEST_TIMEOUT ?= 3600
 KNOWN_ISSUES := dv/known_issues.txt
+
+# Tests that take longest, which start first
+LONG_TESTS :=
+
+# $(call test_parts,NAME) makes test NAME wait for NAME_PARTS and report them
+test_parts = $(eval $(TEST_DIR)/$(1).result: $$($(1)_PARTS:%=$(TEST_DIR)/%.result))$\
+	$(eval $(1)_CMD = $$(call parts_passed,$(1)))
+parts_passed = failed=0; \
+	for part in $($(1)_PARTS); do \
+	  result=$$(cat $(TEST_DIR)/$$part.result 2>/dev/null || echo missing); \
+	  echo "$(1) part $$part: $$result"; \
+	  if [ "$$result" != pass ]; then \
+	    failed=$$((failed + 1)); \
+	    tail -n 20 $(TEST_DIR)/$$part.log 2>/dev/null | sed 's/^/    /' || true; \
+	  fi; \
+	done; \
+	echo "$(1): $$(( $(words $($(1)_PARTS)) - failed )) parts passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# $(call test_shown,NAME) runs test NAME, then prints the logs of its parts or its own
+test_shown = status=0; $(MAKE) test TESTS=$(1) || status=$$?; \
+	cat $(foreach name,$(or $($(1)_PARTS),$(1)),$(TEST_DIR)/$(name).log); exit $$status
 
 include tools/flow.mk
 include $(sort $(wildcard dv/*/test.mk))
 include dv/model/study.mk syn/synth.mk pnr/pnr.mk
 include formal/formal.mk dv/coverage/coverage.mk
 
-.PHONY: ci lint lint-runs lint-summary elab elab-runs elab-summary test synth clean help list-tests \
-	run-tests FORCE
+TEST_PARTS := $(sort $(foreach name,$(TESTS),$($(name)_PARTS)))
+
+.PHONY: ci lint lint-runs lint-summary elab elab-runs elab-summary test test-summary \
+	synth clean help list-tests list-parts run-tests FORCE
 
 help:
 	@echo "make ci       lint, elab, mutants, formal, coverage and test, as CI runs them"
@@ -69,7 +107,7 @@ help:
 	@echo "make synth    full-size synthesis at the slow corner (SYNTH_TOPS=units for each unit)"
 	@echo "make pnr      layout of one core at both corners, with the equivalence check"
 	@echo "make study-fixed, make study-et: the model studies"
-	@echo "make list-tests, make clean"
+	@echo "make list-tests, make list-parts, make clean"
 
 # Units whose share of the mutant table runs in CI: each joined when its own tests passed
 MUTANT_UNITS := engine core ctrl dma fe enc
@@ -163,12 +201,19 @@ $(ELAB_DIR)/%.result: FORCE
 list-tests:
 	@for name in $(TESTS); do echo $$name; done
 
+list-parts:
+	@for name in $(TEST_PARTS); do echo $$name; done
+
 # Each test writes its log and a result file, and never stops make itself
 test:
 	@if [ -z "$(strip $(TESTS))" ]; then echo "no tests listed"; echo "0 passed, 1 failed"; exit 1; fi
 	@if [ ! -f $(KNOWN_ISSUES) ]; then echo "$(KNOWN_ISSUES) is missing"; exit 1; fi
-	@rm -f $(TESTS:%=$(TEST_DIR)/%.result)
-	@$(MAKE) -j $(TEST_JOBS) run-tests
+	@rm -f $(TESTS:%=$(TEST_DIR)/%.result) $(TEST_PARTS:%=$(TEST_DIR)/%.result)
+	@$(MAKE) $(PARALLEL) run-tests
+	@$(MAKE) test-summary
+
+test-summary:
+	@if [ ! -f $(KNOWN_ISSUES) ]; then echo "$(KNOWN_ISSUES) is missing"; exit 1; fi
 	@passed=0; failed=0; known=0; \
 	for name in $(TESTS); do \
 	  result=$$(cat $(TEST_DIR)/$$name.result 2>/dev/null || echo missing); \
@@ -192,19 +237,22 @@ test:
 
 $(shell mkdir -p $(TEST_DIR))
 
-run-tests: $(TESTS:%=$(TEST_DIR)/%.result)
+run-tests: $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(filter $(TESTS),$(LONG_TESTS)) \
+	$(filter-out $(LONG_TESTS),$(TESTS))))
 
 $(TEST_DIR)/%.result: FORCE
 	$(file > $(TEST_DIR)/$*.sh,$($*_CMD))
+	@rm -f $@
 	@echo "test $*: started"
-	@$(if $(strip $($*_CMD)),\
+	@start=$$(date +%s); \
+	$(if $(strip $($*_CMD)),\
 	if timeout $(TEST_TIMEOUT) bash -eo pipefail $(TEST_DIR)/$*.sh > $(TEST_DIR)/$*.log 2>&1; then \
 	  echo pass > $@; \
 	else \
 	  echo "exit $$?" > $@; \
 	fi,\
-	echo "no command in $*_CMD" > $(TEST_DIR)/$*.log; echo "no command" > $@)
-	@echo "test $*: $$(cat $@)"
+	echo "no command in $*_CMD" > $(TEST_DIR)/$*.log; echo "no command" > $@); \
+	echo "test $*: $$(cat $@) ($$(( $$(date +%s) - start )) s)"
 
 FORCE:
 

@@ -12,11 +12,13 @@ and ``make test TESTS=name`` runs one of them.
 Coverage
 --------
 
-``make coverage`` builds every Verilator testbench again with line coverage and
-cover points, in folders of its own under ``build/coverage``, and runs each of
-them once. The top-level testbench is built once and runs every case of the
-top-level test (``TOP_CASES`` in ``dv/top/test.mk``) with the top-level checker.
-Builds and runs go in parallel, one per core unless you set ``COVERAGE_JOBS``. The databases are
+Every Verilator build of the tests carries line coverage and the cover points,
+so each Verilator run is both a test and a coverage run, and writes its
+database to ``build/coverage``. The top-level testbench is built once and runs
+every case of the top-level test (``TOP_CASES`` in ``dv/top/test.mk``) with
+the top-level checker, one part of ``top_verilator`` for each case.
+``make coverage`` runs the Verilator parts alone, in parallel, and ``make ci``
+takes the databases of its own test runs. The databases are
 merged by Verilator's coverage tool, and ``dv/coverage/coverage_report.py``
 writes ``build/coverage/report.txt`` and ``build/coverage/missed.txt``.
 

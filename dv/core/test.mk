@@ -3,23 +3,23 @@
 CORE_BUILD := build/core
 CORE_TB := -f dv/core/tb_core.f
 
+# The cases come from the model, and each part writes its own copy
 TESTS += core
+core_PARTS := core_verilator core_sim
+VERILATOR_RUNS += core_verilator
 
-# Write the cases from the model, then run them in Verilator and in the simulator
-core_CMD = mkdir -p $(CORE_BUILD)/verilator && \
-	echo "core: writing cases" && \
-	python3 dv/core/gen_core_case.py --out $(CORE_BUILD)/cases && \
-	echo "core: Verilator build" && \
-	{ $(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-lint -Wno-style \
-		-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" $(CORE_TB) --top-module tb_core \
-		-Mdir $(CORE_BUILD)/verilator > $(CORE_BUILD)/verilator.log 2>&1 \
-		|| { cat $(CORE_BUILD)/verilator.log; false; }; } && \
-	echo "core: Verilator run" && \
-	$(CORE_BUILD)/verilator/Vtb_core +verilator+seed+1 +cases=$(CORE_BUILD)/cases && \
+core_cases = echo "core: writing cases" && python3 dv/core/gen_core_case.py --out $(CORE_BUILD)/$(1)/cases
+
+core_verilator_CMD = $(call core_cases,core_verilator) && \
+	$(call verilator_run,core_verilator,$(CORE_TB) -f dv/core/core_cover.f,tb_core,\
+		+verilator+seed+1 +cases=$(CORE_BUILD)/core_verilator/cases,-Wno-lint -Wno-style)
+
+core_sim_CMD = $(call core_cases,core_sim) && \
 	echo "core: simulator run" && \
-	$(call sim_run,$(CORE_TB) $(call sim_random_state,7,hnl_core),tb_core,2,+cases=$(CORE_BUILD)/cases)
+	$(call sim_run,$(CORE_TB) $(call sim_random_state,7,hnl_core),tb_core,2,+cases=$(CORE_BUILD)/core_sim/cases)
+
+$(call test_parts,core)
 
 .PHONY: test-core
 test-core:
-	@mkdir -p $(CORE_BUILD)
-	@$(core_CMD)
+	@$(call test_shown,core)

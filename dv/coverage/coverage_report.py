@@ -11,7 +11,8 @@ from pathlib import Path
 
 def parse_args():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", required=True, type=Path, help="coverage build folder")
+    parser.add_argument("--out", required=True, type=Path, help="coverage data folder")
+    parser.add_argument("--results", type=Path, help="folder of the runs' results and logs, --out if not given")
     parser.add_argument("--run", action="append", default=[], help="expected run name")
     parser.add_argument("--exclusions", required=True, type=Path)
     parser.add_argument("--points", required=True, type=Path, help="listed cover points")
@@ -122,13 +123,14 @@ def main():
     failures = []
 
     # Every run must have passed and left its database
+    results = args.results or args.out
     inputs = []
     for run in args.run:
-        result_path = args.out / f"{run}.result"
+        result_path = results / f"{run}.result"
         data_path = args.out / f"{run}.dat"
         result = result_path.read_text().strip() if result_path.exists() else "no result"
         if result != "pass":
-            failures.append(f"run {run}: {result} (log {args.out / (run + '.log')})")
+            failures.append(f"run {run}: {result} (log {results / (run + '.log')})")
         if data_path.exists():
             inputs.append(str(data_path))
         else:

@@ -1,36 +1,25 @@
 # Control plane tests
 
-CTRL_BUILD := build/ctrl
 CTRL_PROFILE_TB := -f dv/ctrl/tb_ctrl_profile.f
 CTRL_JOBS_TB := -f dv/ctrl/tb_ctrl_jobs.f
 
-# Build without C++ optimization: the compile takes most of the time, and
-# each run stays near two seconds.
-CTRL_VERILATOR_MAKE := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-
-TESTS += ctrl
-
-# $(call ctrl_verilator,TOP,SOURCES,SEED) builds TOP in its own folder and runs it
-ctrl_verilator = echo "ctrl: Verilator build of $(1)" && mkdir -p $(CTRL_BUILD)/$(1) && \
-	{ $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(CTRL_VERILATOR_MAKE) $(2) --top-module $(1) \
-		-Mdir $(CTRL_BUILD)/$(1) > $(CTRL_BUILD)/$(1).log 2>&1 || \
-		{ tail -n 30 $(CTRL_BUILD)/$(1).log; false; }; } && \
-	echo "ctrl: Verilator run of $(1)" && \
-	$(CTRL_BUILD)/$(1)/V$(1) +verilator+seed+$(3) +seed=$(3)
-
-# $(call ctrl_sim,TOP,SOURCES,SEED) runs TOP in the simulator
-ctrl_sim = echo "ctrl: simulator run of $(1)" && $(call sim_run,$(2),$(1),$(3),+seed=$(3))
-
 # Both testbenches in Verilator and in the simulator; the profile store also
 # with the RAM macros' models, since its permutations go behind them
-ctrl_CMD = $(call ctrl_verilator,tb_ctrl_profile,$(CTRL_PROFILE_TB),21) && \
-	$(call ctrl_verilator,tb_ctrl_jobs,$(CTRL_JOBS_TB),22) && \
-	$(call ctrl_sim,tb_ctrl_profile,$(CTRL_PROFILE_TB),23) && \
-	$(call ctrl_sim,tb_ctrl_profile,$(MACRO_VIEW) $(CTRL_PROFILE_TB),25) && \
-	$(call ctrl_sim,tb_ctrl_jobs,$(CTRL_JOBS_TB),24)
+TESTS += ctrl
+ctrl_PARTS := ctrl_profile_verilator ctrl_jobs_verilator ctrl_profile_sim ctrl_profile_sim_macros \
+	ctrl_jobs_sim
+VERILATOR_RUNS += ctrl_profile_verilator ctrl_jobs_verilator
+
+ctrl_profile_verilator_CMD = $(call verilator_run,ctrl_profile_verilator,\
+	$(CTRL_PROFILE_TB) -f dv/ctrl/ctrl_cover.f,tb_ctrl_profile,+verilator+seed+21 +seed=21)
+ctrl_jobs_verilator_CMD = $(call verilator_run,ctrl_jobs_verilator,\
+	$(CTRL_JOBS_TB) -f dv/ctrl/ctrl_cover.f,tb_ctrl_jobs,+verilator+seed+22 +seed=22)
+ctrl_profile_sim_CMD = $(call sim_run,$(CTRL_PROFILE_TB),tb_ctrl_profile,23,+seed=23)
+ctrl_profile_sim_macros_CMD = $(call sim_run,$(MACRO_VIEW) $(CTRL_PROFILE_TB),tb_ctrl_profile,25,+seed=25)
+ctrl_jobs_sim_CMD = $(call sim_run,$(CTRL_JOBS_TB),tb_ctrl_jobs,24,+seed=24)
+
+$(call test_parts,ctrl)
 
 .PHONY: test-ctrl
-
 test-ctrl:
-	@mkdir -p $(CTRL_BUILD)
-	@$(ctrl_CMD)
+	@$(call test_shown,ctrl)

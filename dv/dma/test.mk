@@ -1,24 +1,18 @@
 # DMA tests
 
 DMA_TB := -f dv/dma/tb_dma.f
-DMA_BUILD := build/dma
 
+# Verilator, then the simulator from a random start state and with the macro models
 TESTS += dma
+dma_PARTS := dma_verilator dma_sim dma_sim_macros
+VERILATOR_RUNS += dma_verilator
 
-# Build and run in Verilator, then in the simulator from a random start state and
-# with the macro models
-dma_CMD = mkdir -p $(DMA_BUILD)/verilator && \
-	echo "dma: Verilator build" && \
-	{ $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(DMA_TB) --top-module tb_dma -Mdir $(DMA_BUILD)/verilator \
-		> $(DMA_BUILD)/verilator.log 2>&1 || { cat $(DMA_BUILD)/verilator.log; false; }; } && \
-	echo "dma: Verilator run" && \
-	$(DMA_BUILD)/verilator/Vtb_dma +seed=1 && \
-	echo "dma: simulator run" && \
-	$(call sim_run,$(DMA_TB) $(call sim_random_state,5,hnl_dma),tb_dma,2,+seed=2) && \
-	echo "dma: simulator run, macro view" && \
-	$(call sim_run,$(MACRO_VIEW) $(DMA_TB),tb_dma,3,+seed=3)
+dma_verilator_CMD = $(call verilator_run,dma_verilator,$(DMA_TB) -f dv/dma/dma_cover.f,tb_dma,+seed=1)
+dma_sim_CMD = $(call sim_run,$(DMA_TB) $(call sim_random_state,5,hnl_dma),tb_dma,2,+seed=2)
+dma_sim_macros_CMD = $(call sim_run,$(MACRO_VIEW) $(DMA_TB),tb_dma,3,+seed=3)
+
+$(call test_parts,dma)
 
 .PHONY: test-dma
 test-dma:
-	@mkdir -p $(DMA_BUILD)
-	@$(dma_CMD)
+	@$(call test_shown,dma)

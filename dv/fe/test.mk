@@ -2,27 +2,27 @@
 
 FE_TB := -f dv/fe/tb_fe.f
 FE_BUILD := build/fe
-FE_CASES := +cases=$(FE_BUILD)/cases.txt +throughput=$(FE_BUILD)/throughput.txt
 
+# Each part writes its own cases: Verilator, the simulator from a random start
+# state, and the simulator with the macro models
 TESTS += fe
+fe_PARTS := fe_verilator fe_sim fe_sim_macros
+VERILATOR_RUNS += fe_verilator
 
-# Write the cases, then run them in Verilator, in the simulator from a random start
-# state, and with the macro models
-fe_CMD = mkdir -p $(FE_BUILD)/verilator && \
-	echo "fe: writing cases" && \
-	python3 dv/fe/gen_fe_cases.py --seed 1 --out $(FE_BUILD)/cases.txt && \
-	python3 dv/fe/gen_fe_cases.py --seed 2 --rounds 1 --throughput --out $(FE_BUILD)/throughput.txt && \
-	echo "fe: Verilator build" && \
-	{ $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(FE_TB) --top-module tb_fe -Mdir $(FE_BUILD)/verilator \
-		> $(FE_BUILD)/verilator.log 2>&1 || { cat $(FE_BUILD)/verilator.log; false; }; } && \
-	echo "fe: Verilator run" && \
-	$(FE_BUILD)/verilator/Vtb_fe +seed=1 $(FE_CASES) && \
-	echo "fe: simulator run" && \
-	$(call sim_run,$(FE_TB) $(call sim_random_state,7,hnl_front_end),tb_fe,3,+seed=3 $(FE_CASES)) && \
-	echo "fe: simulator run, macro view" && \
-	$(call sim_run,$(MACRO_VIEW) $(FE_TB),tb_fe,4,+seed=4 $(FE_CASES))
+fe_cases = mkdir -p $(FE_BUILD)/$(1) && echo "fe: writing cases" && \
+	python3 dv/fe/gen_fe_cases.py --seed 1 --out $(FE_BUILD)/$(1)/cases.txt && \
+	python3 dv/fe/gen_fe_cases.py --seed 2 --rounds 1 --throughput --out $(FE_BUILD)/$(1)/throughput.txt
+fe_inputs = +cases=$(FE_BUILD)/$(1)/cases.txt +throughput=$(FE_BUILD)/$(1)/throughput.txt
+
+fe_verilator_CMD = $(call fe_cases,fe_verilator) && \
+	$(call verilator_run,fe_verilator,$(FE_TB) -f dv/dma/dma_cover.f,tb_fe,+seed=1 $(call fe_inputs,fe_verilator))
+fe_sim_CMD = $(call fe_cases,fe_sim) && \
+	$(call sim_run,$(FE_TB) $(call sim_random_state,7,hnl_front_end),tb_fe,3,+seed=3 $(call fe_inputs,fe_sim))
+fe_sim_macros_CMD = $(call fe_cases,fe_sim_macros) && \
+	$(call sim_run,$(MACRO_VIEW) $(FE_TB),tb_fe,4,+seed=4 $(call fe_inputs,fe_sim_macros))
+
+$(call test_parts,fe)
 
 .PHONY: test-fe
 test-fe:
-	@mkdir -p $(FE_BUILD)
-	@$(fe_CMD)
+	@$(call test_shown,fe)

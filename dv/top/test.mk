@@ -19,12 +19,17 @@ TOP_RANDOM_STATES := 1 2
 # each can be listed as a known issue without hiding the others
 TOP_SOLO_CASES := harq_store_raw encode_profiles et_operating_point et_msc2 et_off_reverse
 
-# The eight-core model is large. Loops of more than four passes stay loops, which
-# cuts the C++ to a third and the build from about five minutes to under two,
-# and the compile runs without optimization. Neither option changes what is simulated.
+# The one Verilator build of the top records coverage, so that its runs serve
+# both the Verilator test and coverage. The eight-core model is large: loops of
+# more than four passes stay loops (COVERAGE_FLAGS), which cuts the C++ to a
+# third. The code that runs every cycle is compiled with -O1 and the rest is not
+# optimized. That doubles the build's processor time (610 s against 290 s), but
+# the cases then run about six times faster (95 s against about 600 s for all
+# of them). Neither option changes what is simulated.
 TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator
 TOP_VERILATOR := $(TOP_VERILATOR_DIR)/Vhnl_top_tb
-TOP_VERILATOR_FLAGS := --unroll-count 4 -fno-dfg -CFLAGS -O0
+TOP_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+TOP_VERILATOR_CASES := $(TOP_BUILD)/verilator_cases
 
 # Cases that failed on a seed of their own run again on it
 TOP_SEEDED_CASES := harq_punctured:39
@@ -33,15 +38,29 @@ TESTS += top top_verilator top_throughput top_turnover top_harq_throughput $(TOP
 TESTS += $(foreach pair,$(TOP_SEEDED_CASES),top_$(subst :,_seed,$(pair)))
 $(foreach pair,$(TOP_SEEDED_CASES),$(eval top_$(subst :,_seed,$(pair))_CMD = \
 	$$(MAKE) test-top-seeded CASE=$(word 1,$(subst :, ,$(pair))) SEED=$(word 2,$(subst :, ,$(pair)))))
-top_CMD = $(MAKE) test-top
-top_verilator_CMD = $(MAKE) test-top-verilator
+
+# Each case is a part of its own: top_CASE in the simulator, on seeds from 11
+# in list order, and top_verilator_CASE in Verilator, on seeds from 31
+top_PARTS = $(TOP_CASES:%=top_%) top_random_init
+top_verilator_PARTS = $(TOP_CASES:%=top_verilator_%)
+VERILATOR_RUNS += $(top_verilator_PARTS)
+LONG_TESTS += top_turnover top_verilator top_harq_throughput top_throughput top
 top_throughput_CMD = $(MAKE) test-throughput
 top_turnover_CMD = $(MAKE) test-turnover
 top_harq_throughput_CMD = $(MAKE) test-harq-throughput
 $(foreach name,$(TOP_SOLO_CASES),$(eval top_$(name)_CMD = $$(MAKE) test-top-case-$(name)))
 
+# A seeded run writes its case again, so it waits for the run that shares the case folder
+$(foreach pair,$(TOP_SEEDED_CASES),$(eval $(TEST_DIR)/top_$(subst :,_seed,$(pair)).result: \
+	$(TEST_DIR)/top_$(word 1,$(subst :, ,$(pair))).result))
+
 .PHONY: test-top test-top-verilator test-throughput test-turnover test-harq-throughput test-top-seeded \
 	top-verilator
+
+# $(call top_index,CASE) is the place of CASE in TOP_CASES, counted from 0
+top_index = $(words $(call top_before,$(1),$(TOP_CASES)))
+top_before = $(if $(2),$(if $(filter $(1),$(firstword $(2))),,\
+	$(firstword $(2)) $(call top_before,$(1),$(wordlist 2,$(words $(2)),$(2)))))
 
 # $(call top_sim_case,CASE,SEED,RUN,OPTIONS) runs one case in the simulator and checks
 # what it recorded. The checker runs after a failed run too, and either failure counts.
@@ -51,29 +70,35 @@ top_sim_case = ( rm -f $(TOP_BUILD)/$(1)/observed_$(3).txt; \
 	$(TOP_CHECK) $(TOP_BUILD)/$(1) --observed $(TOP_BUILD)/$(1)/observed_$(3).txt \
 	>> $(TOP_BUILD)/$(1)/$(3).log 2>&1 && [ $$run -eq 0 ] )
 
-# $(call top_verilator_case,CASE,SEED) does the same in Verilator. The run goes on
-# past an assertion to report more, so any error in the log fails it.
-top_verilator_case = ( rm -f $(TOP_BUILD)/$(1)/observed_verilator.txt; \
-	$(TOP_VERILATOR) +case_dir=$(TOP_BUILD)/$(1) +case=$(1) \
-	+observed=$(TOP_BUILD)/$(1)/observed_verilator.txt +verilator+seed+$(2) +verilator+error+limit+50 \
-	> $(TOP_BUILD)/$(1)/verilator.log 2>&1; run=$$?; \
-	$(TOP_CHECK) $(TOP_BUILD)/$(1) --observed $(TOP_BUILD)/$(1)/observed_verilator.txt \
-	>> $(TOP_BUILD)/$(1)/verilator.log 2>&1 && [ $$run -eq 0 ] && ! grep -q '%Error' $(TOP_BUILD)/$(1)/verilator.log )
+# $(call top_verilator_case,CASE,SEED) does the same in the Verilator build, with
+# its own copy of the case, and writes the coverage data. The run goes on past an
+# assertion to report more, so any error in the log fails it.
+top_verilator_case = ( rm -f $(TOP_VERILATOR_CASES)/$(1)/observed.txt $(COVERAGE_DIR)/top_verilator_$(1).dat; \
+	mkdir -p $(COVERAGE_DIR); \
+	$(TOP_VERILATOR) +verilator+coverage+file+$(COVERAGE_DIR)/top_verilator_$(1).dat \
+	+case_dir=$(TOP_VERILATOR_CASES)/$(1) +case=$(1) +observed=$(TOP_VERILATOR_CASES)/$(1)/observed.txt \
+	+verilator+seed+$(2) +verilator+error+limit+50 > $(TOP_VERILATOR_CASES)/$(1)/verilator.log 2>&1; run=$$?; \
+	$(TOP_CHECK) $(TOP_VERILATOR_CASES)/$(1) --observed $(TOP_VERILATOR_CASES)/$(1)/observed.txt \
+	>> $(TOP_VERILATOR_CASES)/$(1)/verilator.log 2>&1 && [ $$run -eq 0 ] && \
+	! grep -q '%Error' $(TOP_VERILATOR_CASES)/$(1)/verilator.log )
 
 # Count a run, and show the end of its log when it fails
 top_tally = if $(1); then passed=$$((passed + 1)); echo "top $(2): pass"; else \
 	failed=$$((failed + 1)); echo "top $(2): FAIL, last lines of $(3):"; \
 	tail -n 15 $(3) | sed 's/^/    /'; fi
 
-test-top:
-	@echo "top: generating cases"
-	@$(TOP_GEN) $(TOP_CASES) random_init
-	@passed=0; failed=0; seed=11; \
-	for name in $(TOP_CASES); do \
-	  echo "top $$name: seed $$seed"; \
-	  $(call top_tally,$(call top_sim_case,$$name,$$seed,sim),$$name,$(TOP_BUILD)/$$name/sim.log); \
-	  seed=$$((seed + 1)); \
-	done; \
+# The simulator's parts: each case, then the random start states on the seeds after them
+$(foreach name,$(TOP_CASES),$(eval top_$(name)_CMD = $$(call top_sim_part,$(name))))
+top_sim_part = passed=0; failed=0; seed=$$(( 11 + $(call top_index,$(1)) )); \
+	echo "top $(1): generating the case"; \
+	$(TOP_GEN) $(1); \
+	echo "top $(1): seed $$seed"; \
+	$(call top_tally,$(call top_sim_case,$(1),$$seed,sim),$(1),$(TOP_BUILD)/$(1)/sim.log); \
+	[ $$failed -eq 0 ]
+
+top_random_init_CMD = passed=0; failed=0; seed=$$(( 11 + $(words $(TOP_CASES)) )); \
+	echo "top random_init: generating the case"; \
+	$(TOP_GEN) random_init; \
 	for state in $(TOP_RANDOM_STATES); do \
 	  echo "top random_init: random start state $$state"; \
 	  if [ -z "$(call sim_random_state,1,hnl_scpcc_top)" ]; then \
@@ -84,8 +109,46 @@ test-top:
 	  fi; \
 	  seed=$$((seed + 1)); \
 	done; \
-	echo "top: $$passed passed, $$failed failed"; \
+	echo "top random_init: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# The Verilator parts, after the one build
+$(foreach name,$(TOP_CASES),$(eval top_verilator_$(name)_CMD = $$(call top_verilator_part,$(name))))
+top_verilator_part = passed=0; failed=0; seed=$$(( 31 + $(call top_index,$(1)) )); \
+	build=$$(cat $(TOP_VERILATOR_DIR)/build.result 2>/dev/null || echo missing); \
+	if [ "$$build" != pass ]; then echo "top $(1): no Verilator build ($$build)"; exit 1; fi; \
+	echo "top $(1): generating the case"; \
+	python3 dv/top/gen_top_case.py --out $(TOP_VERILATOR_CASES) --cores $(TOP_CORES) $(1); \
+	echo "top $(1): Verilator, seed $$seed"; \
+	$(call top_tally,$(call top_verilator_case,$(1),$$seed),$(1) in Verilator,$(TOP_VERILATOR_CASES)/$(1)/verilator.log); \
+	[ $$failed -eq 0 ]
+
+$(top_verilator_PARTS:%=$(TEST_DIR)/%.result): $(TOP_VERILATOR_DIR)/build.result
+
+$(call test_parts,top)
+$(call test_parts,top_verilator)
+
+test-top:
+	@$(call test_shown,top)
+
+test-top-verilator:
+	@$(call test_shown,top_verilator)
+
+top-verilator: $(TOP_VERILATOR_DIR)/build.result
+	@[ "$$(cat $<)" = pass ]
+
+$(TOP_VERILATOR_DIR)/build.result: FORCE
+	@mkdir -p $(TOP_VERILATOR_DIR)
+	@echo "top: building the testbench in Verilator, with coverage"
+	@start=$$(date +%s); \
+	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) $(TOP_VERILATOR_FLAGS) -GCORES=$(TOP_CORES) \
+	    $(TOP_TB) -f dv/top/top_cover.f --top-module hnl_top_tb -Mdir $(TOP_VERILATOR_DIR) \
+	    > $(TOP_VERILATOR_DIR)/build.log 2>&1; then \
+	  echo pass > $@; \
+	else \
+	  echo "exit $$?" > $@; tail -n 40 $(TOP_VERILATOR_DIR)/build.log; \
+	fi; \
+	echo "top: Verilator build $$(cat $@), $$(( $$(date +%s) - start )) s"
 
 # One case on its own in the simulator, for the cases in TOP_SOLO_CASES
 test-top-case-%:
@@ -102,27 +165,6 @@ test-top-seeded:
 	@$(TOP_GEN) $(CASE)
 	@passed=0; failed=0; \
 	$(call top_tally,$(call top_sim_case,$(CASE),$(SEED),seed_$(SEED)),$(CASE) seed $(SEED),$(TOP_BUILD)/$(CASE)/seed_$(SEED).log); \
-	echo "top: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
-
-top-verilator:
-	@mkdir -p $(TOP_VERILATOR_DIR)
-	@echo "top: building the testbench in Verilator"
-	@start=$$(date +%s); \
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TOP_VERILATOR_FLAGS) -GCORES=$(TOP_CORES) $(TOP_TB) --top-module hnl_top_tb \
-	  -Mdir $(TOP_VERILATOR_DIR) > $(TOP_VERILATOR_DIR)/build.log 2>&1 || \
-	  { tail -n 40 $(TOP_VERILATOR_DIR)/build.log; exit 1; }; \
-	echo "top: Verilator build took $$(( $$(date +%s) - start )) s"
-
-test-top-verilator: top-verilator
-	@echo "top: generating cases"
-	@$(TOP_GEN) $(TOP_CASES)
-	@passed=0; failed=0; seed=31; \
-	for name in $(TOP_CASES); do \
-	  echo "top $$name: Verilator, seed $$seed"; \
-	  $(call top_tally,$(call top_verilator_case,$$name,$$seed),$$name in Verilator,$(TOP_BUILD)/$$name/verilator.log); \
-	  seed=$$((seed + 1)); \
-	done; \
 	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
