@@ -22,12 +22,14 @@ RESULT_COLUMNS = ["id", "unit", "file", "line", "operator", "test", "status", "s
 TIMEOUT_EXIT = "exit 124"
 
 # The build check compiles the mutated file's smallest file list in both open front ends.
-# Warnings never fail it, because the test compile does not stop on them either.
+# Warnings never fail it, because the test compile does not stop on them either. A list
+# that leaves out the common packages is also tried after the common list.
 BUILD_CHECKS = [
     ["verilator", "--lint-only", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-     "lint/verilator.vlt", "-f"],
-    ["slang", "-q", "-f"],
+     "lint/verilator.vlt"],
+    ["slang", "-q"],
 ]
+COMMON_LIST = "rtl/hnl_common.f"
 
 print_lock = threading.Lock()
 
@@ -47,6 +49,66 @@ def child_environment():
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
         environment.pop(name, None)
     return environment
+
+
+def processors():
+    return len(os.sched_getaffinity(0))
+
+
+def job_server():
+    """The calling make's job server as a file descriptor, or None without one.
+
+    Only the named pipe of GNU make 4.4 and later is taken. The older form passes
+    descriptors that make closes for a command it does not know as recursive.
+    """
+    for word in os.environ.get("MAKEFLAGS", "").split():
+        if word.startswith("--jobserver-auth=fifo:"):
+            try:
+                return os.open(word.split(":", 1)[1], os.O_RDWR)
+            except OSError:
+                return None
+    return None
+
+
+class JobSlots:
+    """Slots for runs at once, taken from the calling make's job server when there is one.
+
+    This process already holds one slot of the server. Every further run reads
+    one byte from it and writes the byte back when it ends. Without a server the
+    thread pool alone limits the runs.
+    """
+
+    def __init__(self):
+        self.server = job_server()
+        self.lock = threading.Lock()
+        self.held = 1
+
+    def describe(self):
+        return "slots of make's job server" if self.server is not None else "slots of their own"
+
+    def take(self):
+        if self.server is None:
+            return None
+        with self.lock:
+            if self.held:
+                self.held -= 1
+                return None
+        return os.read(self.server, 1)
+
+    def give(self, token):
+        if self.server is not None:
+            if token is None:
+                with self.lock:
+                    self.held += 1
+            else:
+                os.write(self.server, token)
+
+    def run(self, function, item):
+        token = self.take()
+        try:
+            return function(item)
+        finally:
+            self.give(token)
 
 
 def run_command(command, folder, limit, log):
@@ -103,8 +165,7 @@ class Runner:
         self.output = Path(args.output)
         self.snapshot = self.output / "snapshot"
         self.logs = self.output / "logs"
-        self.jobs = args.jobs
-        self.make_jobs = max(1, (os.cpu_count() or 2) // self.jobs)
+        self.slots = JobSlots()
         self.list_checks = {}
         self.list_lock = threading.Lock()
         self.tests = set()
@@ -114,45 +175,53 @@ class Runner:
         say(f"mutants: copying {', '.join(COPIED)} to {relative(self.snapshot)}")
         copy_tree(ROOT, self.snapshot)
         self.logs.mkdir(parents=True, exist_ok=True)
-        result = subprocess.run(["make", "--no-print-directory", "list-tests"], cwd=self.snapshot,
+        result = subprocess.run(["make", "--no-print-directory", "list-tests", "list-parts"], cwd=self.snapshot,
                                 capture_output=True, text=True, env=child_environment())
         if result.returncode != 0:
             raise RunError(f"make list-tests failed in the copy:\n{result.stderr}")
         self.tests = set(result.stdout.split())
 
     def file_lists(self, source):
-        lists = []
+        """Sets of file lists that hold the file, the smallest first."""
+        common = expand_list(self.snapshot, COMMON_LIST)
+        candidates = []
         for path in sorted((self.snapshot / "rtl").rglob("*.f")):
             name = path.relative_to(self.snapshot).as_posix()
             files = expand_list(self.snapshot, name)
-            if source in files:
-                lists.append((len(files), name))
-        return [name for _, name in sorted(lists)]
+            if source not in files:
+                continue
+            candidates.append((len(files), (name,)))
+            if not set(common) <= set(files):
+                candidates.append((len(set(common) | set(files)), (COMMON_LIST, name)))
+        return [names for _, names in sorted(candidates)]
 
-    def build(self, folder, list_name, log):
+    def build(self, folder, names, log):
         for check in BUILD_CHECKS:
-            code, _ = run_command(check + [list_name], folder, self.args.build_timeout, log)
+            command = check + [word for name in names for word in ("-f", name)]
+            code, _ = run_command(command, folder, self.args.build_timeout, log)
             if code != 0:
                 return False
         return True
 
     def build_list(self, source, log):
-        """The smallest file list that holds the file and builds unchanged."""
-        for list_name in self.file_lists(source):
+        """The smallest set of file lists that holds the file and builds unchanged."""
+        for names in self.file_lists(source):
+            label = " ".join(names)
             with self.list_lock:
-                if list_name not in self.list_checks:
-                    with open(self.logs / ("list-" + list_name.replace("/", "_") + ".log"), "w") as list_log:
-                        self.list_checks[list_name] = self.build(self.snapshot, list_name, list_log)
-                good = self.list_checks[list_name]
+                if names not in self.list_checks:
+                    log_name = "list-" + "+".join(name.replace("/", "_") for name in names) + ".log"
+                    with open(self.logs / log_name, "w") as list_log:
+                        self.list_checks[names] = self.build(self.snapshot, names, list_log)
+                good = self.list_checks[names]
             if good:
-                return list_name
-            log.write(f"{list_name} does not build unchanged, trying the next list\n")
+                return names
+            log.write(f"{label} does not build unchanged, trying the next lists\n")
         return None
 
     def run_test(self, folder, test, log):
         """Run one test in a copy; return pass, fail or time-out, the seconds and a detail."""
-        command = ["make", "--no-print-directory", "test", f"TESTS={test}", f"JOBS={self.make_jobs}",
-                   "TEST_JOBS=1", f"TEST_TIMEOUT={self.args.timeout}"]
+        command = ["make", "--no-print-directory", "test", f"TESTS={test}", "JOBS=1",
+                   f"TEST_TIMEOUT={self.args.timeout}"]
         code, seconds = run_command(command, folder, self.args.timeout + 300, log)
         if code is None:
             return "time-out", seconds, "make stopped at the wall-clock limit"
@@ -206,11 +275,11 @@ class Runner:
             copied[number - 1] = indent + row["new"].strip()
             target.write_text("\n".join(copied))
 
-            list_name = self.build_list(row["file"], log)
-            if list_name is None:
+            names = self.build_list(row["file"], log)
+            if names is None:
                 outcome, seconds, detail = "error", 0.0, "no file list holds the file and builds unchanged"
-            elif not self.build(folder, list_name, log):
-                outcome, seconds, detail = "no build", 0.0, f"does not build with {list_name}"
+            elif not self.build(folder, names, log):
+                outcome, seconds, detail = "no build", 0.0, f"does not build with {' '.join(names)}"
             else:
                 result, seconds, detail = self.run_test(folder, row["test"], log)
                 outcome = {"pass": "survived", "fail": "killed", "time-out": "timed out"}.get(result, "error")
@@ -240,7 +309,8 @@ def main():
     parser.add_argument("--waivers", default="dv/mutants/waivers.csv")
     parser.add_argument("--output", default="build/mutants")
     parser.add_argument("--results", default=None, help="results table, OUTPUT/results.csv by default")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=processors(),
+                        help="most runs at once, fewer when make's job server has no free slot")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds for one test run")
     parser.add_argument("--build-timeout", type=int, default=600, help="seconds for one build check")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
@@ -261,9 +331,9 @@ def main():
     if not selected:
         raise RunError(f"no rows of {relative(args.table)} for units {args.units or 'any'} "
                        f"and ids {args.ids or 'any'}")
-    say(f"mutants: {len(selected)} rows of {relative(args.table)}, {args.jobs} at once")
-
     runner = Runner(args)
+    say(f"mutants: {len(selected)} rows of {relative(args.table)}, up to {args.jobs} at once "
+        f"in {runner.slots.describe()}")
     runner.take_snapshot()
     results = {}
 
@@ -272,10 +342,11 @@ def main():
     missing = [test for test in tests if test not in runner.tests]
     for row in selected:
         if row["test"] in missing:
-            results[row["id"]] = ("error", 0.0, f"no test {row['test']} in make list-tests")
+            results[row["id"]] = ("error", 0.0, f"no test {row['test']} in make list-tests or list-parts")
     runnable = [test for test in tests if test not in missing]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baselines = dict(zip(runnable, pool.map(runner.baseline, runnable)))
+        baselines = dict(zip(runnable, pool.map(lambda test: runner.slots.run(runner.baseline, test),
+                                                 runnable)))
     for row in selected:
         passed, detail = baselines.get(row["test"], (True, ""))
         if not passed:
@@ -283,7 +354,7 @@ def main():
 
     pending = [row for row in selected if row["id"] not in results]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in zip(pending, pool.map(runner.mutant, pending)):
+        for row, outcome in zip(pending, pool.map(lambda row: runner.slots.run(runner.mutant, row), pending)):
             results[row["id"]] = outcome
 
     # Write the results and judge them

@@ -4,11 +4,29 @@
 MUTANT_UNITS ?=
 MUTANT_TABLE ?= dv/mutants/mutants.csv
 
-.PHONY: mutants
+MUTANT_DIR := build/mutants
+MUTANT_RUN = python3 dv/mutants/run.py --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) --jobs $(JOBS)
+
+.PHONY: mutants mutants-runs mutants-summary
 
 mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then echo "mutants: MUTANT_UNITS is empty"; exit 1; fi
-	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --units $(MUTANT_UNITS)
+	$(MUTANT_RUN)
+
+# The same as a step of CI, which keeps the log and its verdict for the summary
+mutants-runs:
+	@mkdir -p $(MUTANT_DIR)
+	@if [ -n "$(strip $(MUTANT_UNITS))" ] && $(MUTANT_RUN) 2>&1 | tee $(MUTANT_DIR)/run.log; then \
+	  echo pass > $(MUTANT_DIR)/run.result; \
+	else \
+	  echo fail > $(MUTANT_DIR)/run.result; \
+	fi
+
+mutants-summary:
+	@grep '^mutants: ' $(MUTANT_DIR)/run.log | grep -v 'copying' || true
+	@result=$$(cat $(MUTANT_DIR)/run.result 2>/dev/null || echo missing); \
+	echo "mutants: $$result (log $(MUTANT_DIR)/run.log)"; \
+	[ "$$result" = pass ]
 
 # Equivalence proofs of survivors that no test can see. Each proof synthesizes
 # the product and the mutant of one top and checks the two netlists equivalent:
@@ -40,16 +58,29 @@ mutant_proof_kind = $(word 2,$($(1)_PROOF))
 mutant_proof_sources = $(foreach source,$(wordlist 3,$(words $($(1)_PROOF)),$($(1)_PROOF)),\
 	$(if $(filter %.f,$(source)),--list,--source) $(source))
 
-.PHONY: mutant-proofs $(MUTANT_PROOFS:%=mutant-proof-%)
+.PHONY: mutant-proofs mutant-proof-runs mutant-proofs-summary $(MUTANT_PROOFS:%=mutant-proof-%)
 
-# Run every proof even after a failure, and fail at the end
+# Run every proof even after a failure, and fail at the end. The proofs run in
+# parallel, so each synthesis and check takes one thread.
 mutant-proofs:
-	@failed=0; \
-	for id in $(MUTANT_PROOFS); do \
-	  $(MAKE) mutant-proof-$$id || failed=$$((failed + 1)); \
-	done; \
-	echo "mutant proofs: $$failed of $(words $(MUTANT_PROOFS)) failed"; \
-	[ $$failed -eq 0 ]
+	@$(MAKE) $(PARALLEL) mutant-proof-runs
+	@$(MAKE) mutant-proofs-summary
+
+mutant-proof-runs: $(MUTANT_PROOFS:%=$(MUTANT_PROOF_DIR)/%.result)
+
+mutant-proofs-summary:
+	@$(call tally,mutant proofs,$(MUTANT_PROOFS:%=$(MUTANT_PROOF_DIR)/%.result))
+
+$(MUTANT_PROOFS:%=$(MUTANT_PROOF_DIR)/%.result): $(MUTANT_PROOF_DIR)/%.result: FORCE
+	@mkdir -p $(MUTANT_PROOF_DIR)
+	@echo "mutant proof $*: started"
+	@start=$$(date +%s); \
+	if $(MAKE) mutant-proof-$* JOBS=1 > $(MUTANT_PROOF_DIR)/$*.log 2>&1; then \
+	  echo pass > $@; \
+	else \
+	  echo "exit $$?" > $@; tail -n 20 $(MUTANT_PROOF_DIR)/$*.log; \
+	fi; \
+	echo "mutant proof $*: $$(cat $@) ($$(( $$(date +%s) - start )) s)"
 
 $(MUTANT_PROOFS:%=mutant-proof-%): mutant-proof-%:
 	@echo "mutant proof $*: writing the sources"
