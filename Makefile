@@ -87,6 +87,9 @@ parts_passed = failed=0; \
 test_shown = status=0; $(MAKE) test TESTS=$(1) || status=$$?; \
 	cat $(foreach name,$(or $($(1)_PARTS),$(1)),$(TEST_DIR)/$(name).log); exit $$status
 
+# The proofs take their job count from JOBS too
+FORMAL_JOBS ?= $(JOBS)
+
 include tools/flow.mk
 include $(sort $(wildcard dv/*/test.mk))
 include dv/model/study.mk syn/synth.mk pnr/pnr.mk
@@ -94,7 +97,7 @@ include formal/formal.mk dv/coverage/coverage.mk
 
 TEST_PARTS := $(sort $(foreach name,$(TESTS),$($(name)_PARTS)))
 
-.PHONY: ci lint lint-runs lint-summary elab elab-runs elab-summary test test-summary \
+.PHONY: ci ci-runs lint lint-runs lint-summary elab elab-runs elab-summary test test-summary \
 	synth clean help list-tests list-parts run-tests FORCE
 
 help:
@@ -108,6 +111,7 @@ help:
 	@echo "make pnr      layout of one core at both corners, with the equivalence check"
 	@echo "make study-fixed, make study-et: the model studies"
 	@echo "make list-tests, make list-parts, make clean"
+	@echo "JOBS=n (the processor count by default) sets how many jobs run at once"
 
 # Units whose share of the mutant table runs in CI: each joined when its own tests passed
 MUTANT_UNITS := engine core ctrl dma fe enc
@@ -132,18 +136,34 @@ tally = failed=0; \
 	echo "$(1): $$(( $(words $(2)) - failed )) of $(words $(2)) passed"; \
 	[ $$failed -eq 0 ]
 
-# Run every check even after a failure, and fail at the end. The tests run last, so
-# their closing count is the last line.
+# Every step of CI runs under one job server, the longest runs first. Each
+# step then reports in turn, and the tests come last, so that their count is
+# the last line. A failed step never stops the others.
 ci:
+	@rm -f $(BUILD_DIR)/formal.result $(MUTANT_DIR)/run.result $(MUTANT_PROOFS:%=$(MUTANT_PROOF_DIR)/%.result) \
+		$(LINT_RUNS:%=$(LINT_DIR)/%.result) $(ELAB_RUNS:%=$(ELAB_DIR)/%.result) \
+		$(TESTS:%=$(TEST_DIR)/%.result) $(TEST_PARTS:%=$(TEST_DIR)/%.result)
+	@start=$$(date +%s); \
+	$(MAKE) $(PARALLEL) -k ci-runs || echo "ci: a run stopped make"; \
+	echo "ci: runs took $$(( $$(date +%s) - start )) s"
 	@status=0; \
-	$(MAKE) lint || status=1; \
-	$(MAKE) elab || status=1; \
-	$(MAKE) mutants || status=1; \
-	$(MAKE) mutant-proofs || status=1; \
-	$(MAKE) formal || status=1; \
-	$(MAKE) coverage || status=1; \
-	$(MAKE) test || status=1; \
+	$(MAKE) lint-summary || status=1; \
+	$(MAKE) elab-summary || status=1; \
+	$(MAKE) mutants-summary || status=1; \
+	$(MAKE) mutant-proofs-summary || status=1; \
+	formal=$$(cat $(BUILD_DIR)/formal.result 2>/dev/null || echo missing); \
+	echo "formal: $$formal (log $(BUILD_DIR)/formal.log)"; \
+	[ "$$formal" = pass ] || status=1; \
+	$(MAKE) coverage-report || status=1; \
+	$(MAKE) test-summary || status=1; \
 	exit $$status
+
+ci-runs: $(BUILD_DIR)/formal.result $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(filter $(TESTS),$(LONG_TESTS)))) \
+	mutants-runs mutant-proof-runs run-tests lint-runs elab-runs
+
+# The proofs as one step of CI, with their own report kept in the log
+$(BUILD_DIR)/formal.result: FORCE
+	@if $(MAKE) formal 2>&1 | tee $(BUILD_DIR)/formal.log; then echo pass > $@; else echo fail > $@; fi
 
 # Lint and elaboration, one run per build, view and tool, as TOP.VIEW.TOOL
 BUILD_TOPS := $(foreach build,$(BUILDS),$(firstword $(subst :, ,$(build))))
