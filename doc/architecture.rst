@@ -241,7 +241,8 @@ share a word with a live buffer.
      - slot
      - 16 banks × 320 rows × 1 bit, registers
      - registers
-     - front end initialises, lower calls read and write, output drains
+     - front end initialises, lower calls read and write, CRC checker reads
+       two blocks at once, output drains
    * - Code memory
      - core
      - member and check history rings of eight rows for m ≤ 63, registers
@@ -269,17 +270,52 @@ the target's sub-block is watched, and with 1 every sub-block that the call writ
 flag per slot, cleared at the start of each sweep, records a change of a watched
 decision, and the verdict reads it.
 
-The CRC checker reads the target's rows from the decision store at each verdict. With
-the CRC-next bit set and a target that passes, it then reads block t+1's T/16 rows from
-that block's own buffer and runs the same check on them. A verdict waits for the last
-write of the sweep's last call, and each CRC pass then takes T/16 + 3 cycles. With the
-default profile a verdict costs about 28 cycles with the target alone and 56 cycles
-with both blocks, on top of the drain of the engine pipeline. The slot issues no call
-meanwhile. With both slots busy the other slot keeps the engine running at the rate of
-one slot, whose calls never overlap, and with one slot busy the engine waits. Reading
-both blocks in the same T/16 cycles would halve the second cost, but it needs a second
-read port on the decision store and a second checker, and it is not built. The
-throughput target is measured with early termination off. The throughput with early
+The CRC checker holds two CRC states that share one row counter, so it can check
+the target and block t+1 in the same T/16 cycles. At each verdict it reads row r of
+the target on the decision store's first check port and, when the CRC-next bit is set
+and block t+1 lies in the chain, row r of block t+1 on a second check port in the
+same cycle. Each state folds its row a cycle later, and both results are ready
+together T/16 + 3 cycles after the start. A verdict waits for the last write of the
+sweep's last call, so with the default profile it costs 28 cycles on top of the drain
+of the engine pipeline, whether it checks one block or two. The serial passes took 56
+cycles when the target passed. The slot issues no call during a verdict. With both
+slots busy the other slot keeps the engine running at the rate of one slot, whose
+calls never overlap, and with one slot busy the engine waits.
+
+The verdict stops on the CRC rule only when the target passes and, if block t+1 is
+checked, block t+1 passes too. The target still decides first. A failing target
+stops nothing, and block t+1's result is then dropped. Because the
+rule is unchanged, every window stops, reports its stop reason and counts its calls
+exactly as the model does, and only the verdict's cycles change. Nothing writes the
+two blocks' decisions during a verdict. The slot's calls have ended, the other slot
+has its own decision store, and the loader writes only block t−1's buffer, which
+w ≥ m_sc+1 ≥ 2 keeps apart from block t+1's. Both ports therefore read the rows
+that the serial passes read.
+
+In the last window of a chain (t = L−1) block t+1 is absent. The second state is
+not started, its port stays idle, and the verdict checks the target alone in the
+same T/16 + 3 cycles. With the CRC-next bit at 0 the second state is never started,
+and with C = 0 no verdict reads the decision store. With m_sc = 2 and w = m_sc+1 the last sub-block of block t+1
+still holds the channel decisions h at the positions Pi(p) that the unvisited column
+owns, and the second port reads them as they stand. An abort or bus error that
+arrives during a verdict does not cut it short (R23 in :doc:`design_review`). Both
+states finish, the window stops or goes on as the verdict says, a window that stops
+or whose I_H-th sweep has ended is written out, and the job stops before its next
+call.
+
+The second check port is a second registered 320-to-1 row selector on every bank of
+the decision store. That is about 5,100 two-input multiplexers (16 banks × 319) and
+16 flops for each slot, or 10,200 and 32 for each core. The second CRC state adds 73
+flops (32 for the register, 32 for the received bits and 9 for its row address),
+another copy of the 16-bit row fold and another 32-bit compare. The row counter, the
+row kind, the polynomial and its lookahead stay shared, and one done pulse ends both
+passes. Every path of the second state is a copy of a path of the first, so the
+checker's timing does not change.
+
+Every verdict whose target passes outside the last window checks both blocks, and
+each of these is now T/16 + 3 cycles shorter than with serial passes. The slot is
+idle for one CRC pass plus the drain in every verdict, and the engine's idle cycles
+per verdict fall by up to T/16 + 3 with it. The throughput target is measured with early termination off. The throughput with early
 termination on, and the engine's idle cycles in each verdict, are reported by
 ``make test-et-throughput``.
 
