@@ -91,9 +91,9 @@ module hnl_core
   logic [NUM_SLOTS-1:0] call_grant;
   logic [NUM_SLOTS-1:0] call_done;
   logic [NUM_SLOTS-1:0] changed;
-  logic [NUM_SLOTS-1:0] check_rd_valid;
-  logic [NUM_SLOTS-1:0][XHAT_ROW_W-1:0] check_rd_row;
-  logic [NUM_SLOTS-1:0][LANES-1:0] check_rd_bits;
+  logic [NUM_SLOTS-1:0][CHECK_BLOCKS-1:0] check_rd_valid;
+  logic [NUM_SLOTS-1:0][CHECK_BLOCKS-1:0][XHAT_ROW_W-1:0] check_rd_row;
+  logic [NUM_SLOTS-1:0][CHECK_BLOCKS-1:0][LANES-1:0] check_rd_bits;
   logic [NUM_SLOTS-1:0] block_valid;
   hnl_out_block_t [NUM_SLOTS-1:0] block;
   logic [NUM_SLOTS-1:0] block_ready;

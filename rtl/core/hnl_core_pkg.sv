@@ -35,6 +35,9 @@ package hnl_core_pkg;
   localparam int SUBBLOCK_IDX_W = 2;
   localparam int SUBBLOCK_SLOTS = 1 << SUBBLOCK_IDX_W;
 
+  // Blocks a verdict checks at once, the target and block t+1
+  localparam int CHECK_BLOCKS = 2;
+
   // Column positions and block indices carry one extra bit for the chain end
   localparam int COLUMN_W = CHAIN_W + 1;
 

@@ -57,10 +57,10 @@ module hnl_core_slot
     input  logic      i_call_done,
     input  logic      i_changed,
 
-    // Decision store rows for the CRC check
-    output logic                  o_check_rd_valid,
-    output logic [XHAT_ROW_W-1:0] o_check_rd_row,
-    input  logic [     LANES-1:0] i_check_rd_bits,
+    // Decision store rows for the verdict, target and block t+1
+    output logic [CHECK_BLOCKS-1:0]                 o_check_rd_valid,
+    output logic [CHECK_BLOCKS-1:0][XHAT_ROW_W-1:0] o_check_rd_row,
+    input  logic [CHECK_BLOCKS-1:0][     LANES-1:0] i_check_rd_bits,
 
     // Output unit
     output logic           o_block_valid,
@@ -134,9 +134,10 @@ module hnl_core_slot
   logic loads_outstanding;
   logic load_error;
   logic check_start;
-  logic [XHAT_ROW_W-1:0] check_base;
+  logic check_next;
+  logic [CHECK_BLOCKS-1:0][XHAT_ROW_W-1:0] check_base;
   logic check_done;
-  logic check_pass;
+  logic [CHECK_BLOCKS-1:0] check_pass;
   logic block_valid;
   hnl_out_block_t block;
 
@@ -339,6 +340,7 @@ module hnl_core_slot
       .i_changed(i_changed),
       .i_loaded(loaded),
       .o_check_start(check_start),
+      .o_check_next(check_next),
       .o_check_base(check_base),
       .i_check_done(check_done),
       .i_check_pass(check_pass),
@@ -373,11 +375,12 @@ module hnl_core_slot
       .i_load_error(i_load_error)
   );
 
-  // Target CRC for early termination
+  // Verdict CRCs for early termination
   hnl_core_crc_check u_check (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_start(check_start),
+      .i_check_next(check_next),
       .i_base(check_base),
       .i_groups(profile_r.derived.groups),
       .i_payload_bits(profile_r.derived.payload_bits),

@@ -31,11 +31,12 @@ module hnl_core_window
     // Load scoreboard
     input logic [COLUMN_W-1:0] i_loaded,
 
-    // Target CRC check
-    output logic                  o_check_start,
-    output logic [XHAT_ROW_W-1:0] o_check_base,
-    input  logic                  i_check_done,
-    input  logic                  i_check_pass,
+    // Verdict CRC check of the target and block t+1
+    output logic                                    o_check_start,
+    output logic                                    o_check_next,
+    output logic [CHECK_BLOCKS-1:0][XHAT_ROW_W-1:0] o_check_base,
+    input  logic                                    i_check_done,
+    input  logic [CHECK_BLOCKS-1:0]                 i_check_pass,
 
     // Finished target block
     output logic           o_block_valid,
@@ -73,7 +74,6 @@ module hnl_core_window
   logic changed_r;
   logic crc_pass_r;
   logic evaluate_r;
-  logic next_checked_r;
   hnl_blk_stop_e stop_reason_r;
   logic [CALL_COUNT_W-1:0] block_calls_r;
 
@@ -228,7 +228,7 @@ module hnl_core_window
   assign evaluate_now = i_flag_et && (sweep_r >= i_profile.fields.min_sweeps);
   assign stop_now = evaluate_r && (((crc_len != '0) && crc_pass_r) || !changed_r);
   assign next_present = (CHAIN_W'(target_r + 1'b1) != i_chain_len);
-  assign check_next = i_profile.fields.crc_next && next_present && !next_checked_r;
+  assign check_next = i_profile.fields.crc_next && next_present;
   assign next_idx = ring_add(xhat_idx_r, 6'sd1, xhat_ring);
   assign remaining_nxt = COLUMN_W'(i_chain_len) + COLUMN_W'(msc) - COLUMN_W'(target_r)
       - COLUMN_W'(1);
@@ -259,7 +259,7 @@ module hnl_core_window
         end
       end
       W_CHECK: begin
-        if (i_check_done && !(i_check_pass && check_next)) begin
+        if (i_check_done) begin
           state_nxt = W_DECIDE;
         end
       end
@@ -297,7 +297,6 @@ module hnl_core_window
       changed_r <= 1'b0;
       crc_pass_r <= 1'b0;
       evaluate_r <= 1'b0;
-      next_checked_r <= 1'b0;
       stop_reason_r <= BLK_STOP_ALL_SWEEPS;
       block_calls_r <= '0;
       sys_idx_r <= '0;
@@ -373,15 +372,11 @@ module hnl_core_window
         W_SWEEP_END: begin
           evaluate_r <= evaluate_now;
           crc_pass_r <= 1'b0;
-          next_checked_r <= 1'b0;
         end
         W_CHECK: begin
+          // Pass only on the target, and on block t+1 as well when it was read
           if (i_check_done) begin
-            if (i_check_pass && check_next) begin
-              next_checked_r <= 1'b1;
-            end else begin
-              crc_pass_r <= i_check_pass;
-            end
+            crc_pass_r <= i_check_pass[0] && (i_check_pass[1] || !check_next);
           end
         end
         W_DECIDE: begin
@@ -421,10 +416,12 @@ module hnl_core_window
   assign o_call_busy = call_busy_r;
   assign o_target = target_r;
 
-  // Check the target, then block t+1 once the target passes
-  assign o_check_start = ((state_r == W_SWEEP_END) && !call_busy_r && evaluate_now
-      && (crc_len != '0)) || ((state_r == W_CHECK) && i_check_done && i_check_pass && check_next);
-  assign o_check_base = (state_r == W_CHECK) ? xhat_base(next_idx) : xhat_base(xhat_idx_r);
+  // Check the target and block t+1 in one pass
+  assign o_check_start = (state_r == W_SWEEP_END) && !call_busy_r && evaluate_now
+      && (crc_len != '0);
+  assign o_check_next = check_next;
+  assign o_check_base[0] = xhat_base(xhat_idx_r);
+  assign o_check_base[1] = xhat_base(next_idx);
 
   always_comb begin
     o_block = '0;
@@ -466,10 +463,25 @@ module hnl_core_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check_done |-> state_r == W_CHECK)
   else $error("%m: CRC result while no check runs");
 
-  a_next_after_target :
+  a_next_in_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == W_CHECK) && next_checked_r |-> i_profile.fields.crc_next && next_present)
+      o_check_start && o_check_next |-> i_profile.fields.crc_next
+      && (32'(target_r) + 1 < 32'(i_chain_len)))
   else $error("%m: block t+1 checked without CRC next or past the chain end");
+
+  a_one_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == W_CHECK) && i_check_done |=> state_r == W_DECIDE)
+  else $error("%m: verdict took a second CRC pass");
+
+  a_verdict_inputs_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == W_CHECK) && !i_check_done |=> $stable(
+      check_next
+  ) && $stable(
+      target_r
+  ))
+  else $error("%m: verdict inputs changed during the CRC pass");
 
   a_stop_after_verdict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

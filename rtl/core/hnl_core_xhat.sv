@@ -2,6 +2,7 @@
 
 module hnl_core_xhat
   import hnl_pkg::*;
+  import hnl_core_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,10 +18,10 @@ module hnl_core_xhat
     input  logic [BANKS-1:0]                 i_call_bits,
     output logic [BANKS-1:0]                 o_call_old,
 
-    // Target CRC check rows
-    input  logic                  i_check_valid,
-    input  logic [XHAT_ROW_W-1:0] i_check_row,
-    output logic [     LANES-1:0] o_check_bits,
+    // Verdict rows of the target and block t+1
+    input  logic [CHECK_BLOCKS-1:0]                 i_check_valid,
+    input  logic [CHECK_BLOCKS-1:0][XHAT_ROW_W-1:0] i_check_row,
+    output logic [CHECK_BLOCKS-1:0][     LANES-1:0] o_check_bits,
 
     // Output rows
     input  logic                  i_output_valid,
@@ -29,7 +30,7 @@ module hnl_core_xhat
 );
 
   logic [BANKS-1:0][XHAT_ROWS-1:0] bits_r;
-  logic [LANES-1:0] check_bits_r;
+  logic [CHECK_BLOCKS-1:0][LANES-1:0] check_bits_r;
   logic [LANES-1:0] output_bits_r;
 
   // Write load rows and call decisions
@@ -60,9 +61,11 @@ module hnl_core_xhat
 
   // Read whole rows a cycle after the request
   always_ff @(posedge i_clk) begin
-    if (i_check_valid) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        check_bits_r[bank] <= row_bit(bits_r[bank], i_check_row);
+    for (int port = 0; port < CHECK_BLOCKS; port++) begin
+      if (i_check_valid[port]) begin
+        for (int bank = 0; bank < BANKS; bank++) begin
+          check_bits_r[port][bank] <= row_bit(bits_r[bank], i_check_row[port]);
+        end
       end
     end
     if (i_output_valid) begin
@@ -92,8 +95,25 @@ module hnl_core_xhat
 
   a_check_row_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_check_valid |-> int'(i_check_row) < XHAT_ROWS)
-  else $error("%m: check row %0d past the store", i_check_row);
+      i_check_valid[0] |-> int'(i_check_row[0]) < XHAT_ROWS)
+  else $error("%m: check row %0d past the store", i_check_row[0]);
+
+  a_next_check_row_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_check_valid[1] |-> int'(i_check_row[1]) < XHAT_ROWS)
+  else $error("%m: block t+1 check row %0d past the store", i_check_row[1]);
+
+  a_target_rows_unwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check_valid[0] |-> (call_rows_hit(
+      i_check_row[0]
+  ) == '0) && !(i_load_valid && (i_load_row == i_check_row[0])))
+  else $error("%m: target row %0d written during a verdict", i_check_row[0]);
+
+  a_next_rows_unwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check_valid[1] |-> (call_rows_hit(
+      i_check_row[1]
+  ) == '0) && !(i_load_valid && (i_load_row == i_check_row[1])))
+  else $error("%m: block t+1 row %0d written during a verdict", i_check_row[1]);
 
   a_output_row_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
