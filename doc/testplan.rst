@@ -203,7 +203,11 @@ Early termination and output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 CRC pass and no-change stops from the minimum sweep count, the stop reason and
-sweep count of each block status word, and payload packing.
+sweep count of each block status word, and payload packing. The core test also
+times every verdict. Each must take one CRC pass of T/16 + 3 cycles from its start
+to its result, and it must read block t+1 beside the target exactly when the profile
+has CRC next and block t+1 lies in the chain. The test fails when no verdict of a
+slot read both blocks.
 
 - Tests: ``core``, top-level cases ``decode_default``, ``noiseless`` and
   ``votes_no_change``.

@@ -153,11 +153,18 @@ module tb_core;
   bit abort_placed[NUM_SLOTS];
   int abort_target[NUM_SLOTS];
   int abort_sweep[NUM_SLOTS];
-  bit abort_next[NUM_SLOTS];
+  bit abort_both[NUM_SLOTS];
   logic [NUM_SLOTS-1:0] check_running;
   int window_target[NUM_SLOTS];
   int window_sweep[NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] next_checking;
+  logic [NUM_SLOTS-1:0] both_checking;
+  logic [NUM_SLOTS-1:0] crc_start;
+  logic [NUM_SLOTS-1:0] crc_done;
+  logic [NUM_SLOTS-1:0] crc_next_read;
+  bit verdict_open[NUM_SLOTS];
+  longint verdict_start[NUM_SLOTS];
+  int verdicts_target[NUM_SLOTS];
+  int verdicts_both[NUM_SLOTS];
   int job_seq;
   bit dispatch_lock;
 
@@ -299,8 +306,62 @@ module tb_core;
         || dut.g_slot[slot].u_slot.u_check.data_valid_r || dut.g_slot[slot].u_slot.u_check.finish_r;
     assign window_target[slot] = int'(dut.g_slot[slot].u_slot.u_window.target_r);
     assign window_sweep[slot] = int'(dut.g_slot[slot].u_slot.u_window.sweep_r);
-    assign next_checking[slot] = dut.g_slot[slot].u_slot.u_window.next_checked_r;
+    assign both_checking[slot] = dut.g_slot[slot].u_slot.u_check.enable_r[1];
+    assign crc_start[slot] = dut.g_slot[slot].u_slot.check_start;
+    assign crc_done[slot] = dut.g_slot[slot].u_slot.check_done;
+    assign crc_next_read[slot] = dut.g_slot[slot].u_slot.check_next;
   end
+
+  // Time every verdict: one CRC pass of T/16 + 3 cycles, reading block t+1 beside the
+  // target whenever the profile has CRC next and block t+1 lies in the chain
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (verdict_open[slot]) verdict_open[slot] = 1'b0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (crc_done[slot]) begin
+          if (!verdict_open[slot]) begin
+            $error("slot %0d: CRC result without a verdict", slot);
+            errors++;
+          end else if (cycle - verdict_start[slot] != longint'(groups[slot] + 3)) begin
+            $error("slot %0d: verdict of block %0d took %0d cycles, expected T/16 + 3 = %0d", slot,
+                   window_target[slot], cycle - verdict_start[slot], groups[slot] + 3);
+            errors++;
+          end
+          verdict_open[slot] = 1'b0;
+        end
+        if (crc_start[slot]) begin
+          automatic bit both = profile[slot].fields.crc_next
+              && (window_target[slot] + 1 < chain_len[slot]);
+          if (verdict_open[slot]) begin
+            $error("slot %0d: second CRC pass in the verdict of block %0d", slot,
+                   window_target[slot]);
+            errors++;
+          end
+          if (crc_next_read[slot] != both) begin
+            $error("slot %0d: verdict of block %0d reads block t+1 %0d, expected %0d", slot,
+                   window_target[slot], crc_next_read[slot], both);
+            errors++;
+          end
+          verdict_open[slot] = 1'b1;
+          verdict_start[slot] = cycle;
+          if (both) verdicts_both[slot]++;
+          else verdicts_target[slot]++;
+        end
+      end
+    end
+  end
+
+  task automatic report_verdicts();
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      $display("slot %0d verdicts: %0d on the target alone, %0d on both blocks at once", slot,
+               verdicts_target[slot], verdicts_both[slot]);
+      if (verdicts_both[slot] == 0) begin
+        $error("slot %0d: no verdict read both blocks", slot);
+        errors++;
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Clock, reset and watchdog
@@ -725,10 +786,10 @@ module tb_core;
             abort_placed[slot] = 1'b1;
             abort_target[slot] = window_target[slot];
             abort_sweep[slot]  = window_sweep[slot];
-            abort_next[slot]   = next_checking[slot];
-            $display("[%0d] slot %0d: abort in the %s CRC pass of block %0d, sweep %0d", cycle,
-                     slot, next_checking[slot] ? "next block's" : "target's", window_target[slot],
-                     window_sweep[slot]);
+            abort_both[slot]   = both_checking[slot];
+            $display("[%0d] slot %0d: abort in the CRC pass of block %0d, sweep %0d, %s", cycle,
+                     slot, window_target[slot], window_sweep[slot],
+                     both_checking[slot] ? "both blocks" : "target alone");
           end
         end
         if (abort_check_cycle[slot] > 0 && abort_placed[slot] && !done_seen[slot]) begin
@@ -1200,6 +1261,7 @@ module tb_core;
     wait_done(1);
 
     repeat (20) @(posedge clk);
+    report_verdicts();
     if (busy) begin
       $error("core still busy after every job completed");
       errors++;
