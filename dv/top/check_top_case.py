@@ -780,6 +780,11 @@ class Checker:
             if verdict_length[False] is None or verdict_length[True] is None:
                 continue
             extra = verdict_length[True] - verdict_length[False]
+            if extra <= 0:
+                print(f"{label}: {name}: verdicts that read both blocks take no longer than those on the "
+                      f"target alone (median slot gap {verdict_length[True]} against {verdict_length[False]} "
+                      f"cycles), so no cost of a second CRC pass is charged")
+                continue
             shares = []
             for kind, core, _, begin, first, _, _ in inside:
                 if kind is not None and kind[1]:
