@@ -53,6 +53,10 @@ CASES = {
     "ring_c": (dict(ET_CHOSEN, msc=2, w=3, t_len=1024, crc_len=24), 4, 4.5, True),
     "ring_d": (dict(ET_CHOSEN, msc=1, w=3), 8, 3.0, True),
     "reverse_off": (ET_CHOSEN, 6, 3.0, False),
+    "wide_a": (dict(ET_CHOSEN, t_len=1024, w=4, crc_len=32), 6, 4.0, True),
+    "wide_b": (ET_CHOSEN, 12, ET_EBN0, True),
+    "verdict_short": (dict(ET_CHOSEN, t_len=32, crc_len=24), 4, 4.5, True),
+    "verdict_default": (ET_CHOSEN, 4, 5.0, True),
 }
 
 

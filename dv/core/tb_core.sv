@@ -118,6 +118,7 @@ module tb_core;
   int call_words[NUM_SLOTS][$];
   int call_component[NUM_SLOTS][$];
   int call_target[NUM_SLOTS][$];
+  int call_sweep[NUM_SLOTS][$];
   longint status_expected[NUM_SLOTS][$];
   int payload_expected[NUM_SLOTS][$];
   bit profile_empty[NUM_SLOTS];
@@ -148,16 +149,18 @@ module tb_core;
   bit done_seen[NUM_SLOTS];
   hnl_job_status_e expect_status[NUM_SLOTS];
   int stop_after_calls[NUM_SLOTS];
-  int abort_check_cycle[NUM_SLOTS];
-  int check_cycles[NUM_SLOTS];
+  int abort_window[NUM_SLOTS];
+  int abort_offset[NUM_SLOTS];
+  hnl_stop_e abort_kind[NUM_SLOTS];
+  int abort_last_call[NUM_SLOTS];
+  longint abort_write_cycle[NUM_SLOTS];
   bit abort_placed[NUM_SLOTS];
   int abort_target[NUM_SLOTS];
   int abort_sweep[NUM_SLOTS];
-  bit abort_both[NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] check_running;
+  int call_writes[NUM_SLOTS];
+  int overlap_cycles;
   int window_target[NUM_SLOTS];
   int window_sweep[NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] both_checking;
   logic [NUM_SLOTS-1:0] crc_start;
   logic [NUM_SLOTS-1:0] crc_done;
   logic [NUM_SLOTS-1:0] crc_next_read;
@@ -280,6 +283,7 @@ module tb_core;
 
     call_component[slot].delete();
     call_target[slot].delete();
+    call_sweep[slot].delete();
     fd = $fopen({folder, "calls.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %scalls.txt", folder);
     while ($fscanf(
@@ -294,6 +298,7 @@ module tb_core;
     ) == 6) begin
       call_component[slot].push_back(info_component);
       call_target[slot].push_back(info_target);
+      call_sweep[slot].push_back(info_sweep);
     end
     $fclose(fd);
     $display("[%0d] slot %0d: case %s, L=%0d T=%0d, %0d calls expected", cycle, slot, name,
@@ -302,23 +307,25 @@ module tb_core;
 
   // Probe the verdicts of each slot
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_probe
-    assign check_running[slot] = dut.g_slot[slot].u_slot.u_check.busy_r
-        || dut.g_slot[slot].u_slot.u_check.data_valid_r || dut.g_slot[slot].u_slot.u_check.finish_r;
     assign window_target[slot] = int'(dut.g_slot[slot].u_slot.u_window.target_r);
     assign window_sweep[slot] = int'(dut.g_slot[slot].u_slot.u_window.sweep_r);
-    assign both_checking[slot] = dut.g_slot[slot].u_slot.u_check.enable_r[1];
     assign crc_start[slot] = dut.g_slot[slot].u_slot.check_start;
     assign crc_done[slot] = dut.g_slot[slot].u_slot.check_done;
     assign crc_next_read[slot] = dut.g_slot[slot].u_slot.check_next;
   end
 
-  // Time every verdict: one CRC pass of T/16 + 3 cycles, reading block t+1 beside the
-  // target whenever the profile has CRC next and block t+1 lies in the chain
+  // Time every verdict: one CRC pass of T/16 + 3 cycles that starts in the cycle after
+  // the sweep's last write, reading block t+1 beside the target whenever the profile has
+  // CRC next and block t+1 lies in the chain
+  longint last_write_cycle[NUM_SLOTS];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (verdict_open[slot]) verdict_open[slot] = 1'b0;
     end else begin
+      if (verdict_open[0] && verdict_open[1]) overlap_cycles++;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (dut.call_done[slot]) last_write_cycle[slot] = cycle;
         if (crc_done[slot]) begin
           if (!verdict_open[slot]) begin
             $error("slot %0d: CRC result without a verdict", slot);
@@ -336,6 +343,11 @@ module tb_core;
           if (verdict_open[slot]) begin
             $error("slot %0d: second CRC pass in the verdict of block %0d", slot,
                    window_target[slot]);
+            errors++;
+          end
+          if (cycle - last_write_cycle[slot] != 1) begin
+            $error("slot %0d: verdict of block %0d starts %0d cycles after the last write", slot,
+                   window_target[slot], cycle - last_write_cycle[slot]);
             errors++;
           end
           if (crc_next_read[slot] != both) begin
@@ -778,22 +790,28 @@ module tb_core;
           stop_nxt[slot] = STOP_ABORT;
         end
 
-        // Abort in a chosen cycle of the job's CRC passes
-        if (abort_check_cycle[slot] > 0 && !done_seen[slot] && !abort_placed[slot]
-            && check_running[slot]) begin
-          check_cycles[slot]++;
-          if (check_cycles[slot] >= abort_check_cycle[slot]) begin
+        // Stop a chosen number of cycles after the last write of the first sweep of the
+        // chosen window, so that the stop meets its verdict
+        if (dut.call_done[slot]) begin
+          if (abort_window[slot] >= 0 && abort_write_cycle[slot] < 0
+              && call_writes[slot] == abort_last_call[slot]) begin
+            abort_write_cycle[slot] = cycle;
+          end
+          call_writes[slot]++;
+        end
+        if (abort_window[slot] >= 0 && !done_seen[slot] && !abort_placed[slot]) begin
+          if (abort_write_cycle[slot] >= 0
+              && cycle - abort_write_cycle[slot] == longint'(abort_offset[slot])) begin
             abort_placed[slot] = 1'b1;
             abort_target[slot] = window_target[slot];
             abort_sweep[slot]  = window_sweep[slot];
-            abort_both[slot]   = both_checking[slot];
-            $display("[%0d] slot %0d: abort in the CRC pass of block %0d, sweep %0d, %s", cycle,
-                     slot, window_target[slot], window_sweep[slot],
-                     both_checking[slot] ? "both blocks" : "target alone");
+            $display("[%0d] slot %0d: %s %0d cycles after the last write of block %0d, sweep %0d",
+                     cycle, slot, abort_kind[slot].name(), abort_offset[slot], window_target[slot],
+                     window_sweep[slot]);
           end
         end
-        if (abort_check_cycle[slot] > 0 && abort_placed[slot] && !done_seen[slot]) begin
-          stop_nxt[slot] = STOP_ABORT;
+        if (abort_window[slot] >= 0 && abort_placed[slot] && !done_seen[slot]) begin
+          stop_nxt[slot] = abort_kind[slot];
         end
       end
       done_ready <= ready_nxt;
@@ -830,16 +848,16 @@ module tb_core;
           errors++;
         end
       end
-      JOB_ABORTED: begin
-        if (blocks >= chain_len[slot] || blocks_status[slot] != blocks) begin
+      JOB_ABORTED, JOB_BUS_ERROR: begin
+        if (abort_window[slot] >= 0) begin
+          check_verdict_abort(slot, blocks);
+        end else if (expect_status[slot] == JOB_BUS_ERROR) begin
+          if (blocks >= chain_len[slot]) begin
+            $error("slot %0d: bus error after the last block", slot);
+            errors++;
+          end
+        end else if (blocks >= chain_len[slot] || blocks_status[slot] != blocks) begin
           $error("slot %0d: abort left %0d of %0d blocks written", slot, blocks, chain_len[slot]);
-          errors++;
-        end
-        if (abort_check_cycle[slot] > 0) check_verdict_abort(slot, blocks);
-      end
-      JOB_BUS_ERROR: begin
-        if (blocks >= chain_len[slot]) begin
-          $error("slot %0d: bus error after the last block", slot);
           errors++;
         end
       end
@@ -879,9 +897,14 @@ module tb_core;
     int expected_calls;
     target = abort_target[slot];
     if (!abort_placed[slot]) begin
-      $error("slot %0d: abort in a CRC pass never placed", slot);
+      $error("slot %0d: stop during a verdict never placed", slot);
       errors++;
       return;
+    end
+    if (target != abort_window[slot] || abort_sweep[slot] != 1) begin
+      $error("slot %0d: stop placed in block %0d sweep %0d, chosen block %0d sweep 1", slot,
+             target, abort_sweep[slot], abort_window[slot]);
+      errors++;
     end
     expected_calls = 0;
     for (int b = 0; b < target; b++) begin
@@ -891,7 +914,8 @@ module tb_core;
     window_calls = int'(status_expected[slot][target][BLK_CALLS_LSB+:BLK_CALLS_W]);
     expected_calls += abort_sweep[slot] * (window_calls / sweeps);
     expected_blocks = (sweeps == abort_sweep[slot]) ? target + 1 : target;
-    if (blocks != expected_blocks || calls_seen[slot] != expected_calls) begin
+    if (blocks != expected_blocks || blocks_status[slot] != blocks
+        || calls_seen[slot] != expected_calls) begin
       $error("slot %0d: verdict abort at block %0d left %0d blocks, %0d calls, expected %0d, %0d",
              slot, target, blocks, calls_seen[slot], expected_blocks, expected_calls);
       errors++;
@@ -927,6 +951,9 @@ module tb_core;
     out_addr[slot] = OUT_BASE + slot * SLOT_STRIDE + 3 + job_seq * 64'h1_0000;
     status_addr[slot] = STATUS_BASE + slot * SLOT_STRIDE + job_seq * 64'h1_0000;
     calls_seen[slot] = 0;
+    call_writes[slot] = 0;
+    abort_write_cycle[slot] = -1;
+    abort_placed[slot] = 1'b0;
     beats_seen[slot] = 0;
     blocks_payload[slot] = 0;
     blocks_status[slot] = 0;
@@ -944,6 +971,24 @@ module tb_core;
     dispatch_valid = '0;
     dispatch_lock  = 1'b0;
     $display("[%0d] slot %0d: dispatched job %0d (%s)", cycle, slot, job_id[slot], case_name[slot]);
+  endtask
+
+  // Stop a slot a number of cycles after the last write of the chosen window's first sweep
+  string verdict_stop_cases[] = '{"verdict_short", "verdict_default"};
+
+  task automatic choose_verdict_stop(int slot, int window, int offset, hnl_stop_e kind);
+    abort_window[slot] = window;
+    abort_offset[slot] = offset;
+    abort_kind[slot] = kind;
+    abort_last_call[slot] = -1;
+    foreach (call_target[slot][call]) begin
+      if (call_target[slot][call] == window && call_sweep[slot][call] == 1) begin
+        abort_last_call[slot] = call;
+      end
+    end
+    if (abort_last_call[slot] < 0) begin
+      $fatal(1, "slot %0d: no first sweep in window %0d", slot, window);
+    end
   endtask
 
   task automatic wait_done(int slot);
@@ -1062,7 +1107,7 @@ module tb_core;
     mem_en = 1'b1;
     rst_n = 1'b0;
     foreach (stop_after_calls[slot]) stop_after_calls[slot] = 0;
-    foreach (abort_check_cycle[slot]) abort_check_cycle[slot] = 0;
+    foreach (abort_window[slot]) abort_window[slot] = -1;
     foreach (profile_empty[slot]) profile_empty[slot] = 1'b0;
     foreach (job_id[slot]) job_id[slot] = '1;
     foreach (error_block[slot]) error_block[slot] = -1;
@@ -1149,6 +1194,7 @@ module tb_core;
       start_job(1, JOB_OK, 0);
     join
     wait_done(0);
+    wait_done(1);
     stop_after_calls[0] = 0;
 
     // Chosen early-termination profile on both slots at the study's operating point
@@ -1192,23 +1238,44 @@ module tb_core;
     wait_done(0);
     wait_done(1);
 
-    // Abort in a CRC pass of a verdict, the other slot running
-    for (int round = 0; round < 2; round++) begin
-      $display("[%0d] scenario: abort during a verdict", cycle);
-      load_case(0, "chosen_a");
-      load_case(1, "ring_d");
-      abort_check_cycle[0] = 40 + $urandom % 1500;
-      check_cycles[0] = 0;
-      abort_placed[0] = 1'b0;
-      fork
-        start_job(0, JOB_ABORTED, 0);
-        start_job(1, JOB_OK, 0);
-      join
-      wait_done(0);
-      wait_done(1);
-      abort_check_cycle[0] = 0;
-      abort_placed[0] = 1'b0;
+    // Verdicts of two profiles whose passes overlap, one per slot
+    $display("[%0d] scenario: overlapping verdicts of T=1024 with CRC-32 and T=400", cycle);
+    load_case(0, "wide_a");
+    load_case(1, "wide_b");
+    overlap_cycles = 0;
+    fork
+      start_job(0, JOB_OK, 0);
+      start_job(1, JOB_OK, 0);
+    join
+    wait_done(0);
+    wait_done(1);
+    $display("[%0d] both slots in a CRC pass for %0d cycles", cycle, overlap_cycles);
+    if (overlap_cycles == 0) begin
+      $error("the verdicts of the two slots never overlapped");
+      errors++;
     end
+
+    // Stop in every cycle from the first sweep's last write to the first cycle a call
+    // could follow its verdict: slot 0 at block L-2, where both CRC states run, and
+    // slot 1 at block L-1, where the target is checked alone. Aborts and bus errors
+    // alternate between the slots.
+    foreach (verdict_stop_cases[index]) begin
+      $display("[%0d] scenario: stops during the verdicts of %s", cycle, verdict_stop_cases[index]);
+      load_case(0, verdict_stop_cases[index]);
+      load_case(1, verdict_stop_cases[index]);
+      for (int offset = 0; offset <= groups[0] + 5; offset++) begin
+        automatic bit bus_error = (offset % 2) != 0;
+        choose_verdict_stop(0, chain_len[0] - 2, offset, bus_error ? STOP_BUS_ERROR : STOP_ABORT);
+        choose_verdict_stop(1, chain_len[1] - 1, offset, bus_error ? STOP_ABORT : STOP_BUS_ERROR);
+        fork
+          start_job(0, bus_error ? JOB_BUS_ERROR : JOB_ABORTED, 0);
+          start_job(1, bus_error ? JOB_ABORTED : JOB_BUS_ERROR, 0);
+        join
+        wait_done(0);
+        wait_done(1);
+      end
+    end
+    foreach (abort_window[slot]) abort_window[slot] = -1;
 
     // The aborted slot takes the next job cleanly
     load_case(0, "abort_b");
