@@ -270,54 +270,62 @@ the target's sub-block is watched, and with 1 every sub-block that the call writ
 flag per slot, cleared at the start of each sweep, records a change of a watched
 decision, and the verdict reads it.
 
-The CRC checker holds two CRC states that share one row counter, so it can check
-the target and block t+1 in the same T/16 cycles. At each verdict it reads row r of
-the target on the decision store's first check port and, when the CRC-next bit is set
-and block t+1 lies in the chain, row r of block t+1 on a second check port in the
-same cycle. Each state folds its row a cycle later, and both results are ready
-together T/16 + 3 cycles after the start. A verdict waits for the last write of the
-sweep's last call, so with the default profile it costs 28 cycles on top of the drain
-of the engine pipeline, whether it checks one block or two. The serial passes took 56
-cycles when the target passed. The slot issues no call during a verdict. With both
-slots busy the other slot keeps the engine running at the rate of one slot, whose
-calls never overlap, and with one slot busy the engine waits.
+Each slot has its own CRC checker, which holds two CRC states that share one row
+counter, so it can check the target and block t+1 in the same T/16 cycles. At each
+verdict it reads row r of the target on the decision store's first check port and,
+when the CRC-next bit is set and block t+1 lies in the chain, row r of block t+1 on a
+second check port in the same cycle. Each state folds its row a cycle later. The pass
+starts in the cycle after the last write of the sweep's last call, and both results
+are ready together T/16 + 3 cycles after the start. With the default profile a
+verdict therefore costs 28 cycles on top of the drain of the engine pipeline, whether
+it checks one block or two. The serial passes took 56 cycles when the target passed.
+Because the two slots have separate checkers, their verdicts never wait for each
+other, even when the slots hold different profiles. The slot issues no call during a
+verdict. With both slots busy the other slot keeps the engine running at the rate of
+one slot, whose calls never overlap, and with one slot busy the engine waits.
 
 The verdict stops on the CRC rule only when the target passes and, if block t+1 is
 checked, block t+1 passes too. The target still decides first. A failing target
-stops nothing, and block t+1's result is then dropped. Because the
-rule is unchanged, every window stops, reports its stop reason and counts its calls
-exactly as the model does, and only the verdict's cycles change. Nothing writes the
-two blocks' decisions during a verdict. The slot's calls have ended, the other slot
-has its own decision store, and the loader writes only block t−1's buffer, which
-w ≥ m_sc+1 ≥ 2 keeps apart from block t+1's. Both ports therefore read the rows
-that the serial passes read.
+stops nothing, and block t+1's result is then dropped. Because the rule is unchanged,
+every window stops, reports its stop reason and counts its calls exactly as the model
+does, and only the verdict's cycles change. Nothing writes the two blocks' decisions
+during a verdict. The slot's calls have ended, the other slot has its own decision
+store, and the loader writes only block t−1's buffer, which w ≥ m_sc+1 ≥ 2 keeps
+apart from block t+1's. Both ports therefore read the rows that the serial passes
+read.
+
+With w = m_sc+1 (m_sc = 1 with w = 2, or m_sc = 2 with w = 3) window t never visits
+the column that holds the last sub-block of block t+1. The positions Pi(p) of that
+sub-block still hold the channel decisions h in every window, and the second port
+reads them as they stand.
 
 In the last window of a chain (t = L−1) block t+1 is absent. The second state is
 not started, its port stays idle, and the verdict checks the target alone in the
 same T/16 + 3 cycles. With the CRC-next bit at 0 the second state is never started,
-and with C = 0 no verdict reads the decision store. With m_sc = 2 and w = m_sc+1 the last sub-block of block t+1
-still holds the channel decisions h at the positions Pi(p) that the unvisited column
-owns, and the second port reads them as they stand. An abort or bus error that
-arrives during a verdict does not cut it short (R23 in :doc:`design_review`). Both
-states finish, the window stops or goes on as the verdict says, a window that stops
-or whose I_H-th sweep has ended is written out, and the job stops before its next
-call.
+and with C = 0 no verdict reads the decision store, so a verdict costs only the
+drain. An abort or bus error that arrives during a verdict does not cut it short
+(R23 in :doc:`design_review`). Both states finish, the window stops or goes on as the
+verdict says, a window that stops or whose I_H-th sweep has ended is written out,
+and the job stops before its next call.
 
 The second check port is a second registered 320-to-1 row selector on every bank of
 the decision store. That is about 5,100 two-input multiplexers (16 banks × 319) and
 16 flops for each slot, or 10,200 and 32 for each core. The second CRC state adds 73
-flops (32 for the register, 32 for the received bits and 9 for its row address),
-another copy of the 16-bit row fold and another 32-bit compare. The row counter, the
-row kind, the polynomial and its lookahead stay shared, and one done pulse ends both
+flops to each slot's checker (32 for the register, 32 for the received bits and 9 for
+its row address), another copy of the 16-bit row fold and another 32-bit compare.
+For a core that is 146 flops, two folds and two compares. The row counter, the row
+kind, the polynomial and its lookahead stay shared, and one done pulse ends both
 passes. Every path of the second state is a copy of a path of the first, so the
-checker's timing does not change.
+checker's timing does not change. Synthesis of ``hnl_core`` gives 182 more flops,
+7,413 more cells and 1,027 µm² more area (1.7 %) than the serial checker, with no
+negative slack (``make synth SYNTH_TOPS=hnl_core``).
 
-Every verdict whose target passes outside the last window checks both blocks, and
-each of these is now T/16 + 3 cycles shorter than with serial passes. The slot is
-idle for one CRC pass plus the drain in every verdict, and the engine's idle cycles
-per verdict fall by up to T/16 + 3 with it. The throughput target is measured with early termination off. The throughput with early
-termination on, and the engine's idle cycles in each verdict, are reported by
-``make test-et-throughput``.
+A verdict whose target passes outside the last window took two serial passes and
+is now T/16 + 3 cycles shorter. The slot is idle for one CRC pass plus the drain in
+every verdict with C ≠ 0, and the engine's idle cycles per verdict fall by up to
+T/16 + 3 with it. The throughput target is measured with early termination off. The
+throughput with early termination on, and the engine's idle cycles in each verdict,
+are reported by ``make test-et-throughput``.
 
 Macro budget
 ~~~~~~~~~~~~

@@ -6,7 +6,8 @@ They worked concrete cases through the plan and reported faults they could show.
 second reading of the plan against the requirements added cases R11 to R16, and R17
 was found in the RTL when the macro models stopped holding their read data. R18 was
 found by a top-level encode test and R19 by a top-level HARQ run. A review of the
-reworked early-termination rule added R20 to R26. Each row gives the failing case,
+reworked early-termination rule added R20 to R26, and a review of the verdict that
+checks the target and block t+1 in one pass added R27 to R29. Each row gives the failing case,
 its severity, the fix now in the design, and the test or run that covers it. A test
 that is not written yet says so.
 
@@ -221,17 +222,26 @@ that is not written yet says so.
      - Ambiguous status and block count
      - A verdict in progress completes. A window that it stops, or whose I_H-th sweep
        has ended, is written out, and the job stops before its next call.
-     - Core scenario "abort during a verdict" (abort in a random cycle of either CRC
-       pass, checking blocks written and calls) in ``make test-core``. A top-level case
+     - Core scenario "stops during the verdicts" in ``make test-core``. An abort or a
+       bus error arrives in every cycle from the first sweep's last write until a call
+       could follow the verdict, at block L−2 with both CRC states running and at block
+       L−1 with the target alone, for T = 32 with C = 24 and T = 400 with C = 16. The
+       blocks written, their status words and the calls are checked. A top-level case
        is not written.
    * - R24
      - With CRC next the verdict reads two blocks one after the other and costs about
        twice the stated T/16 cycles, during which the slot issues no call.
      - Throughput with early termination on
-     - The architecture guide states the cost. The variant that reads both blocks in
-       the same cycles is not built.
-     - ``make test-et-throughput`` measures the rate with early termination on and
-       the engine's idle cycles in each verdict.
+     - Each slot's CRC checker holds a second CRC state and reads block t+1 on a second
+       check port of the decision store in the same cycles as the target, so a verdict
+       costs T/16 + 3 cycles for one block or two. The architecture guide gives the
+       cost in flops and area, and the core still meets the clock
+       (``make synth SYNTH_TOPS=hnl_core``).
+     - ``make test-core`` times every verdict at T/16 + 3 cycles from the cycle after
+       the sweep's last write. ``make test-et-throughput``: 2.819 Gb/s of T bits, 12.48
+       calls a block and the engine busy 69.4 % of the steady interval. Verdicts that
+       go on after reading both blocks idle the engine 27.4 cycles on average and 48 at
+       most, against 39.8 and 76 with serial passes.
    * - R25
      - The first-sweep-reverse bit also changed jobs with early termination off, whose
        accuracy was measured with forward first sweeps only.
@@ -247,3 +257,36 @@ that is not written yet says so.
      - Documents disagree
      - R8 now describes the profile bits and the chosen profile.
      - None (a document fix)
+   * - R27
+     - After the verdict was designed to read both blocks in one pass, R24 still said
+       that variant was not built and R23's coverage still spoke of two CRC passes. No
+       row held the review of the change.
+     - Documents disagree
+     - R23 and R24 describe the single pass, and R27 to R29 hold the review.
+     - The reworked R23 scenario, which stops in every cycle of a verdict
+       (``make test-core``)
+   * - R28
+     - The design did not say whether the CRC checker is per slot or per core. With one
+       checker per core, a slot whose sweep ends during the other slot's pass waits up
+       to T/16 + 3 more cycles, and slots with different profiles would share one row
+       kind and polynomial.
+     - Ambiguity, throughput with early termination on
+     - Each slot has its own checker with both states. Per core the second states add
+       146 flops, two row folds and two 32-bit compares.
+     - Core scenario with T = 1,024 and CRC-32 on one slot beside T = 400 with CRC-16
+       on the other, which fails unless their passes overlap, and the verdict timing
+       check of every scenario (``make test-core``). ``make test-et-throughput`` gives
+       the largest slot gap of each kind of verdict.
+   * - R29
+     - The text placed the channel decisions h in block t+1's last sub-block only at
+       m_sc = 2 and among the chain-end cases, although every window has them when
+       w = m_sc+1, also with m_sc = 1 and w = 2. It also said every verdict costs a CRC
+       pass, which is false with C = 0.
+     - Documents disagree
+     - The text names w = m_sc+1 for both values of m_sc in every window, and gives the
+       pass cost for C ≠ 0 only.
+     - Model test ``test_next_block_crc_reads_h_at_last_subblock`` at m_sc = 1 and 2
+       (``make test-model``). Core cases ``ring_b`` (m_sc = 1, w = 2) and ``ring_a``
+       (m_sc = 2, w = 3) compare every window's stop reason and calls with the model
+       (``make test-core``). No case is chosen so that block t+1 passes only because
+       of the h positions.

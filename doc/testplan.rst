@@ -206,8 +206,12 @@ CRC pass and no-change stops from the minimum sweep count, the stop reason and
 sweep count of each block status word, and payload packing. The core test also
 times every verdict. Each must take one CRC pass of T/16 + 3 cycles from its start
 to its result, and it must read block t+1 beside the target exactly when the profile
-has CRC next and block t+1 lies in the chain. The test fails when no verdict of a
-slot read both blocks.
+has CRC next and block t+1 lies in the chain, and it must start in the cycle after
+the sweep's last write. The test fails when no verdict of a slot read both blocks.
+Two profiles (T = 1,024 with CRC-32 and T = 400 with CRC-16) run side by side, and
+the test fails unless their passes overlap. Jobs are also stopped by an abort or a
+bus error in every cycle from the first sweep's last write until a call could follow
+the verdict, in the last two windows of a chain.
 
 - Tests: ``core``, top-level cases ``decode_default``, ``noiseless`` and
   ``votes_no_change``.
