@@ -68,7 +68,7 @@ module tb_core;
       .i_dispatch_valid(dispatch_valid),
       .i_dispatch_job(dispatch_job),
       .o_slot_free(slot_free),
-      .i_slot_stop(slot_stop_port),
+      .i_slot_stop(slot_stop),
       .o_done_valid(done_valid),
       .o_done(done),
       .i_done_ready(done_ready),
@@ -118,18 +118,10 @@ module tb_core;
   int call_words[NUM_SLOTS][$];
   int call_component[NUM_SLOTS][$];
   int call_target[NUM_SLOTS][$];
+  int call_sweep[NUM_SLOTS][$];
   longint status_expected[NUM_SLOTS][$];
   int payload_expected[NUM_SLOTS][$];
   bit profile_empty[NUM_SLOTS];
-
-  // Verdicts of the case, with the outcome of a stop that meets each one
-  int verdict_target[NUM_SLOTS][$];
-  int verdict_sweep[NUM_SLOTS][$];
-  int verdict_calls[NUM_SLOTS][$];
-  bit verdict_next[NUM_SLOTS][$];
-  int verdict_stop[NUM_SLOTS][$];
-  int verdict_blocks[NUM_SLOTS][$];
-  int verdict_passes[NUM_SLOTS][$];
 
   int chain_len[NUM_SLOTS];
   int t_len[NUM_SLOTS];
@@ -158,11 +150,26 @@ module tb_core;
   hnl_job_status_e expect_status[NUM_SLOTS];
   int stop_after_calls[NUM_SLOTS];
   hnl_stop_e stop_reason[NUM_SLOTS];
+  int abort_window[NUM_SLOTS];
+  int abort_offset[NUM_SLOTS];
+  hnl_stop_e abort_kind[NUM_SLOTS];
+  int abort_last_call[NUM_SLOTS];
+  longint abort_write_cycle[NUM_SLOTS];
   bit abort_placed[NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] check_running;
-  logic [NUM_SLOTS-1:0] next_checking;
+  int abort_target[NUM_SLOTS];
+  int abort_sweep[NUM_SLOTS];
+  int call_writes[NUM_SLOTS];
+  int overlap_cycles;
+  int window_target[NUM_SLOTS];
+  int window_sweep[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] crc_start;
+  logic [NUM_SLOTS-1:0] crc_done;
+  logic [NUM_SLOTS-1:0] crc_next_read;
+  bit verdict_open[NUM_SLOTS];
+  longint verdict_start[NUM_SLOTS];
+  int verdicts_target[NUM_SLOTS];
+  int verdicts_both[NUM_SLOTS];
   int job_seq;
-  longint last_done_cycle;
   bit dispatch_lock;
 
   task automatic read_hex(string path, ref int values[$], input int bits);
@@ -187,42 +194,6 @@ module tb_core;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     while ($fscanf(fd, "%h", value) == 1) values.push_back(value);
-    $fclose(fd);
-  endtask
-
-  task automatic read_verdicts(int slot, string folder);
-    int fd;
-    int values[9];
-    verdict_target[slot].delete();
-    verdict_sweep[slot].delete();
-    verdict_calls[slot].delete();
-    verdict_next[slot].delete();
-    verdict_stop[slot].delete();
-    verdict_blocks[slot].delete();
-    verdict_passes[slot].delete();
-    fd = $fopen({folder, "verdicts.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open %sverdicts.txt", folder);
-    while ($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d %d",
-        values[0],
-        values[1],
-        values[2],
-        values[3],
-        values[4],
-        values[5],
-        values[6],
-        values[7],
-        values[8]
-    ) == 9) begin
-      verdict_target[slot].push_back(values[0]);
-      verdict_sweep[slot].push_back(values[1]);
-      verdict_calls[slot].push_back(values[2]);
-      verdict_next[slot].push_back(values[4] != 0);
-      verdict_stop[slot].push_back(values[6]);
-      verdict_blocks[slot].push_back(values[7]);
-      verdict_passes[slot].push_back(values[8]);
-    end
     $fclose(fd);
   endtask
 
@@ -311,9 +282,9 @@ module tb_core;
     status_expected[slot].delete();
     foreach (words[i]) status_expected[slot].push_back(longint'(unsigned'(words[i])));
 
-    read_verdicts(slot, folder);
     call_component[slot].delete();
     call_target[slot].delete();
+    call_sweep[slot].delete();
     fd = $fopen({folder, "calls.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %scalls.txt", folder);
     while ($fscanf(
@@ -328,6 +299,7 @@ module tb_core;
     ) == 6) begin
       call_component[slot].push_back(info_component);
       call_target[slot].push_back(info_target);
+      call_sweep[slot].push_back(info_sweep);
     end
     $fclose(fd);
     $display("[%0d] slot %0d: case %s, L=%0d T=%0d, %0d calls expected", cycle, slot, name,
@@ -336,68 +308,73 @@ module tb_core;
 
   // Probe the verdicts of each slot
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_probe
-    assign check_running[slot] = dut.g_slot[slot].u_slot.u_check.busy_r
-        || dut.g_slot[slot].u_slot.u_check.data_valid_r || dut.g_slot[slot].u_slot.u_check.finish_r;
-    assign next_checking[slot] = dut.g_slot[slot].u_slot.u_window.next_checked_r;
+    assign window_target[slot] = int'(dut.g_slot[slot].u_slot.u_window.target_r);
+    assign window_sweep[slot] = int'(dut.g_slot[slot].u_slot.u_window.sweep_r);
+    assign crc_start[slot] = dut.g_slot[slot].u_slot.check_start;
+    assign crc_done[slot] = dut.g_slot[slot].u_slot.check_done;
+    assign crc_next_read[slot] = dut.g_slot[slot].u_slot.check_next;
   end
 
-  // ---------------------------------------------------------------------------
-  // Verdict timing: cycles since the end of each sweep's last call
-  // ---------------------------------------------------------------------------
+  // Time every verdict: one CRC pass of T/16 + 3 cycles that starts in the cycle after
+  // the sweep's last write, reading block t+1 beside the target whenever the profile has
+  // CRC next and block t+1 lies in the chain
+  longint last_write_cycle[NUM_SLOTS];
 
-  localparam int VERDICT_SPAN_MAX = 400;
-
-  int verdict_index[NUM_SLOTS];
-  int verdict_cycle[NUM_SLOTS];
-  int verdict_first[NUM_SLOTS][int];
-  int verdict_last[NUM_SLOTS][int];
-  int verdict_pass_cycles[NUM_SLOTS][int];
-  int abort_verdict[NUM_SLOTS];
-  int abort_offset[NUM_SLOTS];
-  hnl_stop_e abort_kind[NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] verdict_abort;
-  hnl_stop_e [NUM_SLOTS-1:0] slot_stop_port;
-
-  function automatic int verdict_of_calls(int slot, int calls);
-    foreach (verdict_calls[slot][v]) begin
-      if (verdict_calls[slot][v] == calls) return v;
-    end
-    return -1;
-  endfunction
-
-  // Restart the count at the last beat of a sweep, and note when the CRC passes run
   always @(posedge clk) begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      automatic int v = verdict_index[slot];
-      if (verdict_cycle[slot] > 0 && verdict_cycle[slot] <= VERDICT_SPAN_MAX && v >= 0
-          && check_running[slot]) begin
-        if (!verdict_first[slot].exists(v)) verdict_first[slot][v] = verdict_cycle[slot];
-        verdict_last[slot][v] = verdict_cycle[slot];
-        if (next_checking[slot]) verdict_pass_cycles[slot][v]++;
-      end
-      if (verdict_cycle[slot] > 0 && verdict_cycle[slot] <= VERDICT_SPAN_MAX)
-        verdict_cycle[slot] <= verdict_cycle[slot] + 1;
-      if (done_seen[slot]) begin
-        verdict_index[slot] <= -1;
-        verdict_cycle[slot] <= 0;
-      end
-      if (rst_n && dut.out_valid && int'(dut.out_beat.slot) == slot && dut.out_beat.last) begin
-        v = verdict_of_calls(slot, calls_seen[slot] + 1);
-        if (v >= 0) begin
-          verdict_index[slot] <= v;
-          verdict_cycle[slot] <= 1;
-          verdict_pass_cycles[slot][v] = 0;
+    if (!rst_n) begin
+      foreach (verdict_open[slot]) verdict_open[slot] = 1'b0;
+    end else begin
+      if (verdict_open[0] && verdict_open[1]) overlap_cycles++;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (dut.call_done[slot]) last_write_cycle[slot] = cycle;
+        if (crc_done[slot]) begin
+          if (!verdict_open[slot]) begin
+            $error("slot %0d: CRC result without a verdict", slot);
+            errors++;
+          end else if (cycle - verdict_start[slot] != longint'(groups[slot] + 3)) begin
+            $error("slot %0d: verdict of block %0d took %0d cycles, expected T/16 + 3 = %0d", slot,
+                   window_target[slot], cycle - verdict_start[slot], groups[slot] + 3);
+            errors++;
+          end
+          verdict_open[slot] = 1'b0;
+        end
+        if (crc_start[slot]) begin
+          automatic bit both = profile[slot].fields.crc_next
+              && (window_target[slot] + 1 < chain_len[slot]);
+          if (verdict_open[slot]) begin
+            $error("slot %0d: second CRC pass in the verdict of block %0d", slot,
+                   window_target[slot]);
+            errors++;
+          end
+          if (cycle - last_write_cycle[slot] != 1) begin
+            $error("slot %0d: verdict of block %0d starts %0d cycles after the last write", slot,
+                   window_target[slot], cycle - last_write_cycle[slot]);
+            errors++;
+          end
+          if (crc_next_read[slot] != both) begin
+            $error("slot %0d: verdict of block %0d reads block t+1 %0d, expected %0d", slot,
+                   window_target[slot], crc_next_read[slot], both);
+            errors++;
+          end
+          verdict_open[slot] = 1'b1;
+          verdict_start[slot] = cycle;
+          if (both) verdicts_both[slot]++;
+          else verdicts_target[slot]++;
         end
       end
     end
   end
 
-  // Drive an armed stop in its exact cycle, then hold it through the registered stop
-  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_stop
-    assign verdict_abort[slot] = abort_offset[slot] > 0 && verdict_index[slot] == abort_verdict[slot]
-        && verdict_cycle[slot] == abort_offset[slot] && !done_seen[slot];
-    assign slot_stop_port[slot] = verdict_abort[slot] ? abort_kind[slot] : slot_stop[slot];
-  end
+  task automatic report_verdicts();
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      $display("slot %0d verdicts: %0d on the target alone, %0d on both blocks at once", slot,
+               verdicts_target[slot], verdicts_both[slot]);
+      if (verdicts_both[slot] == 0) begin
+        $error("slot %0d: no verdict read both blocks", slot);
+        errors++;
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Clock, reset and watchdog
@@ -408,7 +385,7 @@ module tb_core;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle - last_done_cycle > WATCHDOG_CYCLES) begin
+    if (cycle > WATCHDOG_CYCLES) begin
       $fatal(1, "watchdog: no completion after %0d cycles", WATCHDOG_CYCLES);
     end
   end
@@ -806,7 +783,6 @@ module tb_core;
         if (done_valid[slot] && done_ready[slot]) begin
           check_done(slot, done[slot]);
           done_seen[slot] = 1'b1;
-          last_done_cycle = cycle;
           stop_nxt[slot]  = STOP_NONE;
         end
         ready_nxt[slot] = chance(50);
@@ -815,12 +791,27 @@ module tb_core;
           stop_nxt[slot] = stop_reason[slot];
         end
 
-        // Stop in a chosen cycle after a sweep's last call, held until the job ends
-        if (verdict_abort[slot]) begin
-          abort_placed[slot] = 1'b1;
-          if (check_running[slot]) stops_in_pass++;
+        // Stop a chosen number of cycles after the last write of the first sweep of the
+        // chosen window, so that the stop meets its verdict
+        if (dut.call_done[slot]) begin
+          if (abort_window[slot] >= 0 && abort_write_cycle[slot] < 0
+              && call_writes[slot] == abort_last_call[slot]) begin
+            abort_write_cycle[slot] = cycle;
+          end
+          call_writes[slot]++;
         end
-        if (abort_offset[slot] > 0 && abort_placed[slot] && !done_seen[slot]) begin
+        if (abort_window[slot] >= 0 && !done_seen[slot] && !abort_placed[slot]) begin
+          if (abort_write_cycle[slot] >= 0
+              && cycle - abort_write_cycle[slot] == longint'(abort_offset[slot])) begin
+            abort_placed[slot] = 1'b1;
+            abort_target[slot] = window_target[slot];
+            abort_sweep[slot]  = window_sweep[slot];
+            $display("[%0d] slot %0d: %s %0d cycles after the last write of block %0d, sweep %0d",
+                     cycle, slot, abort_kind[slot].name(), abort_offset[slot], window_target[slot],
+                     window_sweep[slot]);
+          end
+        end
+        if (abort_window[slot] >= 0 && abort_placed[slot] && !done_seen[slot]) begin
           stop_nxt[slot] = abort_kind[slot];
         end
       end
@@ -858,19 +849,18 @@ module tb_core;
           errors++;
         end
       end
-      JOB_ABORTED: begin
-        if (blocks >= chain_len[slot] || blocks_status[slot] != blocks) begin
+      JOB_ABORTED, JOB_BUS_ERROR: begin
+        if (abort_window[slot] >= 0) begin
+          check_verdict_abort(slot, blocks);
+        end else if (expect_status[slot] == JOB_BUS_ERROR) begin
+          if (blocks >= chain_len[slot]) begin
+            $error("slot %0d: bus error after the last block", slot);
+            errors++;
+          end
+        end else if (blocks >= chain_len[slot] || blocks_status[slot] != blocks) begin
           $error("slot %0d: abort left %0d of %0d blocks written", slot, blocks, chain_len[slot]);
           errors++;
         end
-        if (abort_offset[slot] > 0) check_verdict_abort(slot, blocks, result);
-      end
-      JOB_BUS_ERROR: begin
-        if (blocks >= chain_len[slot]) begin
-          $error("slot %0d: bus error after the last block", slot);
-          errors++;
-        end
-        if (abort_offset[slot] > 0) check_verdict_abort(slot, blocks, result);
       end
       default: begin
         calls = 0;
@@ -899,27 +889,36 @@ module tb_core;
     end
   endtask
 
-  // A verdict in progress completes, and its window is written when it stops there or
-  // follows the last sweep. The job makes no call after it.
-  task automatic check_verdict_abort(int slot, int blocks, hnl_job_result_t result);
-    int v;
-    v = abort_verdict[slot];
+  // A verdict in progress completes, and its window is written when it ends there
+  task automatic check_verdict_abort(int slot, int blocks);
+    int target;
+    int sweeps;
+    int window_calls;
+    int expected_blocks;
+    int expected_calls;
+    target = abort_target[slot];
     if (!abort_placed[slot]) begin
-      $error("slot %0d: stop %0d cycles after call %0d never placed", slot, abort_offset[slot],
-             verdict_calls[slot][v]);
+      $error("slot %0d: stop during a verdict never placed", slot);
       errors++;
       return;
     end
-    if (blocks != verdict_blocks[slot][v] || calls_seen[slot] != verdict_calls[slot][v]
-        || passes_ok[slot] != verdict_passes[slot][v]
-        || result.blocks != COUNT_W'(verdict_blocks[slot][v])
-        || result.calls != COUNT_W'(verdict_calls[slot][v])
-        || result.crc_passes != COUNT_W'(verdict_passes[slot][v])) begin
-      $error(
-          "slot %0d: %s %0d cycles into the verdict after sweep %0d of block %0d left %0d blocks (%0d in the record), %0d calls (%0d), %0d CRC passes (%0d), model %0d, %0d, %0d",
-          slot, abort_kind[slot].name(), abort_offset[slot], verdict_sweep[slot][v], verdict_target[slot][v], blocks,
-          result.blocks, calls_seen[slot], result.calls, passes_ok[slot], result.crc_passes,
-          verdict_blocks[slot][v], verdict_calls[slot][v], verdict_passes[slot][v]);
+    if (target != abort_window[slot] || abort_sweep[slot] != 1) begin
+      $error("slot %0d: stop placed in block %0d sweep %0d, chosen block %0d sweep 1", slot,
+             target, abort_sweep[slot], abort_window[slot]);
+      errors++;
+    end
+    expected_calls = 0;
+    for (int b = 0; b < target; b++) begin
+      expected_calls += int'(status_expected[slot][b][BLK_CALLS_LSB+:BLK_CALLS_W]);
+    end
+    sweeps = int'(status_expected[slot][target][BLK_SWEEPS_LSB+:BLK_SWEEPS_W]);
+    window_calls = int'(status_expected[slot][target][BLK_CALLS_LSB+:BLK_CALLS_W]);
+    expected_calls += abort_sweep[slot] * (window_calls / sweeps);
+    expected_blocks = (sweeps == abort_sweep[slot]) ? target + 1 : target;
+    if (blocks != expected_blocks || blocks_status[slot] != blocks
+        || calls_seen[slot] != expected_calls) begin
+      $error("slot %0d: verdict abort at block %0d left %0d blocks, %0d calls, expected %0d, %0d",
+             slot, target, blocks, calls_seen[slot], expected_blocks, expected_calls);
       errors++;
     end
   endtask
@@ -953,6 +952,9 @@ module tb_core;
     out_addr[slot] = OUT_BASE + slot * SLOT_STRIDE + 3 + job_seq * 64'h1_0000;
     status_addr[slot] = STATUS_BASE + slot * SLOT_STRIDE + job_seq * 64'h1_0000;
     calls_seen[slot] = 0;
+    call_writes[slot] = 0;
+    abort_write_cycle[slot] = -1;
+    abort_placed[slot] = 1'b0;
     beats_seen[slot] = 0;
     blocks_payload[slot] = 0;
     blocks_status[slot] = 0;
@@ -970,6 +972,24 @@ module tb_core;
     dispatch_valid = '0;
     dispatch_lock  = 1'b0;
     $display("[%0d] slot %0d: dispatched job %0d (%s)", cycle, slot, job_id[slot], case_name[slot]);
+  endtask
+
+  // Stop a slot a number of cycles after the last write of the chosen window's first sweep
+  string verdict_stop_cases[] = '{"verdict_short", "verdict_default"};
+
+  task automatic choose_verdict_stop(int slot, int window, int offset, hnl_stop_e kind);
+    abort_window[slot] = window;
+    abort_offset[slot] = offset;
+    abort_kind[slot] = kind;
+    abort_last_call[slot] = -1;
+    foreach (call_target[slot][call]) begin
+      if (call_target[slot][call] == window && call_sweep[slot][call] == 1) begin
+        abort_last_call[slot] = call;
+      end
+    end
+    if (abort_last_call[slot] < 0) begin
+      $fatal(1, "slot %0d: no first sweep in window %0d", slot, window);
+    end
   endtask
 
   task automatic wait_done(int slot);
@@ -1073,98 +1093,6 @@ module tb_core;
     $asserton;
   end
 
-  // Decode jobs on slot 1 until told to stop
-  bit background_on;
-  bit background_running;
-  int stops_in_pass;
-
-  task automatic run_background();
-    background_running = 1'b1;
-    while (background_on) begin
-      start_job(1, JOB_OK, 0);
-      wait_done(1);
-    end
-    background_running = 1'b0;
-  endtask
-
-  // Pick the first verdict of each kind that reads block t+1 outside the last window: one
-  // that lets the window go on, one that stops it and one after the last sweep
-  function automatic void pick_verdicts(int slot, ref int chosen[$]);
-    int kind_of;
-    bit found[3];
-    chosen.delete();
-    foreach (verdict_calls[slot][v]) begin
-      if (!verdict_next[slot][v] || verdict_target[slot][v] + 1 >= chain_len[slot]) continue;
-      kind_of = (verdict_stop[slot][v] != 0) ? 1 : (verdict_sweep[slot][v] == field(slot, "ih")) ? 2 : 0;
-      if (!found[kind_of]) begin
-        found[kind_of] = 1'b1;
-        chosen.push_back(v);
-      end
-    end
-    if (chosen.size() != 3) $fatal(1, "case %s lacks a verdict of each kind", case_name[slot]);
-  endfunction
-
-  // One run to time the verdicts, then one aborted run for every cycle from the end of the
-  // sweep's last call to the end of block t+1's CRC pass. Bus errors take the same cycles
-  // of the verdict that stops its window only, to keep the coverage run short.
-  task automatic sweep_verdict_stops();
-    int chosen[$];
-    int last[$];
-    int runs;
-    int swept;
-    hnl_stop_e kinds[2];
-    load_case(0, "abort_verdict");
-    load_case(1, "pair_b");
-    background_on = 1'b1;
-    fork
-      run_background();
-    join_none
-    verdict_first[0].delete();
-    verdict_last[0].delete();
-    start_job(0, JOB_OK, 0);
-    wait_done(0);
-    pick_verdicts(0, chosen);
-    foreach (chosen[i]) begin
-      automatic int v = chosen[i];
-      if (!verdict_first[0].exists(v)) $fatal(1, "no CRC pass seen after call %0d", verdict_calls[0][v]);
-      $display(
-          "[%0d] slot 0: verdict after sweep %0d of block %0d (call %0d, stop %0d): CRC passes from cycle %0d to %0d, %0d cycles on block t+1",
-          cycle, verdict_sweep[0][v], verdict_target[0][v], verdict_calls[0][v],
-          verdict_stop[0][v], verdict_first[0][v], verdict_last[0][v], verdict_pass_cycles[0][v]);
-      if (verdict_pass_cycles[0][v] == 0) begin
-        $error("slot 0: the verdict after call %0d read no block t+1", verdict_calls[0][v]);
-        errors++;
-      end
-      last.push_back(verdict_last[0][v]);
-    end
-
-    kinds = '{STOP_ABORT, STOP_BUS_ERROR};
-    foreach (kinds[k]) begin
-      runs = 0;
-      swept = 0;
-      stops_in_pass = 0;
-      abort_kind[0] = kinds[k];
-      foreach (chosen[i]) begin
-        if (kinds[k] == STOP_BUS_ERROR && verdict_stop[0][chosen[i]] == 0) continue;
-        swept++;
-        for (int offset = 1; offset <= last[i]; offset++) begin
-          abort_verdict[0] = chosen[i];
-          abort_offset[0] = offset;
-          abort_placed[0] = 1'b0;
-          start_job(0, (kinds[k] == STOP_ABORT) ? JOB_ABORTED : JOB_BUS_ERROR, 0);
-          wait_done(0);
-          runs++;
-        end
-      end
-      $display("[%0d] slot 0: %s in every cycle of the verdicts swept (%0d): %0d runs, %0d in a CRC pass",
-               cycle, kinds[k].name(), swept, runs, stops_in_pass);
-    end
-    abort_offset[0] = 0;
-    abort_verdict[0] = -1;
-    background_on = 1'b0;
-    while (background_running) @(posedge clk);
-  endtask
-
   task automatic run_scenarios();
     errors = 0;
     cycle  = 0;
@@ -1180,12 +1108,7 @@ module tb_core;
     mem_en = 1'b1;
     rst_n = 1'b0;
     foreach (stop_after_calls[slot]) stop_after_calls[slot] = 0;
-    last_done_cycle = 0;
-    foreach (abort_offset[slot]) abort_offset[slot] = 0;
-    foreach (abort_verdict[slot]) abort_verdict[slot] = -1;
-    foreach (abort_kind[slot]) abort_kind[slot] = STOP_ABORT;
-    foreach (verdict_index[slot]) verdict_index[slot] = -1;
-    foreach (verdict_cycle[slot]) verdict_cycle[slot] = 0;
+    foreach (abort_window[slot]) abort_window[slot] = -1;
     foreach (stop_reason[slot]) stop_reason[slot] = STOP_ABORT;
     foreach (profile_empty[slot]) profile_empty[slot] = 1'b0;
     foreach (job_id[slot]) job_id[slot] = '1;
@@ -1273,6 +1196,7 @@ module tb_core;
       start_job(1, JOB_OK, 0);
     join
     wait_done(0);
+    wait_done(1);
     stop_after_calls[0] = 0;
 
     // Chosen early-termination profile on both slots at the study's operating point
@@ -1316,10 +1240,45 @@ module tb_core;
     wait_done(0);
     wait_done(1);
 
-    // Abort, and stop on a bus error, in every cycle of three verdicts that read block t+1,
-    // the other slot decoding
-    $display("[%0d] scenario: abort and bus error at every cycle of a verdict", cycle);
-    sweep_verdict_stops();
+    // Verdicts of two profiles whose passes overlap, one per slot
+    $display("[%0d] scenario: overlapping verdicts of T=1024 with CRC-32 and T=400", cycle);
+    load_case(0, "wide_a");
+    load_case(1, "wide_b");
+    overlap_cycles = 0;
+    fork
+      start_job(0, JOB_OK, 0);
+      start_job(1, JOB_OK, 0);
+    join
+    wait_done(0);
+    wait_done(1);
+    $display("[%0d] both slots in a CRC pass for %0d cycles", cycle, overlap_cycles);
+    if (overlap_cycles == 0) begin
+      $error("the verdicts of the two slots never overlapped");
+      errors++;
+    end
+
+    // Stop in every cycle from the first sweep's last write to the first cycle a call
+    // could follow its verdict: slot 0 at block L-2, where both CRC states run, and
+    // slot 1 at block L-1, where the target is checked alone. Aborts and bus errors
+    // alternate between the slots.
+    foreach (verdict_stop_cases[index]) begin
+      $display("[%0d] scenario: stops during the verdicts of %s", cycle, verdict_stop_cases[index]);
+      load_case(0, verdict_stop_cases[index]);
+      load_case(1, verdict_stop_cases[index]);
+      for (int offset = 0; offset <= groups[0] + 5; offset++) begin
+        automatic bit bus_error = (offset % 2) != 0;
+        choose_verdict_stop(0, chain_len[0] - 2, offset, bus_error ? STOP_BUS_ERROR : STOP_ABORT);
+        choose_verdict_stop(1, chain_len[1] - 1, offset, bus_error ? STOP_ABORT : STOP_BUS_ERROR);
+        fork
+          start_job(0, bus_error ? JOB_BUS_ERROR : JOB_ABORTED, 0);
+          start_job(1, bus_error ? JOB_ABORTED : JOB_BUS_ERROR, 0);
+        join
+        wait_done(0);
+        wait_done(1);
+      end
+    end
+    foreach (abort_window[slot]) abort_window[slot] = -1;
+    foreach (stop_reason[slot]) stop_reason[slot] = STOP_ABORT;
 
     // The aborted slot takes the next job cleanly
     load_case(0, "abort_b");
@@ -1387,6 +1346,7 @@ module tb_core;
     wait_done(1);
 
     repeat (20) @(posedge clk);
+    report_verdicts();
     if (busy) begin
       $error("core still busy after every job completed");
       errors++;
