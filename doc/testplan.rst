@@ -228,16 +228,7 @@ the test fails unless their passes overlap. Jobs are also stopped by an abort or
 bus error in every cycle from the first sweep's last write until a call could follow
 the verdict, in the last two windows of a chain.
 
-A stop that meets a verdict is tested in every cycle in the core test. The
-scenario "abort and bus error at every cycle of a verdict" takes three verdicts
-of the chosen profile that read block t+1 (one that lets the window go on, one
-that stops it and one after the I_H-th sweep). It aborts one run in each cycle
-from the end of the sweep's last call to the end of the second CRC pass, with
-the other slot decoding, and stops runs with a bus error in the same cycles of
-the verdict that stops its window. Each run must leave the blocks, calls and
-CRC passes that the model gives for a stop in that verdict, with its status
-words and payloads. The
-top-level case ``et_verdict_abort`` writes the queue abort 0 to 56 cycles after
+The top-level case ``et_verdict_abort`` writes the queue abort 0 to 56 cycles after
 the same kinds of sweep end on 24 jobs, each beside a job on the other slot.
 Its checker takes the calls that each slot had made when the stop reached it
 and compares the record, the status words and the payloads with the model's
