@@ -221,7 +221,7 @@ Paths mended in the RTL
      - The round-robin pick reads the requests of the cycle before, so no
        core's ready waits on another core's valid.
 
-After the fixes ``hnl_core`` reads 190 ps and ``hnl_dma`` 240 ps in the timing
+After those fixes ``hnl_core`` read 190 ps and ``hnl_dma`` 240 ps in the timing
 report.
 
 The one-core top showed further paths negative in the timing report. Most of
