@@ -431,11 +431,13 @@ of a name.
      - As the input read buffer.
    * - Encoder input read buffer
      - u_dma.u_rd.g_client[3].u_client.u_data_fifo
-     - 64 × 257
+     - 32 × 257
      - fakeregfile_64x64
      - 4
-     - The encoder needs two bursts in flight. The buffer is as deep as the
-       macros, which were half empty at 32 beats.
+     - Two bursts keep the encoder fed. Four 64 × 64 macros are the least
+       footprint for the 256 data bits, although half of their rows stay
+       empty. At 64 beats the read engine's bounded proof ``dma_rd_limit``
+       ran about a third slower in a paired run, close to its time limit.
    * - Read request records
      - u_dma.u_rd.g_client[*].u_client.u_meta_fifo
      - 4 × (8 × 39)

@@ -23,12 +23,13 @@ package hnl_dma_pkg;
 
   // Read data buffers in beats, each at least one burst of its client. Clients
   // with short transfers take eight-beat bursts so their buffers stay in registers.
-  // The others are as deep as the register files that hold them.
+  // The encoder input buffer fills only half of its register files' rows, because
+  // a deeper buffer slows the read engine's bounded proof by about a third.
   localparam int SHORT_BURST = 8;
   localparam int RD_BUFFER_DESC = SHORT_BURST;
   localparam int RD_BUFFER_FE_INPUT = 128;
   localparam int RD_BUFFER_FE_HARQ = 128;
-  localparam int RD_BUFFER_ENC_INPUT = 64;
+  localparam int RD_BUFFER_ENC_INPUT = 32;
   localparam int RD_META_DEPTH = 8;
 
   // Write data buffers in beats
