@@ -122,12 +122,12 @@ are still open (see Netlist simulation).
      - 52
      - pass
    * - ``hnl_dma``
-     - 105,800
-     - 20,667
-     - 26,157
+     - 105,681
+     - 20,649
+     - 26,121
      - 22
-     - 50
-     - 354
+     - 33
+     - 385
      - pass
    * - ``hnl_front_end``
      - 50,098
@@ -192,7 +192,7 @@ The reorganisation took the front end from 7 macros to none and the DMA from
 28 to 22. The front end's cell area grew by about 1,980 µm², mostly the slot
 contexts in registers, against the 6,718 µm² that its seven register files
 took with their halos. The DMA's macros take 16,335 µm² with their halos,
-where they took 18,882 µm², and its cell area grew by about 740 µm². The
+where they took 18,882 µm², and its cell area grew by about 720 µm². The
 front end's worst path by the estimate runs
 from ``i_load_req_valid`` through the setup stage's pick into the read
 register of the slot contexts (16 ps).
@@ -519,10 +519,10 @@ they are bound to nets inside the RTL that a netlist does not keep.
 The netlist of both checks was synthesized before the core counted its
 held load ends. The one-core build (``make synth SYNTH_TOPS=hnl_scpcc_top_1core``),
 synthesized again after the memories outside the cores were reorganised, has
-559,213 cells, 110,133 µm² and 96 macros (58 in its core and 38 outside), and
-its estimate meets the clock by 27 ps. Its timing report reads -16.1 ps, on the
-encoder's ``out_valid_r`` fan-out in the table below, and no path of the front
-end or the DMA is among its 20 worst.
+557,499 cells, 110,020 µm² and 96 macros (58 in its core and 38 outside), and
+its estimate meets the clock by 11 ps. Its timing report reads -161.9 ps, on the
+job manager's order FIFO in the table below, and its 20 worst paths are all in
+the job manager.
 
 The window scheduler's candidate call multiplied a ring index by the buffer
 size after the column offset, and read -165 ps into ``u_window.cand_r`` in the
