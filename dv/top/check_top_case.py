@@ -505,6 +505,7 @@ class Checker:
         print(f"{label}: whole run, first doorbell to last status write, {total} blocks in {whole} cycles: "
               f"{whole_t:.3f} Gb/s of T bits, {whole_payload:.3f} Gb/s of payload bits")
         self.turnover_costs(label, check)
+        self.job_change_steps(label, check)
         if check.get("target_gbps") is None:
             self.result(label, True, f"interval {rate_t:.3f} Gb/s of T bits, reported without a target")
         else:
@@ -550,6 +551,69 @@ class Checker:
               f"{mean(idle)} ({len(idle)} changes), dispatch to first engine call {mean(to_call)}, dispatch "
               f"to first block status {mean(to_block)}, last block status to completion {mean(after_block)}, "
               f"last block of one job to first block of the next {mean(block_gap)}")
+
+    # Steps of a job change in the order they happen: the old job's end, the job manager,
+    # then the new job's setup. Each is timed from the step before it.
+    CHANGE_STEPS = [
+        ("old", "last_grant", "last call of the old job issued"),
+        ("old", "window_end", "old window ends (last call written, last block handed over)"),
+        ("old", "done_valid", "old job's output written, completion offered"),
+        ("old", "done", "completion taken by the job manager"),
+        ("new", "start", "next job dispatched to the slot"),
+        ("new", "copy", "profile copy granted"),
+        ("new", "perm", "permutation copy ends"),
+        ("new", "checked", "buffer lengths checked"),
+        ("new", "context", "front end takes the context"),
+        ("new", "load", "first load request taken (after its clear)"),
+        ("new", "first_read", "first read of the job's input on the bus"),
+        ("new", "loaded", "first transmission in the stores"),
+        ("new", "call", "first engine call"),
+    ]
+
+    def job_change_steps(self, label, check):
+        """Mean cycles of each step of a slot's job change, from the slot probes and the bus."""
+        inputs = {job["tag"]: (job["in_addr"], job["in_len"]) for job in check["status"] if "in_addr" in job}
+        reads = sorted((cycle, addr, beats) for _, cycle, _, addr, beats, _ in self.observed.of("AR"))
+        histories = {}
+        for cycle, core, slot, event, tag in self.observed.slots:
+            histories.setdefault((core, slot), []).append((cycle, event, tag))
+        changes = []
+        for history in histories.values():
+            times = {}
+            for cycle, event, tag in history:
+                times.setdefault(tag, {}).setdefault(event, cycle)
+            order = sorted((marks["start"], tag) for tag, marks in times.items() if "start" in marks)
+            for (_, old), (_, new) in zip(order, order[1:]):
+                marks = {("old", event): cycle for event, cycle in times[old].items()}
+                marks.update({("new", event): cycle for event, cycle in times[new].items()})
+                if new in inputs:
+                    addr, count = inputs[new]
+                    after = marks.get(("new", "start"), 0)
+                    first = [cycle for cycle, a, beats in reads if cycle >= after and overlaps(a, beats, addr, count)]
+                    if first:
+                        marks[("new", "first_read")] = first[0]
+                changes.append(marks)
+        if not changes:
+            print(f"{label}: no job change was recorded")
+            return
+        print(f"{label}: job change steps over {len(changes)} changes, mean cycles from the step before:")
+        previous = None
+        for side, event, text in self.CHANGE_STEPS:
+            if previous is not None:
+                gaps = [marks[(side, event)] - marks[previous] for marks in changes
+                        if (side, event) in marks and previous in marks]
+                mean = f"{sum(gaps) / len(gaps):7.0f}" if gaps else "   none"
+                low = min(gaps) if gaps else 0
+                high = max(gaps) if gaps else 0
+                print(f"{label}:   {mean}  ({low} to {high})  {text}")
+            else:
+                print(f"{label}:         0  {text}")
+            previous = (side, event)
+        spans = [marks[("new", "call")] - marks[("old", "last_grant")] for marks in changes
+                 if ("new", "call") in marks and ("old", "last_grant") in marks]
+        if spans:
+            print(f"{label}:   {sum(spans) / len(spans):7.0f}  in all, from the old job's last call to the new "
+                  f"job's first")
 
 
 def main():

@@ -1488,7 +1488,8 @@ def case_turnover(case, jobs_per_slot=3, length=50):
         "type": "turnover", "label": "throughput under job turnover", "slots": slots, "jobs_per_slot": jobs_per_slot,
         "t_len": profile.t_len,
         "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": 2.0,
-        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag} for d in jobs],
+        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag, "in_addr": d.in_addr,
+                    "in_len": d.in_len} for d in jobs],
     })
     return 6_000_000
 
@@ -1506,7 +1507,8 @@ def case_harq_throughput(case, jobs_per_slot=2, length=24):
         "type": "turnover", "label": "HARQ throughput", "slots": slots, "jobs_per_slot": jobs_per_slot,
         "t_len": profile.t_len,
         "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": None,
-        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag} for d in jobs],
+        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag, "in_addr": d.in_addr,
+                    "in_len": d.in_len} for d in jobs],
     })
     return 6_000_000
 

@@ -202,6 +202,12 @@ package hnl_tb_call_pkg;
     state.starts++;
   endfunction
 
+  // A step of a slot's job change, for the turnover breakdown
+  function automatic void slot_event(core_state core, int slot, string name, logic [31:0] tag,
+                                     longint unsigned at);
+    if (log_fd != 0) $fdisplay(log_fd, "SLOT %0d %0d %0d %s %h", at, core.index, slot, name, tag);
+  endfunction
+
   // One output beat against every profile the job may run with
   function automatic void beat(core_state core, int slot, int component, logic [LANES-1:0][EXT_W-1:0] ext,
                                logic [LANES-1:0] xhat, logic [LANES-1:0] written, logic last);

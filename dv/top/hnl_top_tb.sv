@@ -215,6 +215,28 @@ module hnl_top_tb
       .i_done_ready(i_done_ready)
   );
 
+  // Steps of each job change, for the turnover breakdown
+  bind hnl_core_slot hnl_tb_slot_probe #(
+      .SLOT(SLOT)
+  ) u_slot_probe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_tag(job_r.tag),
+      .i_copy_grant(o_copy_req_valid && i_copy_req_ready),
+      .i_copy_head(i_copy_head_valid),
+      .i_copy_last(i_copy_perm_valid && i_copy_perm.last),
+      .i_checked(o_ctx_valid),
+      .i_context(start),
+      .i_clear_done(i_clear_done),
+      .i_load_taken(o_load_valid && i_load_ready),
+      .i_first_loaded(loaded != '0),
+      .i_call_grant(i_call_grant),
+      .i_block_taken(block_valid && i_block_ready),
+      .i_window_end(window_finished || window_stopped),
+      .i_calls_idle(!window_busy),
+      .i_done_valid(o_done_valid)
+  );
+
   bind hnl_engine hnl_tb_call_monitor u_call_monitor (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
