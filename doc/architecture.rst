@@ -231,7 +231,8 @@ share a word with a live buffer.
      - core
      - 2 slots × 64 rows × 16 entries × 10 bits
      - 1R1W
-     - profile copy writes a slot while it is idle, lower calls read
+     - profile copy writes a half that the slot's window does not read, lower calls
+       read
    * - Write addresses
      - core
      - 32 tags of 180 bits (16 permutation entries and the store bases of a group)
@@ -375,6 +376,168 @@ block output from the eight cores). It splits transfers into bursts of up to 16 
 that never cross a 4 KB boundary, realigns unaligned buffers, keeps at most 16 reads
 and 8 writes outstanding, and issues a read only when its client has room for the
 whole burst.
+
+Job changes
+~~~~~~~~~~~
+
+A job change is the time a slot spends between the last call of one job and the
+first call of the next. The table gives its steps as measured in the turnover run
+(``make test-turnover``: eight cores, 48 jobs of 50 blocks on 16 slots, 200-cycle
+memory latency with 30 % random ready stalls). Each figure is the mean over the 32
+changes of the run in cycles, timed from the step above it, with the range in
+parentheses. The slot probes of the top-level testbench record the steps, and the
+first read is the first AR burst that overlaps the new job's input buffer.
+
+.. list-table:: Steps of a job change
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Step
+     - Before the overlap
+     - With the overlap
+   * - Old job's window ends (its last call written, last block handed over)
+     - 50 (46 to 51)
+     -
+   * - Old job's last block written, completion offered
+     - 313 (255 to 448)
+     -
+   * - Completion taken, next job dispatched
+     - 5 (5 to 5)
+     -
+   * - Profile copy granted
+     - 4 (2 to 41)
+     -
+   * - Permutation copied
+     - 27 (27 to 27)
+     -
+   * - Buffer lengths checked
+     - 20 (20 to 20)
+     -
+   * - Context taken by the front end
+     - 1 (1 to 1)
+     -
+   * - First load request taken, after its clear
+     - 111 (19 to 647)
+     -
+   * - First read of the job's input on the bus
+     - 115 (9 to 429)
+     -
+   * - First transmission in the stores
+     - 328 (273 to 389)
+     -
+   * - First call of the new job
+     - 8 (1 to 26)
+     -
+   * - From the old job's last call to the new job's first
+     - 981
+     -
+
+Before the overlap, nothing of the new job starts until the old job's completion
+has been taken, so the slot waits for the old job's last output write and then for
+the new job's whole setup and first load. The slot's steady call interval is about
+54 cycles, so a change costs the slot about 930 cycles, and the other slot of the
+core runs alone in that time at the rate of one slot.
+
+The slot now works on two jobs at once. It is split into three stages, and each
+holds at most one job:
+
+- The setup stage copies the profile, checks the buffer lengths, hands the context
+  to the front end and runs the loader until every load of the job has ended.
+- The window stage runs the window scheduler and the CRC check.
+- The retire stage waits until the job's blocks are written and its loads have
+  ended, and then offers the completion.
+
+A job enters the setup stage at dispatch. It is promoted into the window stage once
+its setup has reached the loader and the window stage is empty, and it stays in the
+setup stage until its last load ends. When its window ends, it moves to the retire
+stage, and it leaves the slot when the job manager takes its completion. A job that
+fails its setup (empty profile, length error, stop before the first load) passes
+through the window and retire stages without a call, so that jobs always leave a
+slot in the order they entered it. A slot holds at most two jobs.
+
+Dispatch
+  A slot reports that it can take a job when its setup stage is empty and it holds
+  fewer than two jobs. A running job empties the setup stage when its last
+  transmission has loaded, which is w windows before its end for a chain that runs
+  to the end. The job manager keeps up to two jobs per slot, oldest first. It
+  dispatches to empty slots of awake cores first, then to slots that hold one job,
+  and it wakes a sleeping core only when neither kind is found on an awake core,
+  so light traffic still stays on the fewest cores. Completions of a slot come in
+  the order of its dispatches, and the job manager retires the oldest job of the
+  slot when it takes one. Each slot receives a stop for its older job and one for
+  its newer job.
+
+Profile and permutation copy
+  The permutation region of a slot (64 rows) is split into two halves of 32 rows.
+  A job whose profile has at most 32 groups (T ≤ 512) uses one half, and a larger
+  profile uses the whole region. When a job is copied while the window stage holds
+  a job that uses one half, the copy goes to the other half. Its request then
+  carries a limit, and the profile store grants it only for an empty profile or one
+  of at most 32 groups, so a larger profile waits until the window stage is empty
+  and then takes the whole region. While the window stage holds a job that uses
+  the whole region, the request waits. The head and the permutation are still copied
+  in one grant, so a commit never falls between them. Calls carry the half of
+  their job into the permutation read address.
+
+Loads
+  Blocks of the new job go to the ring entries that the old job no longer reads.
+  When the two jobs have the same store geometry (the same w, m_sc, T and N), the
+  loader continues its ring indices from the old job, as if the new job's
+  transmissions followed the old job's. Let c be the number of transmissions that
+  the old job loaded, t_old its window target and d_old the number of its blocks
+  that the output has drained. Transmission n of the new job may load when n <
+  t_old + w + 1 − c while the old job's window runs, and the decision store lets a
+  transmission with a block load when n < d_old + w + 1 − c while the old job has
+  blocks that are not yet drained. Otherwise the usual rules apply (n < t + w + 1
+  and n < d + w + 1 with the new job's own target and drain count). For the
+  default profile, transmission 0 loads when the old window reaches block L−2 and
+  transmission 1 at block L−1, so the first two columns of the new job are in the
+  stores before the old job ends. Transmission 2 needs the old job's last parity
+  and decision buffers and loads when the old window ends. A new job of another
+  geometry waits until the old window has ended and its blocks are drained, and
+  starts again at ring entry 0.
+
+Window
+  The window scheduler of the promoted job starts at the ring entries where its
+  loader started. The job hands its first block to the output unit only after the
+  retire stage is empty. Its first window takes at least 24 calls, so the wait
+  costs nothing unless the old job's output write is held far longer than the
+  memory latency, and it keeps the output unit's reports (drained, written, write
+  error) with one job at a time.
+
+Access counts
+  Every access of a job belongs either to its loads (store rows written by the
+  front end, buffer clears, parity writes and the permutation copy) or to its calls
+  (store reads, extrinsic write-back, parity reads and permutation reads). The core
+  counts the two sides in two counters per slot. The load side restarts at
+  dispatch and the call side at promotion. Each counter's value is kept with its
+  job when the next job restarts it, and the completion adds the two parts with
+  saturation, so the counts stay exactly those of the specification.
+
+Power
+  A slot is busy while any stage holds a job, and the core's busy flag, its wake
+  and its sleep follow that as before. An awake core whose slots each hold one job
+  and whose loads have ended can take the next jobs, so a sleeping core is not
+  woken for them.
+
+Abort and bus errors
+  Each job keeps its own stop and error flags. An abort of the old job stops its
+  window at the next call boundary while the new job's loads go on into the free
+  entries. An abort of the new job stops its loader, lets its outstanding loads
+  end, and completes it with ``ABORTED`` after the old job, with the accesses its
+  copy and loads made. A bus error on a load is reported with that load's end and
+  marks the job in the setup stage, and a bus error on an output write marks the
+  job that owns the output, which is the oldest one.
+
+Reset
+  A reset empties every stage and both records of every slot, as before.
+
+With the default profile and the turnover run's memory, the new job's setup and its
+first two transmissions are hidden behind the old job's last windows, and its first
+call follows the old window's end within a few cycles. Its first sweep then waits
+for transmission 2 after four calls (about 220 cycles of the slot), so a change is
+expected to cost the slot about 50 + (560 − 220) ≈ 390 cycles, which is the part of
+the load latency that it really waits on.
 
 Power
 -----
