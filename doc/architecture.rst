@@ -231,8 +231,8 @@ share a word with a live buffer.
      - core
      - 2 slots × 64 rows × 16 entries × 10 bits
      - 1R1W
-     - profile copy writes a half that the slot's window does not read, lower calls
-       read
+     - profile copy writes a half (T ≤ 512) or the whole region of a slot, never the
+       rows that the slot's window reads, lower calls read
    * - Write addresses
      - core
      - 32 tags of 180 bits (16 permutation entries and the store bases of a group)
@@ -448,24 +448,48 @@ holds at most one job:
   ended, and then offers the completion.
 
 A job enters the setup stage at dispatch. It is promoted into the window stage once
-its setup has reached the loader and the window stage is empty, and it stays in the
-setup stage until its last load ends. When its window ends, it moves to the retire
+its setup has reached the loader and the window stage is empty. It leaves the setup
+stage only when it has been promoted and its last load has ended, so a short job
+whose loads end early stays there. When its window ends, it moves to the retire
 stage, and it leaves the slot when the job manager takes its completion. A job that
 fails its setup (empty profile, length error, stop before the first load) passes
 through the window and retire stages without a call, so that jobs always leave a
 slot in the order they entered it. A slot holds at most two jobs.
 
+Each stage keeps its own copy of what it reads of the job. The setup stage holds the
+descriptor and the profile head that the length check, the front-end context and the
+loader read. At promotion the window stage takes its own copy of the head, the chain
+length, the early-termination flag, the job number and the output and status
+addresses, which the window scheduler, the calls, the CRC check and the block
+handover read. A commit between the copies of two jobs of one slot therefore never
+reaches the older job. Each finished block carries its job number and addresses into
+the output unit, and the DMA checks its writes against the bounds that the job
+manager registered for that job number at dispatch, so the older job's last writes
+keep their own buffers while the newer job runs.
+
 Dispatch
   A slot reports that it can take a job when its setup stage is empty and it holds
   fewer than two jobs. A running job empties the setup stage when its last
-  transmission has loaded, which is w windows before its end for a chain that runs
-  to the end. The job manager keeps up to two jobs per slot, oldest first. It
-  dispatches to empty slots of awake cores first, then to slots that hold one job,
-  and it wakes a sleeping core only when neither kind is found on an awake core,
-  so light traffic still stays on the fewest cores. Completions of a slot come in
-  the order of its dispatches, and the job manager retires the oldest job of the
-  slot when it takes one. Each slot receives a stop for its older job and one for
-  its newer job.
+  transmission has loaded, which is w − m_sc + 1 windows before its end for a chain
+  that runs to the end. The job manager keeps up to two jobs per slot, oldest first.
+  It dispatches to empty slots of awake cores first, then to slots whose one job has
+  ended its window and waits only for its output, then to other slots that can take
+  a job, the lowest slot in each tier. It wakes a sleeping core only when no awake
+  core has a slot of any tier, so light traffic still stays on the fewest cores.
+  Completions of a slot come in the order of its dispatches, whatever their queues,
+  and the job manager retires the oldest job of the slot when it takes one.
+
+  Each slot receives a stop level for its older job and one for its newer job. The
+  job manager forms both in every cycle from its registered list of the slot's jobs
+  and the queues' abort and drop states. Its list and the slot's records shift at the
+  same clock edge, the one at which the older job's completion is taken, so a level
+  never reaches the other job. The job manager checks the job number of every
+  completion against the head of its list.
+
+  The completion buffer limits how many jobs can wait. One queue holds at most 20
+  records, so with every job on one queue only four slots of 16 get a next job, and
+  the others change jobs as before. The turnover runs spread their jobs over four
+  queues.
 
 Profile and permutation copy
   The permutation region of a slot (64 rows) is split into two halves of 32 rows.
@@ -475,9 +499,11 @@ Profile and permutation copy
   carries a limit, and the profile store grants it only for an empty profile or one
   of at most 32 groups, so a larger profile waits until the window stage is empty
   and then takes the whole region. While the window stage holds a job that uses
-  the whole region, the request waits. The head and the permutation are still copied
-  in one grant, so a commit never falls between them. Calls carry the half of
-  their job into the permutation read address.
+  the whole region, the request waits. A request that the store cannot grant is not
+  picked, so it neither holds the arbiter of its profile slot nor counts as a copy in
+  progress, and commits and other copies go ahead of it. The head and the
+  permutation are still copied in one grant, so a commit never falls between them.
+  Calls carry the half of their job into the permutation read address.
 
 Loads
   Blocks of the new job go to the ring entries that the old job no longer reads.
@@ -488,12 +514,18 @@ Loads
   that the output has drained. Transmission n of the new job may load when n <
   t_old + w + 1 − c while the old job's window runs, and the decision store lets a
   transmission with a block load when n < d_old + w + 1 − c while the old job has
-  blocks that are not yet drained. Otherwise the usual rules apply (n < t + w + 1
-  and n < d + w + 1 with the new job's own target and drain count). For the
-  default profile, transmission 0 loads when the old window reaches block L−2 and
-  transmission 1 at block L−1, so the first two columns of the new job are in the
-  stores before the old job ends. Transmission 2 needs the old job's last parity
-  and decision buffers and loads when the old window ends. A new job of another
+  blocks that are not yet drained. A block counts as not yet drained while the old
+  window runs, or once it has been handed to the output unit and not drained, so an
+  old job that stopped limits nothing once its window has ended and its handed
+  blocks are drained. Otherwise the usual rules apply (n < t + w + 1 and n < d + w + 1
+  with the new job's own target and drain count). The limits are registered. They
+  never fall while a job loads, and they read zero in the first cycle of a job,
+  before its own c is in place. For the default profile, transmission 0 loads when
+  the old window reaches block L−2 and transmission 1 at block L−1, so the first two
+  columns of the new job are in the stores before the old job ends. Transmission 2
+  needs the old job's last parity buffer and the decision buffer of block L−1, so it
+  loads once the old window has ended and block L−1 has been drained. With m_sc = 2
+  and w = 3, only transmission 0 loads during the old window. A new job of another
   geometry waits until the old window has ended and its blocks are drained, and
   starts again at ring entry 0.
 
@@ -534,10 +566,16 @@ Reset
 
 With the default profile and the turnover run's memory, the new job's setup and its
 first two transmissions are hidden behind the old job's last windows, and its first
-call follows the old window's end within a few cycles. Its first sweep then waits
-for transmission 2 after four calls (about 220 cycles of the slot), so a change is
-expected to cost the slot about 50 + (560 − 220) ≈ 390 cycles, which is the part of
-the load latency that it really waits on.
+call follows the old window's end within a few cycles. Its first sweep then makes the
+four calls of columns 0 and 1 and waits for transmission 2, which is requested once
+block L−1 has been drained (about 50 + 25 cycles after the old job's last call) and
+takes about 554 cycles to reach the stores. The fifth call of the new job therefore
+comes about 637 cycles after the old job's last call, against 5 × 54 = 270 cycles in
+the steady state, so a change is expected to cost the slot about 370 cycles, against
+about 930 before. This holds for a forward first sweep. With the chosen
+early-termination profile, whose first sweep runs in reverse, the first call already
+needs transmission 2, and a change costs about 580 cycles. With m_sc = 2 and w = 3
+the new job makes two calls before it waits, about 450 cycles.
 
 Power
 -----

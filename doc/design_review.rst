@@ -6,7 +6,8 @@ They worked concrete cases through the plan and reported faults they could show.
 second reading of the plan against the requirements added cases R11 to R16, and R17
 was found in the RTL when the macro models stopped holding their read data. R18 was
 found by a top-level encode test and R19 by a top-level HARQ run. A review of the
-reworked early-termination rule added R20 to R26. Each row gives the failing case,
+reworked early-termination rule added R20 to R26, and a review of the overlapped job
+change added R27 to R36. Each row gives the failing case,
 its severity, the fix now in the design, and the test or run that covers it. A test
 that is not written yet says so.
 
@@ -246,3 +247,110 @@ that is not written yet says so.
      - Documents disagree
      - R8 now describes the profile bits and the chosen profile.
      - None (a document fix)
+   * - R27
+     - With one profile head per slot, a next job's copy replaces the head of the job
+       still running its last windows. A commit that changes the taps, offsets or CRC
+       polynomial of the shared profile slot (but not w, m_sc, T or N) between the
+       two copies makes the old job's last windows run with the new head, and it
+       still completes OK.
+     - Data corruption
+     - The setup stage and the window stage each keep their own head and descriptor
+       fields, and the window stage takes its copy at promotion.
+     - Top-level case ``overlap_copy`` (a commit that changes the permutation, the
+       min-sum offset and scale and the CRC polynomial while the old job runs its
+       last windows; every call of both jobs against the model, and each job matched
+       to the profile it copied) in ``make test TESTS=top``
+   * - R28
+     - The guide did not say where the old job's output and status addresses and
+       write bounds are kept once the next job starts. With one set per slot, the
+       old job's last writes fall outside the registered bounds or into the next
+       job's buffers.
+     - Writes outside a job's buffers, or lost blocks
+     - Bounds are registered per job number at dispatch, each finished block carries
+       its job number and addresses into the output unit, and the window stage keeps
+       the running job's pointers. The guide says so.
+     - Top-level cases ``overlap_copy`` and ``overlap_stops`` (disjoint buffers of both
+       jobs, writes outside them fail the memory model; the first phase of
+       ``overlap_copy`` raises the memory latency to 400 to 800 cycles around the old
+       job's end)
+   * - R29
+     - The stops of a slot's two jobs are addressed by position, and the positions
+       shift when the older job's completion is taken. A stop formed before the take
+       and used after it would reach the other job.
+     - Ordering
+     - None needed in the design as built. Both stops are levels formed in every
+       cycle from the job manager's registered list, and that list and the slot's
+       records shift at the same edge. The job manager checks the job number of
+       every completion against the head of its list (``a_done_job_id``). The guide
+       and the specification state the rule.
+     - Top-level case ``overlap_stops`` (abort of the old job's queue while the next
+       job loads, and of the next job's queue while the old job runs) and
+       ``make test TESTS=ctrl`` (an abort of jobs that wait behind running ones). An
+       abort in exactly the cycle of a completion take is not placed by any test.
+   * - R30
+     - The specification still said that a sleeping core is woken only when no awake
+       core has a free slot, and gave no order among slots that hold one job, no
+       completion order across queues in one slot and no rows for aborts and commits
+       that meet two jobs of one slot.
+     - Documents disagree
+     - The specification gives the three dispatch tiers, the per-slot completion
+       order and three new rows of requests that meet.
+     - Top-level cases ``overlap_copy`` and ``overlap_stops`` (a third job joins a
+       running slot of core 0 and no other core wakes); cover point
+       ``c_core_next_job``
+   * - R31
+     - A job bound to the lowest slot that can take a next job can wait about 3,400
+       cycles behind three windows of the old job while another slot's only job is
+       already retiring.
+     - Throughput and latency
+     - Dispatch prefers a slot whose one job has made its last call over other slots
+       that hold one job. Among running jobs the lowest slot is still chosen, not the
+       one with the fewest windows left.
+     - Assertion ``a_retiring_slot_first`` of the job manager in every ctrl and
+       top-level run. The case with staggered job lengths is not written.
+   * - R32
+     - One queue may hold 20 of the 32 completion-buffer entries, so with every job on
+       one queue only four of 16 slots get a next job.
+     - Throughput
+     - Not changed: the buffer and the caps are part of R13. The guide states the
+       limit, and the turnover runs spread their jobs over four queues.
+     - Not measured. A turnover run with one queue is not written.
+   * - R33
+     - Transmission 2 of the next job waits for the drain of the old job's last block,
+       not only for the end of its window, and the expected cost left the drain out
+       and counted the normal call interval as a loss. With a reverse first sweep
+       nothing of the first load is hidden.
+     - Documents disagree
+     - The guide gives the recounted cost for a forward first sweep, a reverse first
+       sweep and m_sc = 2 with w = 3.
+     - ``make test-turnover`` (the measured steps in the guide). A turnover run with
+       the chosen early-termination profile is not written.
+   * - R34
+     - "Blocks not yet drained" had no meaning for an old job that stopped and will
+       never hand over its last blocks, so the decision-store rule of the next job
+       could wait until the old job left, or for ever.
+     - Hang or delay
+     - A block counts while the old window runs, or once it is handed over and not
+       drained. A stopped job limits nothing once its window has ended and its
+       handed blocks are drained.
+     - Top-level case ``overlap_stops`` (abort of the old job while the next job
+       loads). A core test with an abort and a bus error of the old job in window
+       L−2 is not written.
+   * - R35
+     - The stage text let a short next job whose loads end before the old window ends
+       leave every stage, so a third job could be accepted. It also gave w instead of
+       w − m_sc + 1 windows and said that every copy writes a half.
+     - Ambiguity
+     - A job leaves the setup stage only once it is promoted and its loads have ended.
+       The window count and the memory row are corrected.
+     - Assertion ``a_two_jobs_at_most`` of the slot in every core and top-level run;
+       ``overlap_copy`` runs a next job of one block behind a job of six
+   * - R36
+     - It was not stated whether a copy request that the profile store refuses under
+       its half limit holds the arbiter of its profile slot, which would hold commits
+       and other copies for up to about 3,500 cycles.
+     - Ambiguity
+     - None needed. A request that cannot be granted is not picked, so it is no copy
+       in progress. The guide says so.
+     - ``make test TESTS=ctrl`` (a half copy of a 64-group profile waits while another
+       client copies the same profile and a commit to it ends)

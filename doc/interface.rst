@@ -416,13 +416,27 @@ queue holds fewer than 20 records in the completion buffer (32 entries shared by
 four queues, so that each other queue can always fetch). Dispatch serves the high
 priority class first and goes round robin among the queues inside a class. A queue
 dispatches its own jobs in ring order. A queue whose next job waits for the busy
-encoder does not block the other queues. Decode jobs go to a free job slot of an awake
-core first, the lowest such slot (2c+s) when several are free. A sleeping core is woken
-only when no awake core has a free slot, and then the lowest-numbered sleeping core
-with a free slot, one core at a time. Waking takes 2 cycles, and ``CORE_AWAKE`` shows
-the core from the start of its wake. An awake core goes back to sleep after 16
+encoder does not block the other queues.
+
+A job slot holds up to two decode jobs. It can take a job when it holds none, or when
+it holds one job whose input has been read in full (every transmission of it has
+loaded). Decode jobs go to an awake core, to the first slot found in this order:
+
+1. a slot that holds no job;
+2. a slot whose one job has made its last call and waits only for its output writes;
+3. any other slot that can take a job.
+
+Within each tier the lowest slot (2c+s) is chosen. A sleeping core is woken only when
+no awake core has a slot that can take the job, and then the lowest-numbered sleeping
+core with a free slot, one core at a time. Waking takes 2 cycles, and ``CORE_AWAKE``
+shows the core from the start of its wake. An awake core goes back to sleep after 16
 consecutive cycles in which both of its slots and its decoder are idle and no job is
 dispatched to it.
+
+The jobs of one slot complete in the order they were dispatched to it, whatever their
+queues. A record of one queue can therefore wait for the completion of an older job of
+another queue that shares its slot. ``SLOT_BUSY`` shows a slot as busy while it holds
+a job.
 
 Every job produces exactly one completion record, written in ring order of its queue
 after every write of the job has its response. ``Q_CPL_HEAD`` advances once the record's
@@ -770,6 +784,15 @@ Requests that meet
      - Round robin, starting after the queue served last.
    * - Encode and decode jobs at once
      - Independent. Encode jobs use the encoder, decode jobs the cores.
+   * - Abort of the queue of one of the two jobs that share a slot
+     - Only the job of the aborted queue stops. The other job runs on, and the older
+       of the two still completes first.
+   * - Abort in the cycle in which the completion of a slot's older job is taken
+     - The stop reaches only the jobs of the aborted queue, whichever of them was
+       older before that cycle.
+   * - Commit to a profile slot between the copies of two jobs of one job slot
+     - Each job runs with the profile it copied. The older job keeps the old profile
+       to its end.
    * - Abort or bus error while a window takes its early-termination verdict
      - The verdict completes. When it stops the window, or when it follows the window's
        I_H-th sweep, the target block and its status word are written. The job then
