@@ -513,8 +513,13 @@ package hnl_pkg;
   localparam int NUM_COPY_CLIENTS = NUM_CORES * NUM_SLOTS + 1;
   localparam int COPY_CLIENT_W = 5;
 
+  // With half set, the copy may write only the first half of the permutation region,
+  // so the store grants it only for an empty profile or one of PERM_HALF_ROWS groups or fewer
+  localparam int PERM_HALF_ROWS = PERM_ROWS / 2;
+
   typedef struct packed {
     logic [PROFILE_IDX_W-1:0] profile;
+    logic half;
   } hnl_copy_req_t;
 
   typedef struct packed {

@@ -118,12 +118,14 @@ module hnl_scpcc_top
 
   // Dispatch and completion
   logic            [CORE_SLOTS-1:0] slot_free;
+  logic            [CORE_SLOTS-1:0] slot_retiring;
   logic            [CORE_SLOTS-1:0] dispatch_valid;
   hnl_job_t                         dispatch_job;
   logic            [CORE_SLOTS-1:0] done_valid;
   hnl_job_result_t [CORE_SLOTS-1:0] done_result;
   logic            [CORE_SLOTS-1:0] done_ready;
   hnl_stop_e       [CORE_SLOTS-1:0] slot_stop;
+  hnl_stop_e       [CORE_SLOTS-1:0] slot_stop_next;
   logic                             enc_free;
   logic                             enc_dispatch_valid;
   logic                             enc_done_valid;
@@ -276,12 +278,14 @@ module hnl_scpcc_top
       .o_bounds_wr_buf     (bounds_wr_buf),
       .o_bounds_wr         (bounds_wr),
       .i_slot_free         (slot_free),
+      .i_slot_retiring     (slot_retiring),
       .o_dispatch_valid    (dispatch_valid),
       .o_dispatch_job      (dispatch_job),
       .i_done_valid        (done_valid),
       .i_done_result       (done_result),
       .o_done_ready        (done_ready),
       .o_slot_stop         (slot_stop),
+      .o_slot_stop_next    (slot_stop_next),
       .i_enc_free          (enc_free),
       .o_enc_dispatch_valid(enc_dispatch_valid),
       .i_enc_done_valid    (enc_done_valid),
@@ -468,7 +472,9 @@ module hnl_scpcc_top
         .i_dispatch_valid (dispatch_valid[FIRST+:NUM_SLOTS]),
         .i_dispatch_job   (dispatch_job),
         .o_slot_free      (slot_free[FIRST+:NUM_SLOTS]),
+        .o_slot_retiring  (slot_retiring[FIRST+:NUM_SLOTS]),
         .i_slot_stop      (slot_stop[FIRST+:NUM_SLOTS]),
+        .i_slot_stop_next (slot_stop_next[FIRST+:NUM_SLOTS]),
         .o_done_valid     (done_valid[FIRST+:NUM_SLOTS]),
         .o_done           (done_result[FIRST+:NUM_SLOTS]),
         .i_done_ready     (done_ready[FIRST+:NUM_SLOTS]),

@@ -18,7 +18,9 @@ module hnl_core
     input  logic            [NUM_SLOTS-1:0] i_dispatch_valid,
     input  hnl_job_t                        i_dispatch_job,
     output logic            [NUM_SLOTS-1:0] o_slot_free,
+    output logic            [NUM_SLOTS-1:0] o_slot_retiring,
     input  hnl_stop_e       [NUM_SLOTS-1:0] i_slot_stop,
+    input  hnl_stop_e       [NUM_SLOTS-1:0] i_slot_stop_next,
     output logic            [NUM_SLOTS-1:0] o_done_valid,
     output hnl_job_result_t [NUM_SLOTS-1:0] o_done,
     input  logic            [NUM_SLOTS-1:0] i_done_ready,
@@ -165,10 +167,15 @@ module hnl_core
   // Access counts
   logic e1_wr_slot;
   logic e2_wr_slot;
+  logic e1_wr_clear;
+  logic e2_wr_clear;
   logic par_ram_en;
   logic [PAR_ADDR_W-1:0] par_ram_addr;
+  logic par_slot;
   logic read_slot_r;
-  logic [NUM_SLOTS-1:0][COUNT_W-1:0] mem_accesses;
+  logic [NUM_SLOTS-1:0] promote;
+  logic [NUM_SLOTS-1:0][COUNT_W-1:0] load_accesses;
+  logic [NUM_SLOTS-1:0][COUNT_W-1:0] call_accesses;
 
   // Gate the core clock while the core sleeps
   hnl_clock_gate u_clock_gate (
@@ -189,12 +196,16 @@ module hnl_core
         .i_dispatch_valid(i_dispatch_valid[slot]),
         .i_dispatch_job(i_dispatch_job),
         .o_free(o_slot_free[slot]),
+        .o_free_retiring(o_slot_retiring[slot]),
         .i_stop(i_slot_stop[slot]),
+        .i_stop_next(i_slot_stop_next[slot]),
         .o_done_valid(o_done_valid[slot]),
         .o_done(o_done[slot]),
         .i_done_ready(i_done_ready[slot]),
-        .i_mem_accesses(mem_accesses[slot]),
         .o_busy(slot_busy[slot]),
+        .i_load_accesses(load_accesses[slot]),
+        .i_call_accesses(call_accesses[slot]),
+        .o_promote(promote[slot]),
         .o_copy_req_valid(o_copy_req_valid[slot]),
         .o_copy_req(o_copy_req[slot]),
         .i_copy_req_ready(i_copy_req_ready[slot]),
@@ -462,6 +473,8 @@ module hnl_core
       .o_e2_wr_mask(e2_wr_mask),
       .o_e1_wr_slot(e1_wr_slot),
       .o_e2_wr_slot(e2_wr_slot),
+      .o_e1_wr_clear(e1_wr_clear),
+      .o_e2_wr_clear(e2_wr_clear),
       .o_xhat_wr_en(xhat_wr_en),
       .o_xhat_wr_row(xhat_wr_row),
       .o_xhat_wr_bit(xhat_wr_bit),
@@ -530,26 +543,51 @@ module hnl_core
     end
   end
 
-  // Count the accesses of each slot's job; parity regions of slot 1 follow those of slot 0
-  hnl_core_count u_count (
+  // Count the accesses of each slot's jobs in two parts, because a slot's next job loads
+  // while its last job still calls. The load side restarts at dispatch and the call side
+  // at promotion. Parity regions of slot 1 follow those of slot 0.
+  assign par_slot = par_ram_addr >= PAR_ADDR_W'(2 * PAR_REGION_WORDS);
+
+  hnl_core_count u_count_load (
       .i_clk(core_clk),
       .i_rst_n(i_rst_n),
       .i_mem_en(i_mem_en),
       .i_start(i_dispatch_valid),
+      .i_sys_rd(1'b0),
+      .i_e1_rd(1'b0),
+      .i_e2_rd(1'b0),
+      .i_rd_slot(1'b0),
+      .i_sys_wr(i_sys_wr_valid),
+      .i_sys_wr_slot(i_sys_wr.slot),
+      .i_e1_wr((e1_wr_en != '0) && e1_wr_clear),
+      .i_e1_wr_slot(e1_wr_slot),
+      .i_e2_wr((e2_wr_en != '0) && e2_wr_clear),
+      .i_e2_wr_slot(e2_wr_slot),
+      .i_par(par_write_stored),
+      .i_par_slot(par_slot),
+      .i_perm(perm_wr_valid),
+      .o_accesses(load_accesses)
+  );
+
+  hnl_core_count u_count_call (
+      .i_clk(core_clk),
+      .i_rst_n(i_rst_n),
+      .i_mem_en(i_mem_en),
+      .i_start(promote),
       .i_sys_rd(sys_rd_en != '0),
       .i_e1_rd(e1_rd_en != '0),
       .i_e2_rd(e2_rd_en != '0),
       .i_rd_slot(read_slot_r),
-      .i_sys_wr(i_sys_wr_valid),
-      .i_sys_wr_slot(i_sys_wr.slot),
-      .i_e1_wr(e1_wr_en != '0),
+      .i_sys_wr(1'b0),
+      .i_sys_wr_slot(1'b0),
+      .i_e1_wr((e1_wr_en != '0) && !e1_wr_clear),
       .i_e1_wr_slot(e1_wr_slot),
-      .i_e2_wr(e2_wr_en != '0),
+      .i_e2_wr((e2_wr_en != '0) && !e2_wr_clear),
       .i_e2_wr_slot(e2_wr_slot),
-      .i_par(par_ram_en),
-      .i_par_slot(par_ram_addr >= PAR_ADDR_W'(2 * PAR_REGION_WORDS)),
-      .i_perm(perm_wr_valid | perm_rd_valid),
-      .o_accesses(mem_accesses)
+      .i_par(par_ram_en && !par_write_stored),
+      .i_par_slot(par_slot),
+      .i_perm(perm_rd_valid),
+      .o_accesses(call_accesses)
   );
 
   assign o_busy = (slot_busy != '0) || !engine_idle;

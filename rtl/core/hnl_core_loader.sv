@@ -15,11 +15,24 @@ module hnl_core_loader
     input  hnl_profile_full_t                i_profile,
     input  logic              [ CHAIN_W-1:0] i_chain_len,
     input  logic                             i_stop,
-    input  logic              [ CHAIN_W-1:0] i_target,
-    input  logic              [COLUMN_W-1:0] i_drained,
     output logic              [COLUMN_W-1:0] o_loaded,
     output logic                             o_outstanding,
     output logic                             o_error,
+
+    // Ring entries left by the slot's older job
+    input  logic                 i_continue,
+    input  logic                 i_ring_free,
+    output logic                 o_origin_valid,
+    output logic [BUF_IDX_W-1:0] o_origin_sys,
+    output logic [BUF_IDX_W-1:0] o_origin_ring,
+
+    // Window and output progress that free ring entries
+    input logic                i_target_valid,
+    input logic                i_target_older,
+    input logic [ CHAIN_W-1:0] i_target,
+    input logic                i_drained_older,
+    input logic                i_drained_own,
+    input logic [COLUMN_W-1:0] i_drained,
 
     // Buffer clear
     output logic       o_clear_valid,
@@ -36,8 +49,9 @@ module hnl_core_loader
     input logic i_load_error
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     L_IDLE,
+    L_WAIT,
     L_NEXT,
     L_CLEAR,
     L_REQUEST
@@ -49,6 +63,14 @@ module hnl_core_loader
   logic [COLUMN_W-1:0] loaded_r;
   logic [BUF_IDX_W-1:0] sys_idx_r;
   logic [BUF_IDX_W-1:0] ring_idx_r;
+  logic [COLUMN_W-1:0] carry_r;
+  logic origin_valid_r;
+  logic [BUF_IDX_W-1:0] origin_sys_r;
+  logic [BUF_IDX_W-1:0] origin_ring_r;
+  logic [COLUMN_W-1:0] sys_limit_r;
+  logic [COLUMN_W-1:0] xhat_limit_r;
+  logic [COLUMN_W-1:0] sys_limit_nxt;
+  logic [COLUMN_W-1:0] xhat_limit_nxt;
 
   logic [WIN_W-1:0] w;
   logic [MSC_W-1:0] msc;
@@ -56,9 +78,9 @@ module hnl_core_loader
   logic [BUF_IDX_W-1:0] ring;
   logic [BUF_WORDS_W-1:0] buf_words;
   logic [COLUMN_W-1:0] transmissions;
+  logic [COLUMN_W:0] sys_reach;
+  logic [COLUMN_W:0] xhat_reach;
   logic has_block;
-  logic sys_free;
-  logic xhat_free;
   logic free;
   logic [WORD_ADDR_W-1:0] word_base;
 
@@ -69,11 +91,57 @@ module hnl_core_loader
   assign buf_words = BUF_WORDS_W'(i_profile.derived.buf_rows >> $clog2(BUF_ROW_ALIGN));
   assign transmissions = COLUMN_W'(i_chain_len) + COLUMN_W'(msc);
 
+  // Count transmissions the window and the decision store leave room for. While the
+  // older job holds entries, its progress counts past the transmissions it loaded.
+  always_comb begin
+    sys_reach = (COLUMN_W + 1)'(w) + (COLUMN_W + 1)'(1);
+    if (i_target_valid) begin
+      sys_reach = sys_reach + (COLUMN_W + 1)'(i_target);
+    end
+    xhat_reach = (COLUMN_W + 1)'(w) + (COLUMN_W + 1)'(1);
+    if (i_drained_older || i_drained_own) begin
+      xhat_reach = xhat_reach + (COLUMN_W + 1)'(i_drained);
+    end
+  end
+
+  // Register the limits, which only rise while a job loads. They hold at zero until the
+  // job's carry is in place, because the limits of the cycle that starts a job are still
+  // reckoned from the carry of the job before. When the job's own window leaves the slot
+  // early the reckoning falls back to a target of 0, but none of its entries are read
+  // any more, so the limit is kept.
+  always_comb begin
+    sys_limit_nxt = COLUMN_W'(sys_reach);
+    if (i_target_valid && i_target_older) begin
+      sys_limit_nxt = (sys_reach > (COLUMN_W + 1)'(carry_r)) ?
+          COLUMN_W'(sys_reach - (COLUMN_W + 1)'(carry_r)) : '0;
+    end
+    xhat_limit_nxt = COLUMN_W'(xhat_reach);
+    if (i_drained_older) begin
+      xhat_limit_nxt = (xhat_reach > (COLUMN_W + 1)'(carry_r)) ?
+          COLUMN_W'(xhat_reach - (COLUMN_W + 1)'(carry_r)) : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sys_limit_r  <= '0;
+      xhat_limit_r <= '0;
+    end else if ((state_r == L_IDLE) || (state_r == L_WAIT)) begin
+      sys_limit_r  <= '0;
+      xhat_limit_r <= '0;
+    end else begin
+      if (sys_limit_nxt > sys_limit_r) begin
+        sys_limit_r <= sys_limit_nxt;
+      end
+      if (xhat_limit_nxt > xhat_limit_r) begin
+        xhat_limit_r <= xhat_limit_nxt;
+      end
+    end
+  end
+
   // Buffers free for the next transmission
   assign has_block = next_r < COLUMN_W'(i_chain_len);
-  assign sys_free = next_r <= COLUMN_W'(i_target) + COLUMN_W'(w);
-  assign xhat_free = !has_block || (next_r < i_drained + COLUMN_W'(w) + COLUMN_W'(1));
-  assign free = sys_free && xhat_free;
+  assign free = (next_r < sys_limit_r) && (!has_block || (next_r < xhat_limit_r));
   assign word_base = WORD_ADDR_W'(SLOT * SLOT_WORDS) + WORD_ADDR_W'(sys_idx_r * buf_words);
 
   // Step through the transmissions
@@ -84,18 +152,45 @@ module hnl_core_loader
       loaded_r <= '0;
       sys_idx_r <= '0;
       ring_idx_r <= '0;
+      carry_r <= '0;
+      origin_valid_r <= 1'b0;
+      origin_sys_r <= '0;
+      origin_ring_r <= '0;
     end else begin
       if (i_load_done) begin
         loaded_r <= loaded_r + 1'b1;
       end
       case (state_r)
         L_IDLE: begin
+          // Go on from the older job's ring entries when the geometry allows it
           if (i_start) begin
-            state_r <= L_NEXT;
+            state_r <= i_continue ? L_NEXT : L_WAIT;
             next_r <= '0;
             loaded_r <= '0;
+            carry_r <= next_r;
+            origin_valid_r <= i_continue;
+            origin_sys_r <= sys_idx_r;
+            origin_ring_r <= ring_idx_r;
+          end
+        end
+        L_WAIT: begin
+          // A job stopped here loads nothing, so its window reads no entry
+          if (i_stop) begin
+            state_r <= L_IDLE;
             sys_idx_r <= '0;
             ring_idx_r <= '0;
+            carry_r <= '0;
+            origin_valid_r <= 1'b1;
+            origin_sys_r <= '0;
+            origin_ring_r <= '0;
+          end else if (i_ring_free) begin
+            state_r <= L_NEXT;
+            sys_idx_r <= '0;
+            ring_idx_r <= '0;
+            carry_r <= '0;
+            origin_valid_r <= 1'b1;
+            origin_sys_r <= '0;
+            origin_ring_r <= '0;
           end
         end
         L_NEXT: begin
@@ -146,6 +241,9 @@ module hnl_core_loader
   assign o_loaded = loaded_r;
   assign o_outstanding = (state_r != L_IDLE) || (loaded_r != next_r);
   assign o_error = i_load_done && i_load_error;
+  assign o_origin_valid = origin_valid_r;
+  assign o_origin_sys = origin_sys_r;
+  assign o_origin_ring = origin_ring_r;
 
   // Assertions
   a_load_held :
@@ -168,7 +266,21 @@ module hnl_core_loader
 
   a_recycled_buffer_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_clear_valid || o_load_valid) |-> next_r <= COLUMN_W'(i_target) + COLUMN_W'(w))
-  else $error("%m: transmission %0d loaded into a buffer the window still holds", next_r);
+      (o_clear_valid || o_load_valid) |-> next_r < sys_limit_r)
+  else $error("%m: transmission %0d loaded into a buffer a window still holds", next_r);
+
+  a_decisions_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_clear_valid || o_load_valid) && has_block |-> next_r < xhat_limit_r)
+  else $error("%m: transmission %0d loaded over decisions not yet drained", next_r);
+
+  a_start_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_outstanding)
+  else $error("%m: next job started while loads are outstanding");
+
+  a_origin_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == L_NEXT) |-> (origin_sys_r < sys_ring) && (origin_ring_r < ring))
+  else $error("%m: ring origin %0d past the ring of the job", origin_sys_r);
 
 endmodule

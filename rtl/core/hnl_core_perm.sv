@@ -79,9 +79,10 @@ module hnl_core_perm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_rd_valid))
   else $error("%m: permutation rows of two slots read at once");
 
-  a_copy_only_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr_valid & i_rd_valid) == '0)
-  else $error("%m: permutation written while a lower call of its slot reads it");
+  a_copy_other_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_wr_valid & i_rd_valid) != '0 |-> i_wr_row[wr_slot][PERM_ROW_W-1] != i_rd_row[PERM_ROW_W-1])
+  else $error("%m: permutation half written while a lower call of its slot reads it");
 
   a_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -52,6 +52,7 @@ package hnl_core_pkg;
     logic [MSC_MAX:0][XHAT_ROW_W-1:0] xhat_base;
     logic [MSC_MAX:0] xhat_enable;
     logic [MSC_MAX:0] target;  // watched by the no-change rule
+    logic perm_half;
   } hnl_read_call_t;
 
   // Parity fetch of one call

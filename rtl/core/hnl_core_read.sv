@@ -146,7 +146,7 @@ module hnl_core_read
     o_perm_rd_valid = '0;
     o_perm_rd_valid[call_r.slot] = issue && perm_needed;
   end
-  assign o_perm_rd_row = group_r;
+  assign o_perm_rd_row = group_r | (GROUP_W'(call_r.perm_half) << $clog2(PERM_HALF_ROWS));
 
   // Register the group for the permutation stage
   always_ff @(posedge i_clk) begin

@@ -10,16 +10,22 @@ module hnl_core_slot
     input logic i_clk,
     input logic i_rst_n,
 
-    // Dispatch, stop and completion
-    input  logic                          i_dispatch_valid,
-    input  hnl_job_t                      i_dispatch_job,
-    output logic                          o_free,
-    input  hnl_stop_e                     i_stop,
-    output logic                          o_done_valid,
-    output hnl_job_result_t               o_done,
-    input  logic                          i_done_ready,
-    input  logic            [COUNT_W-1:0] i_mem_accesses,
-    output logic                          o_busy,
+    // Dispatch, stops of the older and the newer job, and completion
+    input  logic            i_dispatch_valid,
+    input  hnl_job_t        i_dispatch_job,
+    output logic            o_free,
+    output logic            o_free_retiring,
+    input  hnl_stop_e       i_stop,
+    input  hnl_stop_e       i_stop_next,
+    output logic            o_done_valid,
+    output hnl_job_result_t o_done,
+    input  logic            i_done_ready,
+    output logic            o_busy,
+
+    // Access counters of the load and call sides
+    input  logic [COUNT_W-1:0] i_load_accesses,
+    input  logic [COUNT_W-1:0] i_call_accesses,
+    output logic               o_promote,
 
     // Profile copy
     output logic           o_copy_req_valid,
@@ -73,6 +79,7 @@ module hnl_core_slot
     input  logic           i_output_idle
 );
 
+  // Setup stage: copy, length check, context and loads of the newest job
   typedef enum logic [3:0] {
     S_IDLE,
     S_COPY_REQUEST,
@@ -82,19 +89,59 @@ module hnl_core_slot
     S_CHECK,
     S_DECIDE,
     S_CONTEXT,
-    S_RUN,
-    S_DRAIN,
-    S_DONE
-  } hnl_slot_state_e;
+    S_LOAD,
+    S_HOLD
+  } hnl_setup_state_e;
 
-  hnl_slot_state_e state_r;
+  // Window stage: the job whose calls run
+  typedef enum logic [1:0] {
+    V_EMPTY,
+    V_START,
+    V_RUN,
+    V_END
+  } hnl_window_stage_e;
 
-  // Job and profile copies
-  hnl_job_t job_r;
-  hnl_profile_full_t profile_r;
-  hnl_job_status_e status_r;
-  hnl_stop_e stop_seen_r;
-  logic error_r;
+  // Retire stage: the oldest job, waiting for its output
+  typedef enum logic [1:0] {
+    R_EMPTY,
+    R_WAIT,
+    R_DONE
+  } hnl_retire_stage_e;
+
+  localparam int RECORDS = 2;
+
+  hnl_setup_state_e state_r;
+  hnl_window_stage_e win_state_r;
+  hnl_retire_stage_e ret_state_r;
+
+  // Job records, oldest at the head
+  logic head_r;
+  logic [1:0] count_r;
+  logic [RECORDS-1:0][JOB_ID_W-1:0] rec_job_id_r;
+  hnl_job_status_e [RECORDS-1:0] rec_status_r;
+  hnl_stop_e [RECORDS-1:0] rec_stop_r;
+  logic [RECORDS-1:0] rec_error_r;
+  logic [RECORDS-1:0][COUNT_W-1:0] rec_calls_r;
+  logic [RECORDS-1:0][COUNT_W-1:0] rec_load_acc_r;
+  logic [RECORDS-1:0] rec_load_kept_r;
+  logic [RECORDS-1:0][COUNT_W-1:0] rec_call_acc_r;
+  logic [RECORDS-1:0] rec_call_kept_r;
+
+  // Setup stage
+  logic ld_rec_r;
+  hnl_job_t ld_job_r;
+  hnl_profile_full_t ld_profile_r;
+  logic ld_half_r;
+  logic ld_window_r;
+  logic ld_promoted_r;
+  logic ld_same_ring_r;
+
+  // Geometry of the entries that the loader's ring indices point into
+  logic [WIN_W-1:0] ring_w_r;
+  logic [MSC_W-1:0] ring_msc_r;
+  logic [GROUP_W:0] ring_buf_rows_r;
+  logic [GROUP_W-1:0] ring_groups_r;
+  logic [5:0] ring_par_words_r;
 
   // Length check
   logic [32:0] input_bytes_r;
@@ -112,55 +159,144 @@ module hnl_core_slot
   logic [MULTIPLY_BITS-1:0] coded_bits_r;
   logic [STEP_W:0] kept_sum_r;
   logic [$clog2(MULTIPLY_BITS)-1:0] multiply_step_r;
+  logic [T_W-4:0] check_payload_bytes;
 
-  // Job counters
-  logic [COUNT_W-1:0] calls_r;
-  logic [COUNT_W-1:0] blocks_r;
-  logic [COUNT_W-1:0] passes_r;
-  logic [COLUMN_W-1:0] drained_r;
+  // Window stage
+  logic win_rec_r;
+  logic win_ran_r;
+  hnl_profile_full_t profile_r;
+  logic [CHAIN_W-1:0] chain_len_r;
+  logic flag_et_r;
+  logic [JOB_ID_W-1:0] win_job_id_r;
+  logic win_half_r;
+  logic win_full_r;
+  logic [BUF_IDX_W-1:0] origin_sys_r;
+  logic [BUF_IDX_W-1:0] origin_ring_r;
   logic [AXI_ADDR_W-1:0] out_ptr_r;
   logic [AXI_ADDR_W-1:0] status_ptr_r;
   logic [T_W-4:0] payload_bytes;
 
+  // Retire stage and the oldest job's output
+  logic ret_rec_r;
+  hnl_job_status_e done_status_r;
+  logic [COUNT_W-1:0] done_accesses_r;
+  logic [COUNT_W-1:0] blocks_r;
+  logic [COUNT_W-1:0] passes_r;
+  logic [COLUMN_W-1:0] drained_r;
+  logic [COLUMN_W-1:0] handed_r;
+
+  // Stage moves
+  logic new_rec;
+  logic dispatch;
+  logic promote_ready;
+  logic promote;
+  logic retire;
+  logic retire_done;
+  logic pop;
+  logic perm_in_use;
+  logic load_start;
+  logic ret_loading;
+  logic [RECORDS-1:0] stop_request;
+  hnl_stop_e [RECORDS-1:0] stop_in;
+  logic [RECORDS-1:0] rec_valid;
+  logic older_present;
+  logic older_in_window;
+  logic older_ended;
+  logic older_undrained;
+  logic handoff;
+  logic [COUNT_W:0] access_sum;
+  logic [COUNT_W-1:0] load_part;
+  logic [COUNT_W-1:0] call_part;
+
   // Window, loader and check wiring
-  logic start;
-  logic release_window;
-  logic stop_request;
+  logic window_start;
+  logic window_release;
   logic window_finished;
   logic window_stopped;
   logic window_busy;
   logic [CHAIN_W-1:0] target;
   logic [COLUMN_W-1:0] loaded;
+  logic [COLUMN_W-1:0] window_loaded;
   logic loads_outstanding;
   logic load_error;
+  logic origin_valid;
+  logic [BUF_IDX_W-1:0] origin_sys;
+  logic [BUF_IDX_W-1:0] origin_ring;
   logic check_start;
   logic [XHAT_ROW_W-1:0] check_base;
   logic check_done;
   logic check_pass;
   logic block_valid;
+  logic block_ready;
   hnl_out_block_t block;
 
+  assign check_payload_bytes = ld_profile_r.derived.payload_bits[T_W-1:3];
   assign payload_bytes = profile_r.derived.payload_bits[T_W-1:3];
-  assign stop_request = (stop_seen_r != STOP_NONE) || error_r;
-  assign start = (state_r == S_CONTEXT) && i_ctx_ready;
-  assign release_window = (state_r == S_DONE) && i_done_ready;
+
+  // Records held, and the stop each one receives
+  assign rec_valid[0] = (count_r == 2'd2) || ((count_r == 2'd1) && !head_r);
+  assign rec_valid[1] = (count_r == 2'd2) || ((count_r == 2'd1) && head_r);
+  always_comb begin
+    for (int r = 0; r < RECORDS; r++) begin
+      stop_in[r] = (1'(r) == head_r) ? i_stop : i_stop_next;
+      stop_request[r] = (rec_stop_r[r] != STOP_NONE) || rec_error_r[r];
+    end
+  end
 
   // Compare every buffer with what the job needs
-  assign lengths_ok = ({1'b0, job_r.in_len} >= input_bytes_r)
-      && ({1'b0, job_r.out_len} >= output_bytes_r)
-      && ({1'b0, job_r.status_len} >= status_bytes_r)
-      && (!(job_r.flag_harq_combine || job_r.flag_harq_store)
-          || ({1'b0, job_r.harq_len} >= harq_bytes_r));
+  assign lengths_ok = ({1'b0, ld_job_r.in_len} >= input_bytes_r)
+      && ({1'b0, ld_job_r.out_len} >= output_bytes_r)
+      && ({1'b0, ld_job_r.status_len} >= status_bytes_r)
+      && (!(ld_job_r.flag_harq_combine || ld_job_r.flag_harq_store)
+          || ({1'b0, ld_job_r.harq_len} >= harq_bytes_r));
 
-  // Run the job
+  // The older job, seen from the setup stage while the slot holds two jobs
+  assign older_present = (count_r == 2'd2) && (ld_rec_r != head_r);
+  assign older_in_window = older_present && (win_state_r != V_EMPTY) && (win_rec_r == head_r);
+  assign older_ended = (ret_state_r != R_EMPTY) || (win_state_r == V_END);
+  assign older_undrained = older_present && !(older_ended && (drained_r == handed_r));
+
+  // Stage moves
+  assign new_rec = head_r ^ (count_r != 2'd0);
+  assign dispatch = i_dispatch_valid && o_free;
+  assign load_start = (state_r == S_CONTEXT) && i_ctx_ready;
+  assign promote_ready = ((state_r == S_LOAD) && origin_valid) || (state_r == S_HOLD);
+  assign promote = promote_ready && !ld_promoted_r && (win_state_r == V_EMPTY);
+  assign retire = (win_state_r == V_END) && (ret_state_r == R_EMPTY);
+  assign ret_loading = (state_r != S_IDLE) && (ld_rec_r == ret_rec_r);
+  assign retire_done = (ret_state_r == R_WAIT) && i_output_idle && !ret_loading;
+  assign pop = (ret_state_r == R_DONE) && i_done_ready;
+  assign perm_in_use = (win_state_r == V_START) || (win_state_r == V_RUN);
+  assign window_start = (win_state_r == V_START);
+  assign window_release = retire;
+
+  // A later job's first block waits until the retire stage is empty, so that the
+  // output unit's reports belong to the oldest job
+  assign o_block_valid = block_valid && (ret_state_r == R_EMPTY);
+  assign block_ready = i_block_ready && (ret_state_r == R_EMPTY);
+  assign handoff = block_valid && block_ready;
+
+  // Add the load and call parts of the retiring job's accesses
+  assign load_part = rec_load_kept_r[ret_rec_r] ? rec_load_acc_r[ret_rec_r] : i_load_accesses;
+  assign call_part = rec_call_kept_r[ret_rec_r] ? rec_call_acc_r[ret_rec_r] : i_call_accesses;
+  assign access_sum = {1'b0, load_part} + {1'b0, call_part};
+
+  // Setup stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= S_IDLE;
-      job_r <= '0;
-      profile_r <= '0;
-      status_r <= JOB_OK;
-      stop_seen_r <= STOP_NONE;
-      error_r <= 1'b0;
+      ld_rec_r <= 1'b0;
+      ld_job_r <= '0;
+      ld_profile_r <= '0;
+      ld_half_r <= 1'b0;
+      ld_window_r <= 1'b0;
+      ld_promoted_r <= 1'b0;
+      ld_same_ring_r <= 1'b0;
+      ring_w_r <= '0;
+      ring_msc_r <= '0;
+      ring_buf_rows_r <= '0;
+      ring_groups_r <= '0;
+      ring_par_words_r <= '0;
       input_bytes_r <= '0;
       output_bytes_r <= '0;
       status_bytes_r <= '0;
@@ -172,80 +308,42 @@ module hnl_core_slot
       coded_bits_r <= '0;
       kept_sum_r <= '0;
       multiply_step_r <= '0;
-      calls_r <= '0;
-      blocks_r <= '0;
-      passes_r <= '0;
-      drained_r <= '0;
-      out_ptr_r <= '0;
-      status_ptr_r <= '0;
     end else begin
-      // Remember stops and write errors until the job completes
-      if ((state_r != S_IDLE) && (state_r != S_DONE)) begin
-        if ((i_stop != STOP_NONE) && (stop_seen_r == STOP_NONE)) begin
-          stop_seen_r <= i_stop;
-        end
-        if (i_write_error || load_error) begin
-          error_r <= 1'b1;
-        end
-      end
-
-      // Count calls and written blocks
-      if (i_call_grant) begin
-        calls_r <= calls_r + 1'b1;
-      end
-      if (i_written) begin
-        blocks_r <= blocks_r + 1'b1;
-        if (i_written_pass) begin
-          passes_r <= passes_r + 1'b1;
-        end
-      end
-      if (i_drained) begin
-        drained_r <= drained_r + 1'b1;
-      end
-      if (block_valid && i_block_ready) begin
-        out_ptr_r <= out_ptr_r + AXI_ADDR_W'(payload_bytes);
-        status_ptr_r <= status_ptr_r + AXI_ADDR_W'(4);
+      if (promote) begin
+        ld_promoted_r <= 1'b1;
       end
 
       case (state_r)
         S_IDLE: begin
-          if (i_dispatch_valid) begin
+          if (dispatch) begin
             state_r <= S_COPY_REQUEST;
-            job_r <= i_dispatch_job;
-            status_r <= JOB_OK;
-            stop_seen_r <= STOP_NONE;
-            error_r <= 1'b0;
-            calls_r <= '0;
-            blocks_r <= '0;
-            passes_r <= '0;
-            drained_r <= '0;
-            out_ptr_r <= i_dispatch_job.out_addr;
-            status_ptr_r <= i_dispatch_job.status_addr;
+            ld_rec_r <= new_rec;
+            ld_job_r <= i_dispatch_job;
+            ld_window_r <= 1'b0;
+            ld_promoted_r <= 1'b0;
           end
         end
         S_COPY_REQUEST: begin
-          if (i_copy_req_ready) begin
-            state_r <= S_COPY_HEAD;
+          // Copy beside a running window into the half that it does not read
+          if (o_copy_req_valid && i_copy_req_ready) begin
+            state_r   <= S_COPY_HEAD;
+            ld_half_r <= perm_in_use && !win_half_r;
           end
         end
         S_COPY_HEAD: begin
           if (i_copy_head_valid) begin
-            profile_r <= i_copy_head.profile;
-            if (i_copy_head.empty) begin
-              status_r <= JOB_PROFILE_EMPTY;
-              state_r  <= S_DONE;
-            end else begin
-              state_r <= S_COPY_PERM;
-            end
+            ld_profile_r <= i_copy_head.profile;
+            state_r <= i_copy_head.empty ? S_HOLD : S_COPY_PERM;
           end
         end
         S_COPY_PERM: begin
           if (i_copy_perm_valid && i_copy_perm.last) begin
             state_r <= S_MULTIPLY;
-            chain_bits_r <= MULTIPLY_BITS'(job_r.chain_len);
-            coded_bits_r <= MULTIPLY_BITS'(job_r.chain_len) + MULTIPLY_BITS'(profile_r.fields.msc);
-            kept_sum_r <= (STEP_W + 1)'(profile_r.derived.kept[0])
-                + (STEP_W + 1)'(profile_r.derived.kept[1]);
+            chain_bits_r <= MULTIPLY_BITS'(ld_job_r.chain_len);
+            coded_bits_r <= MULTIPLY_BITS'(ld_job_r.chain_len)
+                + MULTIPLY_BITS'(ld_profile_r.fields.msc);
+            kept_sum_r <= (STEP_W + 1)'(ld_profile_r.derived.kept[0])
+                + (STEP_W + 1)'(ld_profile_r.derived.kept[1]);
             multiply_step_r <= '0;
             systematic_bytes_r <= '0;
             parity_bytes_r <= '0;
@@ -256,17 +354,17 @@ module hnl_core_slot
         S_MULTIPLY: begin
           // Take the multiplier bits from the top, doubling the sums each cycle
           systematic_bytes_r <= (systematic_bytes_r << 1)
-              + (chain_bits_r[MULTIPLY_BITS-1] ? 33'(profile_r.fields.t_len) : 33'(0));
+              + (chain_bits_r[MULTIPLY_BITS-1] ? 33'(ld_profile_r.fields.t_len) : 33'(0));
           output_bytes_r <= (output_bytes_r << 1)
-              + (chain_bits_r[MULTIPLY_BITS-1] ? 33'(payload_bytes) : 33'(0));
+              + (chain_bits_r[MULTIPLY_BITS-1] ? 33'(check_payload_bytes) : 33'(0));
           parity_bytes_r <= (parity_bytes_r << 1)
               + (coded_bits_r[MULTIPLY_BITS-1] ? 33'(kept_sum_r) : 33'(0));
           harq_parity_r <= (harq_parity_r << 1)
-              + (coded_bits_r[MULTIPLY_BITS-1] ? 33'(profile_r.derived.n_par) << 1 : 33'(0));
+              + (coded_bits_r[MULTIPLY_BITS-1] ? 33'(ld_profile_r.derived.n_par) << 1 : 33'(0));
           chain_bits_r <= chain_bits_r << 1;
           coded_bits_r <= coded_bits_r << 1;
           multiply_step_r <= multiply_step_r + 1'b1;
-          status_bytes_r <= 33'(job_r.chain_len) << 2;
+          status_bytes_r <= 33'(ld_job_r.chain_len) << 2;
           if (multiply_step_r == ($clog2(MULTIPLY_BITS))'(MULTIPLY_BITS - 1)) begin
             state_r <= S_CHECK;
           end
@@ -274,40 +372,38 @@ module hnl_core_slot
         S_CHECK: begin
           input_bytes_r <= systematic_bytes_r + parity_bytes_r;
           harq_bytes_r <= systematic_bytes_r + harq_parity_r;
+          ld_same_ring_r <= (ld_profile_r.fields.w == ring_w_r)
+              && (ld_profile_r.fields.msc == ring_msc_r)
+              && (ld_profile_r.derived.buf_rows == ring_buf_rows_r)
+              && (ld_profile_r.derived.groups == ring_groups_r)
+              && (ld_profile_r.derived.par_words == ring_par_words_r);
           state_r <= S_DECIDE;
         end
         S_DECIDE: begin
-          if (!lengths_ok) begin
-            status_r <= JOB_LENGTH_ERROR;
-            state_r  <= S_DONE;
-          end else if (stop_request || (job_r.chain_len == '0)) begin
-            state_r <= S_DRAIN;
+          if (!lengths_ok || stop_request[ld_rec_r] || (ld_job_r.chain_len == '0)) begin
+            state_r <= S_HOLD;
           end else begin
             state_r <= S_CONTEXT;
+            ld_window_r <= 1'b1;
           end
         end
         S_CONTEXT: begin
           if (i_ctx_ready) begin
-            state_r <= S_RUN;
+            state_r <= S_LOAD;
+            ring_w_r <= ld_profile_r.fields.w;
+            ring_msc_r <= ld_profile_r.fields.msc;
+            ring_buf_rows_r <= ld_profile_r.derived.buf_rows;
+            ring_groups_r <= ld_profile_r.derived.groups;
+            ring_par_words_r <= ld_profile_r.derived.par_words;
           end
         end
-        S_RUN: begin
-          if (window_finished || window_stopped) begin
-            state_r <= S_DRAIN;
+        S_LOAD: begin
+          if (!loads_outstanding && (ld_promoted_r || promote)) begin
+            state_r <= S_IDLE;
           end
         end
-        S_DRAIN: begin
-          if (!window_busy && !loads_outstanding && i_output_idle) begin
-            state_r <= S_DONE;
-            if (error_r || (stop_seen_r == STOP_BUS_ERROR)) begin
-              status_r <= JOB_BUS_ERROR;
-            end else if (stop_seen_r == STOP_ABORT) begin
-              status_r <= JOB_ABORTED;
-            end
-          end
-        end
-        S_DONE: begin
-          if (i_done_ready) begin
+        S_HOLD: begin
+          if (ld_promoted_r || promote) begin
             state_r <= S_IDLE;
           end
         end
@@ -316,18 +412,214 @@ module hnl_core_slot
     end
   end
 
+  // Window stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_state_r <= V_EMPTY;
+      win_rec_r <= 1'b0;
+      win_ran_r <= 1'b0;
+      profile_r <= '0;
+      chain_len_r <= '0;
+      flag_et_r <= 1'b0;
+      win_job_id_r <= '0;
+      win_half_r <= 1'b0;
+      win_full_r <= 1'b0;
+      origin_sys_r <= '0;
+      origin_ring_r <= '0;
+      out_ptr_r <= '0;
+      status_ptr_r <= '0;
+    end else begin
+      case (win_state_r)
+        V_EMPTY: begin
+          if (promote) begin
+            win_state_r <= ld_window_r ? V_START : V_END;
+            win_rec_r <= ld_rec_r;
+            win_ran_r <= ld_window_r;
+            profile_r <= ld_profile_r;
+            chain_len_r <= ld_job_r.chain_len;
+            flag_et_r <= ld_job_r.flag_et;
+            win_job_id_r <= ld_job_r.job_id;
+            win_half_r <= ld_half_r;
+            win_full_r <= ld_profile_r.derived.groups > GROUP_W'(PERM_HALF_ROWS);
+            origin_sys_r <= origin_sys;
+            origin_ring_r <= origin_ring;
+            out_ptr_r <= ld_job_r.out_addr;
+            status_ptr_r <= ld_job_r.status_addr;
+          end
+        end
+        V_START: win_state_r <= V_RUN;
+        V_RUN: begin
+          if (window_finished || window_stopped) begin
+            win_state_r <= V_END;
+          end
+        end
+        V_END: begin
+          if (retire) begin
+            win_state_r <= V_EMPTY;
+          end
+        end
+        default: win_state_r <= V_EMPTY;
+      endcase
+
+      if (handoff) begin
+        out_ptr_r <= out_ptr_r + AXI_ADDR_W'(payload_bytes);
+        status_ptr_r <= status_ptr_r + AXI_ADDR_W'(4);
+      end
+    end
+  end
+
+  // Retire stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_state_r <= R_EMPTY;
+      ret_rec_r <= 1'b0;
+      done_status_r <= JOB_OK;
+      done_accesses_r <= '0;
+    end else begin
+      case (ret_state_r)
+        R_EMPTY: begin
+          if (retire) begin
+            ret_state_r <= R_WAIT;
+            ret_rec_r   <= win_rec_r;
+          end
+        end
+        R_WAIT: begin
+          if (retire_done) begin
+            ret_state_r <= R_DONE;
+            done_accesses_r <= access_sum[COUNT_W] ? '1 : access_sum[COUNT_W-1:0];
+            if (rec_status_r[ret_rec_r] != JOB_OK) begin
+              done_status_r <= rec_status_r[ret_rec_r];
+            end else if (rec_error_r[ret_rec_r] || (rec_stop_r[ret_rec_r] == STOP_BUS_ERROR)) begin
+              done_status_r <= JOB_BUS_ERROR;
+            end else if (rec_stop_r[ret_rec_r] == STOP_ABORT) begin
+              done_status_r <= JOB_ABORTED;
+            end else begin
+              done_status_r <= JOB_OK;
+            end
+          end
+        end
+        R_DONE: begin
+          if (i_done_ready) begin
+            ret_state_r <= R_EMPTY;
+          end
+        end
+        default: ret_state_r <= R_EMPTY;
+      endcase
+    end
+  end
+
+  // Job records
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r <= 1'b0;
+      count_r <= '0;
+      rec_job_id_r <= '0;
+      for (int r = 0; r < RECORDS; r++) begin
+        rec_status_r[r] <= JOB_OK;
+        rec_stop_r[r]   <= STOP_NONE;
+      end
+      rec_error_r <= '0;
+      rec_calls_r <= '0;
+      rec_load_acc_r <= '0;
+      rec_load_kept_r <= '0;
+      rec_call_acc_r <= '0;
+      rec_call_kept_r <= '0;
+      blocks_r <= '0;
+      passes_r <= '0;
+      drained_r <= '0;
+      handed_r <= '0;
+    end else begin
+      count_r <= count_r + 2'(dispatch) - 2'(pop);
+      if (pop) begin
+        head_r <= !head_r;
+      end
+
+      // Remember stops and errors of each job until it completes
+      for (int r = 0; r < RECORDS; r++) begin
+        if (rec_valid[r] && (stop_in[r] != STOP_NONE) && (rec_stop_r[r] == STOP_NONE)) begin
+          rec_stop_r[r] <= stop_in[r];
+        end
+      end
+      if (load_error) begin
+        rec_error_r[ld_rec_r] <= 1'b1;
+      end
+      if (i_write_error) begin
+        rec_error_r[head_r] <= 1'b1;
+      end
+
+      // Settle the status of a failed setup
+      if ((state_r == S_COPY_HEAD) && i_copy_head_valid && i_copy_head.empty) begin
+        rec_status_r[ld_rec_r] <= JOB_PROFILE_EMPTY;
+      end
+      if ((state_r == S_DECIDE) && !lengths_ok) begin
+        rec_status_r[ld_rec_r] <= JOB_LENGTH_ERROR;
+      end
+
+      // Count calls of the window's job
+      if (i_call_grant) begin
+        rec_calls_r[win_rec_r] <= rec_calls_r[win_rec_r] + 1'b1;
+      end
+
+      // Keep each side's count with its job when the next job restarts that side
+      if (promote && older_present) begin
+        rec_call_acc_r[head_r]  <= i_call_accesses;
+        rec_call_kept_r[head_r] <= 1'b1;
+      end
+
+      // Take a new job, keeping the load side of the job before it
+      if (dispatch) begin
+        if (count_r == 2'd1) begin
+          rec_load_acc_r[head_r]  <= i_load_accesses;
+          rec_load_kept_r[head_r] <= 1'b1;
+        end
+        rec_job_id_r[new_rec] <= i_dispatch_job.job_id;
+        rec_status_r[new_rec] <= JOB_OK;
+        rec_stop_r[new_rec] <= STOP_NONE;
+        rec_error_r[new_rec] <= 1'b0;
+        rec_calls_r[new_rec] <= '0;
+        rec_load_kept_r[new_rec] <= 1'b0;
+        rec_call_kept_r[new_rec] <= 1'b0;
+      end
+
+      // Count the oldest job's blocks through the output unit
+      if (i_written) begin
+        blocks_r <= blocks_r + 1'b1;
+        if (i_written_pass) begin
+          passes_r <= passes_r + 1'b1;
+        end
+      end
+      if (i_drained) begin
+        drained_r <= drained_r + 1'b1;
+      end
+      if (handoff) begin
+        handed_r <= handed_r + 1'b1;
+      end
+      if (pop) begin
+        blocks_r  <= '0;
+        passes_r  <= '0;
+        drained_r <= '0;
+        handed_r  <= '0;
+      end
+    end
+  end
+
   // Window scheduler
+  assign window_loaded = ((state_r != S_IDLE) && (ld_rec_r == win_rec_r)) ? loaded : '1;
+
   hnl_core_window #(
       .SLOT(SLOT)
   ) u_window (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_start(start),
-      .i_release(release_window),
+      .i_start(window_start),
+      .i_release(window_release),
       .i_profile(profile_r),
-      .i_chain_len(job_r.chain_len),
-      .i_flag_et(job_r.flag_et),
-      .i_stop(stop_request),
+      .i_chain_len(chain_len_r),
+      .i_flag_et(flag_et_r),
+      .i_origin_sys(origin_sys_r),
+      .i_origin_ring(origin_ring_r),
+      .i_perm_half(win_half_r),
+      .i_stop(stop_request[win_rec_r]),
       .o_finished(window_finished),
       .o_stopped(window_stopped),
       .o_call_busy(window_busy),
@@ -337,14 +629,14 @@ module hnl_core_slot
       .i_call_grant(i_call_grant),
       .i_call_done(i_call_done),
       .i_changed(i_changed),
-      .i_loaded(loaded),
+      .i_loaded(window_loaded),
       .o_check_start(check_start),
       .o_check_base(check_base),
       .i_check_done(check_done),
       .i_check_pass(check_pass),
       .o_block_valid(block_valid),
       .o_block(block),
-      .i_block_ready(i_block_ready)
+      .i_block_ready(block_ready)
   );
 
   // Loads of the transmissions
@@ -354,15 +646,24 @@ module hnl_core_slot
   ) u_loader (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_start(start),
-      .i_profile(profile_r),
-      .i_chain_len(job_r.chain_len),
-      .i_stop(stop_request),
-      .i_target(target),
-      .i_drained(drained_r),
+      .i_start(load_start),
+      .i_profile(ld_profile_r),
+      .i_chain_len(ld_job_r.chain_len),
+      .i_stop(stop_request[ld_rec_r]),
       .o_loaded(loaded),
       .o_outstanding(loads_outstanding),
       .o_error(load_error),
+      .i_continue(ld_same_ring_r),
+      .i_ring_free(!older_in_window && !older_undrained),
+      .o_origin_valid(origin_valid),
+      .o_origin_sys(origin_sys),
+      .o_origin_ring(origin_ring),
+      .i_target_valid((win_state_r == V_RUN) || ((win_state_r == V_END) && win_ran_r)),
+      .i_target_older(win_rec_r != ld_rec_r),
+      .i_target(target),
+      .i_drained_older(older_undrained),
+      .i_drained_own(head_r == ld_rec_r),
+      .i_drained(drained_r),
       .o_clear_valid(o_clear_valid),
       .o_clear(o_clear),
       .i_clear_done(i_clear_done),
@@ -391,45 +692,52 @@ module hnl_core_slot
       .i_rd_bits(i_check_rd_bits)
   );
 
-  // Profile copy
-  assign o_free = (state_r == S_IDLE);
-  assign o_copy_req_valid = (state_r == S_COPY_REQUEST);
-  assign o_copy_req.profile = job_r.profile;
+  // Dispatch and profile copy
+  assign o_free = (state_r == S_IDLE) && (count_r != 2'd2);
+  assign o_free_retiring = o_free && (count_r == 2'd1)
+      && ((win_state_r == V_END) || (ret_state_r != R_EMPTY));
+  assign o_copy_req_valid = (state_r == S_COPY_REQUEST) && !(perm_in_use && win_full_r);
+  assign o_copy_req.profile = ld_job_r.profile;
+  assign o_copy_req.half = perm_in_use;
   assign o_perm_wr_valid = i_copy_perm_valid;
-  assign o_perm_wr_row = i_copy_perm.group;
+  assign o_perm_wr_row = i_copy_perm.group | (GROUP_W'(ld_half_r) << $clog2(PERM_HALF_ROWS));
   assign o_perm_wr_data = i_copy_perm.entries;
+  assign o_promote = promote;
 
   // Front end context
   assign o_ctx_valid = (state_r == S_CONTEXT);
-  assign o_ctx.job = job_r;
-  assign o_ctx.profile = profile_r;
+  assign o_ctx.job = ld_job_r;
+  assign o_ctx.profile = ld_profile_r;
 
   // Finished blocks with their addresses
-  assign o_block_valid = block_valid;
   always_comb begin
     o_block = block;
-    o_block.job_id = job_r.job_id;
+    o_block.job_id = win_job_id_r;
     o_block.out_addr = out_ptr_r;
     o_block.status_addr = status_ptr_r;
   end
 
   // Completion
-  assign o_done_valid = (state_r == S_DONE);
+  assign o_done_valid = (ret_state_r == R_DONE);
   always_comb begin
     o_done = '0;
-    o_done.job_id = job_r.job_id;
-    o_done.status = status_r;
+    o_done.job_id = rec_job_id_r[ret_rec_r];
+    o_done.status = done_status_r;
     o_done.blocks = blocks_r;
     o_done.crc_passes = passes_r;
-    o_done.calls = calls_r;
-    o_done.mem_accesses = i_mem_accesses;
+    o_done.calls = rec_calls_r[ret_rec_r];
+    o_done.mem_accesses = done_accesses_r;
   end
-  assign o_busy = (state_r != S_IDLE);
+  assign o_busy = (count_r != 2'd0);
 
   // Assertions
   a_dispatch_to_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dispatch_valid |-> o_free)
   else $error("%m: dispatch to a busy slot");
+
+  a_two_jobs_at_most :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= 2'd2)
+  else $error("%m: slot holds %0d jobs", count_r);
 
   a_head_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -441,12 +749,25 @@ module hnl_core_slot
       i_copy_perm_valid |-> state_r == S_COPY_PERM)
   else $error("%m: permutation beat outside a copy");
 
+  a_perm_half_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_perm_wr_valid && ld_half_r |-> int'(i_copy_perm.group) < PERM_HALF_ROWS)
+  else $error("%m: permutation group %0d copied past its half", i_copy_perm.group);
+
+  a_perm_half_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_perm_wr_valid && perm_in_use |-> !win_full_r && (ld_half_r != win_half_r))
+  else $error("%m: permutation copied into the half the window reads");
+
   a_copy_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_copy_req_valid && !i_copy_req_ready |=> o_copy_req_valid && $stable(
-      o_copy_req
+      o_copy_req_valid && !i_copy_req_ready |=> o_copy_req_valid
+      && $stable(
+      o_copy_req.profile
+  ) && !$rose(
+      o_copy_req.half
   ))
-  else $error("%m: copy request dropped");
+  else $error("%m: copy request dropped or narrowed");
 
   a_ctx_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -463,7 +784,7 @@ module hnl_core_slot
   else $error("%m: completion changed before it was taken");
 
   a_no_calls_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_call_valid |-> state_r == S_RUN)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_call_valid |-> win_state_r == V_RUN)
   else $error("%m: call requested outside a run");
 
   a_multiplier_consumed :
@@ -473,7 +794,25 @@ module hnl_core_slot
 
   a_done_after_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_done_valid |-> !window_busy && !loads_outstanding)
+      o_done_valid |-> !ret_loading && i_output_idle)
   else $error("%m: completion with transfers in flight");
+
+  a_retire_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ret_state_r != R_EMPTY |-> rec_valid[ret_rec_r] && (ret_rec_r == head_r))
+  else $error("%m: a job retires ahead of an older one");
+
+  a_window_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (win_state_r != V_EMPTY) && (win_rec_r != head_r) |-> ret_state_r != R_EMPTY)
+  else $error("%m: window runs a job while an older one is neither running nor retiring");
+
+  a_block_of_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) handoff |-> win_rec_r == head_r)
+  else $error("%m: block handed over for a job that is not the oldest");
+
+  a_promote_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) promote |-> !window_busy)
+  else $error("%m: job promoted while a call is in flight");
 
 endmodule

@@ -10,16 +10,19 @@ module hnl_core_window
     input logic i_rst_n,
 
     // Chain
-    input  logic                            i_start,
-    input  logic                            i_release,
-    input  hnl_profile_full_t               i_profile,
-    input  logic              [CHAIN_W-1:0] i_chain_len,
-    input  logic                            i_flag_et,
-    input  logic                            i_stop,
-    output logic                            o_finished,
-    output logic                            o_stopped,
-    output logic                            o_call_busy,
-    output logic              [CHAIN_W-1:0] o_target,
+    input  logic                              i_start,
+    input  logic                              i_release,
+    input  hnl_profile_full_t                 i_profile,
+    input  logic              [  CHAIN_W-1:0] i_chain_len,
+    input  logic                              i_flag_et,
+    input  logic              [BUF_IDX_W-1:0] i_origin_sys,
+    input  logic              [BUF_IDX_W-1:0] i_origin_ring,
+    input  logic                              i_perm_half,
+    input  logic                              i_stop,
+    output logic                              o_finished,
+    output logic                              o_stopped,
+    output logic                              o_call_busy,
+    output logic              [  CHAIN_W-1:0] o_target,
 
     // Calls
     output logic      o_call_valid,
@@ -184,6 +187,7 @@ module hnl_core_window
     cand_nxt.read.slot = 1'(SLOT);
     cand_nxt.read.comp = comp_r;
     cand_nxt.read.groups = i_profile.derived.groups;
+    cand_nxt.read.perm_half = i_perm_half;
     for (int sub = 1; sub <= MSC_MAX; sub++) begin
       cand_nxt.read.sub_start[sub] = (sub <= int'(msc)) ? i_profile.derived.sub_start[sub]
                                                    : i_profile.derived.groups;
@@ -334,9 +338,9 @@ module hnl_core_window
             comp_r <= COMP_UPPER;
             changed_r <= 1'b0;
             block_calls_r <= '0;
-            sys_idx_r <= '0;
-            xhat_idx_r <= '0;
-            par_idx_r <= '0;
+            sys_idx_r <= i_origin_sys;
+            xhat_idx_r <= i_origin_ring;
+            par_idx_r <= i_origin_ring;
 
             // Fill the base tables. Calls only select an entry, which keeps the
             // multiplies off the path into the candidate.

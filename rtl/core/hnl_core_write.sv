@@ -32,6 +32,8 @@ module hnl_core_write
     // Decision stores
     output logic                                 o_e1_wr_slot,
     output logic                                 o_e2_wr_slot,
+    output logic                                 o_e1_wr_clear,
+    output logic                                 o_e2_wr_clear,
     output logic [NUM_SLOTS-1:0][     BANKS-1:0] o_xhat_wr_en,
     output logic [    BANKS-1:0][XHAT_ROW_W-1:0] o_xhat_wr_row,
     output logic [    BANKS-1:0]                 o_xhat_wr_bit,
@@ -155,9 +157,11 @@ module hnl_core_write
   // Name the slot of each write for the access counts
   assign o_e1_wr_slot = engine_e1 ? w1_slot_r : clear_slot_r;
   assign o_e2_wr_slot = engine_e2 ? w1_slot_r : clear_slot_r;
+  assign o_e1_wr_clear = !engine_e1;
+  assign o_e2_wr_clear = !engine_e2;
 
   // Write the decisions of lower calls
-  assign xhat_write   = {BANKS{engine_e2 && w1_xhat_enable_r}} & w1_written_r;
+  assign xhat_write = {BANKS{engine_e2 && w1_xhat_enable_r}} & w1_written_r;
   always_comb begin
     o_xhat_wr_en = '0;
     o_xhat_wr_en[w1_slot_r] = xhat_write;

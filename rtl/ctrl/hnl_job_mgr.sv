@@ -42,12 +42,14 @@ module hnl_job_mgr
 
     // Decoder slots
     input  logic            [CORE_SLOTS-1:0] i_slot_free,
+    input  logic            [CORE_SLOTS-1:0] i_slot_retiring,
     output logic            [CORE_SLOTS-1:0] o_dispatch_valid,
     output hnl_job_t                         o_dispatch_job,
     input  logic            [CORE_SLOTS-1:0] i_done_valid,
     input  hnl_job_result_t [CORE_SLOTS-1:0] i_done_result,
     output logic            [CORE_SLOTS-1:0] o_done_ready,
     output hnl_stop_e       [CORE_SLOTS-1:0] o_slot_stop,
+    output hnl_stop_e       [CORE_SLOTS-1:0] o_slot_stop_next,
 
     // Encoder
     input  logic            i_enc_free,
@@ -119,6 +121,16 @@ module hnl_job_mgr
   logic               [    JOB_ID_W-1:0]                   done_job_r;
   hnl_job_result_t                                         done_report_r;
   logic               [       UNITS-1:0]                   unit_stop;
+
+  // A slot holds up to two jobs: the one in unit_job_r and a next one
+  logic               [  CORE_SLOTS-1:0]                   unit_next_r;
+  logic               [  CORE_SLOTS-1:0][    JOB_ID_W-1:0] unit_job_next_r;
+  logic               [  CORE_SLOTS-1:0]                   slot_in_seq;
+  logic               [  CORE_SLOTS-1:0]                   slot_empty;
+  logic               [  CORE_SLOTS-1:0]                   slot_second;
+  logic               [  CORE_SLOTS-1:0]                   awake_empty;
+  logic               [  CORE_SLOTS-1:0]                   awake_retiring;
+  logic               [  CORE_SLOTS-1:0]                   awake_pick;
 
   // Dispatch sequence
   hnl_dispatch_seq_e                                       seq_r;
@@ -436,7 +448,18 @@ module hnl_job_mgr
     return CORE_INDEX_W'(unit >> 1);
   endfunction
 
-  assign unit_free = {i_enc_free, i_slot_free} & ~unit_busy_r;
+  // A slot in the dispatch sequence takes no other job until its pulse has passed
+  always_comb begin
+    slot_in_seq = '0;
+    if ((seq_r != SEQ_IDLE) && (seq_unit_r != UNIT_W'(ENCODER_UNIT))) begin
+      slot_in_seq[seq_unit_r[SLOT_INDEX_W-1:0]] = 1'b1;
+    end
+  end
+
+  // Empty slots, and slots whose one job has loaded and can take the next
+  assign slot_empty  = i_slot_free & ~unit_busy_r[CORE_SLOTS-1:0];
+  assign slot_second = i_slot_free & unit_busy_r[CORE_SLOTS-1:0] & ~unit_next_r & ~slot_in_seq;
+  assign unit_free   = {i_enc_free && !unit_busy_r[ENCODER_UNIT], slot_empty | slot_second};
 
   always_comb begin
     for (int s = 0; s < CORE_SLOTS; s++) begin
@@ -444,15 +467,20 @@ module hnl_job_mgr
     end
   end
 
-  assign awake_free   = unit_free[CORE_SLOTS-1:0] & awake_slots;
+  assign awake_free = unit_free[CORE_SLOTS-1:0] & awake_slots;
+  assign awake_empty = slot_empty & awake_slots;
   assign decode_ready = awake_free != '0;
   assign encode_ready = unit_free[ENCODER_UNIT];
 
-  // Lowest free slot on an awake core
+  // Lowest empty slot on an awake core, else the lowest whose one job has made its last
+  // call, else the lowest that can take a next job
+  assign awake_retiring = slot_second & i_slot_retiring & awake_slots;
+  assign awake_pick = (awake_empty != '0) ? awake_empty
+      : ((awake_retiring != '0) ? awake_retiring : awake_free);
   always_comb begin
     decode_unit = '0;
     for (int s = CORE_SLOTS - 1; s >= 0; s--) begin
-      if (awake_free[s]) begin
+      if (awake_pick[s]) begin
         decode_unit = UNIT_W'(s);
       end
     end
@@ -668,16 +696,47 @@ module hnl_job_mgr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       unit_busy_r <= '0;
-      unit_job_r  <= '0;
+      unit_job_r <= '0;
+      unit_next_r <= '0;
+      unit_job_next_r <= '0;
       done_last_r <= UNIT_W'(UNITS - 1);
     end else begin
       if (done_take) begin
-        unit_busy_r[done_unit[UNIT_INDEX_W-1:0]] <= 1'b0;
         done_last_r <= done_unit;
       end
-      if (run_start) begin
-        unit_busy_r[run_unit[UNIT_INDEX_W-1:0]] <= 1'b1;
-        unit_job_r[run_unit[UNIT_INDEX_W-1:0]]  <= seq_job_nxt_entry;
+
+      // A slot's next job moves up when its first completes
+      for (int u = 0; u < CORE_SLOTS; u++) begin
+        logic pop;
+        logic push;
+        pop  = done_take && (done_unit == UNIT_W'(u));
+        push = run_start && (run_unit == UNIT_W'(u));
+        if (pop) begin
+          if (unit_next_r[u]) begin
+            unit_job_r[u]  <= unit_job_next_r[u];
+            unit_next_r[u] <= 1'b0;
+          end else begin
+            unit_busy_r[u] <= 1'b0;
+          end
+        end
+        if (push) begin
+          if (unit_busy_r[u] && !pop) begin
+            unit_next_r[u] <= 1'b1;
+            unit_job_next_r[u] <= seq_job_nxt_entry;
+          end else begin
+            unit_busy_r[u] <= 1'b1;
+            unit_job_r[u]  <= seq_job_nxt_entry;
+          end
+        end
+      end
+
+      // The encoder runs one job at a time
+      if (done_take && (done_unit == UNIT_W'(ENCODER_UNIT))) begin
+        unit_busy_r[ENCODER_UNIT] <= 1'b0;
+      end
+      if (run_start && (run_unit == UNIT_W'(ENCODER_UNIT))) begin
+        unit_busy_r[ENCODER_UNIT] <= 1'b1;
+        unit_job_r[ENCODER_UNIT]  <= seq_job_nxt_entry;
       end
     end
   end
@@ -690,7 +749,11 @@ module hnl_job_mgr
       unit_stop[u] = unit_busy_r[u] && (view[unit_queue].aborting || view[unit_queue].dropping);
     end
     for (int s = 0; s < CORE_SLOTS; s++) begin
+      logic [QUEUE_W-1:0] next_queue;
+      next_queue = ent_queue_r[unit_job_next_r[s]];
       o_slot_stop[s] = unit_stop[s] ? STOP_ABORT : STOP_NONE;
+      o_slot_stop_next[s] = (unit_next_r[s] && (view[next_queue].aborting || view[next_queue].dropping))
+          ? STOP_ABORT : STOP_NONE;
     end
     o_enc_stop = unit_stop[ENCODER_UNIT] ? STOP_ABORT : STOP_NONE;
   end
@@ -720,6 +783,23 @@ module hnl_job_mgr
   a_dispatch_free_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_start |-> unit_free[run_unit[UNIT_INDEX_W-1:0]])
   else $error("%m: dispatch to a unit that is not free");
+
+  a_next_behind_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      unit_next_r != '0 |-> (unit_next_r & ~unit_busy_r[CORE_SLOTS-1:0]) == '0)
+  else $error("%m: a slot holds a next job without a first one");
+
+  a_empty_slot_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_start && (run_unit != UNIT_W'(ENCODER_UNIT)) && (awake_empty != '0)
+      |-> !unit_busy_r[run_unit[UNIT_INDEX_W-1:0]])
+  else $error("%m: next job dispatched behind a running one while an awake slot is empty");
+
+  a_retiring_slot_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_start && (run_unit != UNIT_W'(ENCODER_UNIT)) && (awake_retiring != '0)
+      |-> !unit_busy_r[run_unit[UNIT_INDEX_W-1:0]] || i_slot_retiring[run_unit[SLOT_INDEX_W-1:0]])
+  else $error("%m: next job sent behind a running job while a slot's only job retires");
 
   a_dispatch_awake_core :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

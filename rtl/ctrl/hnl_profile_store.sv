@@ -575,9 +575,17 @@ module hnl_profile_store
   // Profile copies, one at a time
   // ---------------------------------------------------------------------------
 
+  // Profiles that fit in half a permutation region, for copies that may use only half
+  logic [NUM_PROFILES-1:0] copy_fits_half;
+
   always_comb begin
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      copy_fits_half[p] = !profile_valid_r[p]
+          || (profiles_r[p].derived.groups <= GROUP_W'(PERM_HALF_ROWS));
+    end
     for (int c = 0; c < NUM_CLIENTS; c++) begin
       copy_request[c] = i_copy_req_valid[c] && copy_allowed[i_copy_req[c].profile]
+          && (!i_copy_req[c].half || copy_fits_half[i_copy_req[c].profile])
           && !copy_active_r && !copy_pending_r && (copy_grant == '0);
     end
   end

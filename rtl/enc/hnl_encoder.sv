@@ -313,6 +313,7 @@ module hnl_encoder
   assign o_free = out_of_reset_r && (state_r == STATE_IDLE);
   assign o_copy_req_valid = state_r == STATE_COPY_REQ;
   assign o_copy_req.profile = profile_index_r;
+  assign o_copy_req.half = 1'b0;
   assign o_done_valid = state_r == STATE_DONE;
   assign o_done_result.job_id = job_id_r;
   assign o_done_result.status = status_r;
