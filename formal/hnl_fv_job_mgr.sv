@@ -27,6 +27,7 @@ module hnl_fv_job_mgr
 
     // Units and cores
     input logic            [SLOT_UNITS-1:0] i_slot_free,
+    input logic            [SLOT_UNITS-1:0] i_slot_retiring,
     input logic            [SLOT_UNITS-1:0] i_done_valid,
     input hnl_job_result_t [SLOT_UNITS-1:0] i_done_result,
     input logic                             i_enc_free,
@@ -67,6 +68,7 @@ module hnl_fv_job_mgr
   hnl_job_t                                      dispatch_job;
   logic            [    SLOT_UNITS-1:0]          done_ready;
   hnl_stop_e       [    SLOT_UNITS-1:0]          slot_stop;
+  hnl_stop_e       [    SLOT_UNITS-1:0]          slot_stop_next;
   logic                                          enc_dispatch_valid;
   logic                                          enc_done_ready;
   hnl_stop_e                                     enc_stop;
@@ -110,12 +112,14 @@ module hnl_fv_job_mgr
       .o_bounds_wr_buf(bounds_wr_buf),
       .o_bounds_wr(bounds_wr),
       .i_slot_free(slot_free),
+      .i_slot_retiring(i_slot_retiring),
       .o_dispatch_valid(dispatch_valid),
       .o_dispatch_job(dispatch_job),
       .i_done_valid(i_done_valid),
       .i_done_result(i_done_result),
       .o_done_ready(done_ready),
       .o_slot_stop(slot_stop),
+      .o_slot_stop_next(slot_stop_next),
       .i_enc_free(i_enc_free),
       .o_enc_dispatch_valid(enc_dispatch_valid),
       .i_enc_done_valid(i_enc_done_valid),
@@ -140,6 +144,8 @@ module hnl_fv_job_mgr
   logic [COUNT_W-1:0] cpl_open_r;
   logic [NUM_UNITS-1:0] unit_run_r;
   logic [NUM_UNITS-1:0][JOB_ID_W-1:0] unit_job_r;
+  logic [NUM_UNITS-1:0] unit_next_r;
+  logic [NUM_UNITS-1:0][JOB_ID_W-1:0] unit_job_next_r;
   logic [NUM_UNITS-1:0] unit_dispatch;
   logic [NUM_UNITS-1:0] unit_done_valid;
   logic [NUM_UNITS-1:0] unit_done_fire;
@@ -164,6 +170,8 @@ module hnl_fv_job_mgr
       cpl_open_r <= '0;
       unit_run_r <= '0;
       unit_job_r <= '0;
+      unit_next_r <= '0;
+      unit_job_next_r <= '0;
       held_valid_r <= '0;
     end else begin
       desc_open_r <= desc_open_r + COUNT_W'(desc_req_valid && i_desc_req_ready)
@@ -173,12 +181,24 @@ module hnl_fv_job_mgr
       end
       cpl_open_r <= cpl_open_r + COUNT_W'(cpl_wdata_valid && i_cpl_wdata_ready)
           - COUNT_W'(i_cpl_wresp_valid);
+      // A slot holds up to two jobs and reports them done oldest first
       for (int u = 0; u < NUM_UNITS; u++) begin
+        if (unit_done_fire[u]) begin
+          if (unit_next_r[u]) begin
+            unit_job_r[u]  <= unit_job_next_r[u];
+            unit_next_r[u] <= 1'b0;
+          end else begin
+            unit_run_r[u] <= 1'b0;
+          end
+        end
         if (unit_dispatch[u]) begin
-          unit_run_r[u] <= 1'b1;
-          unit_job_r[u] <= dispatch_job.job_id;
-        end else if (unit_done_fire[u]) begin
-          unit_run_r[u] <= 1'b0;
+          if (unit_run_r[u] && !unit_done_fire[u]) begin
+            unit_next_r[u] <= 1'b1;
+            unit_job_next_r[u] <= dispatch_job.job_id;
+          end else begin
+            unit_run_r[u] <= 1'b1;
+            unit_job_r[u] <= dispatch_job.job_id;
+          end
         end
       end
       held_valid_r <= unit_done_valid & ~unit_done_fire;
@@ -196,7 +216,8 @@ module hnl_fv_job_mgr
   a_env_cpl_taken :
   assume property (@(posedge i_clk) !rst_n || !i_cpl_wresp_valid || cpl_open_r != '0);
 
-  // A unit reports done once for the job it was given, and holds the report until it is taken.
+  // A unit reports done once for each job it was given, oldest first, and holds the report
+  // until it is taken.
   // Only the job id of a held report is checked, because no property reads the rest.
   a_env_done_running :
   assume property (@(posedge i_clk) !rst_n || (unit_done_valid & ~unit_run_r) == '0);

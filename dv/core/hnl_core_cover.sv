@@ -6,8 +6,12 @@ module hnl_core_cover
 (
     input logic                      i_clk,
     input logic                      i_rst_n,
-    input logic      [NUM_SLOTS-1:0] o_slot_free,
+    input logic      [NUM_SLOTS-1:0] slot_busy,
+    input logic      [NUM_SLOTS-1:0] i_dispatch_valid,
     input hnl_stop_e [NUM_SLOTS-1:0] i_slot_stop,
+    input hnl_stop_e [NUM_SLOTS-1:0] i_slot_stop_next,
+    input logic      [NUM_SLOTS-1:0] perm_wr_valid,
+    input logic      [NUM_SLOTS-1:0] perm_rd_valid,
     input logic                      i_load_done_valid,
     input logic                      i_load_done_error,
     input logic      [NUM_SLOTS-1:0] i_copy_head_valid,
@@ -16,11 +20,13 @@ module hnl_core_cover
 
   logic [NUM_SLOTS-1:0] stop_abort;
   logic [NUM_SLOTS-1:0] stop_bus_error;
+  logic [NUM_SLOTS-1:0] stop_next_abort;
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      stop_abort[s] = !o_slot_free[s] && (i_slot_stop[s] == STOP_ABORT);
-      stop_bus_error[s] = !o_slot_free[s] && (i_slot_stop[s] == STOP_BUS_ERROR);
+      stop_abort[s] = slot_busy[s] && (i_slot_stop[s] == STOP_ABORT);
+      stop_bus_error[s] = slot_busy[s] && (i_slot_stop[s] == STOP_BUS_ERROR);
+      stop_next_abort[s] = i_slot_stop_next[s] == STOP_ABORT;
     end
   end
 
@@ -54,7 +60,16 @@ module hnl_core_cover
   end
 
   c_core_both_slots_busy :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_free == '0);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) slot_busy == '1);
+
+  c_core_next_job :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_dispatch_valid & slot_busy) != '0);
+
+  c_core_abort_next_job :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stop_next_abort != '0);
+
+  c_core_copy_beside_lower_call :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (perm_wr_valid & perm_rd_valid) != '0);
 
   c_core_abort_running_job :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) stop_abort != '0);

@@ -19,7 +19,9 @@ module tb_core;
   logic [NUM_SLOTS-1:0] dispatch_valid;
   hnl_job_t dispatch_job;
   logic [NUM_SLOTS-1:0] slot_free;
+  logic [NUM_SLOTS-1:0] slot_retiring;
   hnl_stop_e [NUM_SLOTS-1:0] slot_stop;
+  hnl_stop_e [NUM_SLOTS-1:0] slot_stop_next;
   logic [NUM_SLOTS-1:0] done_valid;
   hnl_job_result_t [NUM_SLOTS-1:0] done;
   logic [NUM_SLOTS-1:0] done_ready;
@@ -68,7 +70,9 @@ module tb_core;
       .i_dispatch_valid(dispatch_valid),
       .i_dispatch_job(dispatch_job),
       .o_slot_free(slot_free),
+      .o_slot_retiring(slot_retiring),
       .i_slot_stop(slot_stop),
+      .i_slot_stop_next(slot_stop_next),
       .o_done_valid(done_valid),
       .o_done(done),
       .i_done_ready(done_ready),
@@ -146,6 +150,11 @@ module tb_core;
   int error_block[NUM_SLOTS];
   int load_error_transmission[NUM_SLOTS];
   bit done_seen[NUM_SLOTS];
+
+  // A slot takes a next job before its last one completes, but this testbench keeps one
+  // job a slot, so a job starts only after the slot's last job has completed
+  bit job_held[NUM_SLOTS];
+  assign slot_stop_next = '{default: STOP_NONE};
   hnl_job_status_e expect_status[NUM_SLOTS];
   int stop_after_calls[NUM_SLOTS];
   int abort_check_cycle[NUM_SLOTS];
@@ -709,6 +718,7 @@ module tb_core;
         if (done_valid[slot] && done_ready[slot]) begin
           check_done(slot, done[slot]);
           done_seen[slot] = 1'b1;
+          job_held[slot]  = 1'b0;
           stop_nxt[slot]  = STOP_NONE;
         end
         ready_nxt[slot] = chance(50);
@@ -861,6 +871,7 @@ module tb_core;
 
   task automatic start_job(int slot, hnl_job_status_e status, int out_shortfall,
                            bit at_once = 1'b0);
+    while (job_held[slot]) @(negedge clk);
     job_seq++;
     job_id[slot] = JOB_ID_W'(job_seq);
     out_addr[slot] = OUT_BASE + slot * SLOT_STRIDE + 3 + job_seq * 64'h1_0000;
@@ -879,6 +890,7 @@ module tb_core;
     dispatch_lock  = 1'b1;
     dispatch_job   = make_job(slot, out_shortfall);
     dispatch_valid = NUM_SLOTS'(1 << slot);
+    job_held[slot] = 1'b1;
     @(negedge clk);
     dispatch_valid = '0;
     dispatch_lock  = 1'b0;
@@ -973,6 +985,7 @@ module tb_core;
     @(negedge clk);
     rst_n = 1'b0;
     ->restart_servers;
+    job_held = '{default: 1'b0};
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
   endtask

@@ -100,12 +100,14 @@ module tb_ctrl_jobs;
   hnl_bounds_t bounds_wr;
 
   logic [SLOT_UNITS-1:0] slot_free;
+  logic [SLOT_UNITS-1:0] slot_retiring;
   logic [SLOT_UNITS-1:0] dispatch_valid;
   hnl_job_t dispatch_job;
   logic [SLOT_UNITS-1:0] done_valid;
   hnl_job_result_t [SLOT_UNITS-1:0] done_result;
   logic [SLOT_UNITS-1:0] done_ready;
   hnl_stop_e [SLOT_UNITS-1:0] slot_stop;
+  hnl_stop_e [SLOT_UNITS-1:0] slot_stop_next;
   logic enc_free;
   logic enc_dispatch_valid;
   logic enc_done_valid;
@@ -209,12 +211,14 @@ module tb_ctrl_jobs;
       .o_bounds_wr_buf(bounds_wr_buf),
       .o_bounds_wr(bounds_wr),
       .i_slot_free(slot_free),
+      .i_slot_retiring(slot_retiring),
       .o_dispatch_valid(dispatch_valid),
       .o_dispatch_job(dispatch_job),
       .i_done_valid(done_valid),
       .i_done_result(done_result),
       .o_done_ready(done_ready),
       .o_slot_stop(slot_stop),
+      .o_slot_stop_next(slot_stop_next),
       .i_enc_free(enc_free),
       .o_enc_dispatch_valid(enc_dispatch_valid),
       .i_enc_done_valid(enc_done_valid),
@@ -602,11 +606,30 @@ module tb_ctrl_jobs;
   hnl_job_result_t unit_result[UNITS];
   logic [UNITS-1:0] unit_free_q = '1;
   logic [UNITS-1:0] unit_done_q = '0;
+  logic [UNITS-1:0] unit_busy_q = '0;
+  logic [UNITS-1:0] unit_retiring_q = '0;
   int unsigned stops_seen = 0;
   longint dispatch_cycle[int unsigned];
   int dispatch_unit[int unsigned];
 
+  // With second_jobs set, a slot takes a next job once its running job is half done,
+  // as a core's slot does once the job's loads have ended, and starts it when the first
+  // job's completion is taken
+  bit second_jobs = 1'b0;
+  bit unit_next[UNITS];
+  hnl_job_t unit_next_job[UNITS];
+  bit unit_next_stop[UNITS];
+  int unsigned next_dispatches = 0;
+  int unsigned next_stops_seen = 0;
+
+  function automatic bit slot_takes_next(int u);
+    return second_jobs && (u < SLOT_UNITS) && !unit_next[u]
+        && (unit_state[u] == 2 || (unit_state[u] == 1
+        && cycle >= unit_start[u] + (unit_end[u] - unit_start[u]) / 2));
+  endfunction
+
   assign slot_free = unit_free_q[SLOT_UNITS-1:0];
+  assign slot_retiring = unit_retiring_q[SLOT_UNITS-1:0];
   assign enc_free = unit_free_q[ENC_UNIT];
   assign done_valid = unit_done_q[SLOT_UNITS-1:0];
   assign enc_done_valid = unit_done_q[ENC_UNIT];
@@ -615,7 +638,7 @@ module tb_ctrl_jobs;
     for (int s = 0; s < SLOT_UNITS; s++) done_result[s] = unit_result[s];
     enc_done_result = unit_result[ENC_UNIT];
     for (int c = 0; c < NUM_CORES; c++) begin
-      core_busy[c] = !unit_free_q[2*c] || !unit_free_q[2*c+1];
+      core_busy[c] = unit_busy_q[2*c] || unit_busy_q[2*c+1];
     end
   end
 
@@ -680,9 +703,14 @@ module tb_ctrl_jobs;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int u = 0; u < UNITS; u++) unit_state[u] = 0;
+      for (int u = 0; u < UNITS; u++) begin
+        unit_state[u] = 0;
+        unit_next[u]  = 1'b0;
+      end
       unit_free_q <= '1;
       unit_done_q <= '0;
+      unit_busy_q <= '0;
+      unit_retiring_q <= '0;
     end else begin
       for (int u = 0; u < unit_count; u++) begin
         logic dispatch_here;
@@ -693,6 +721,19 @@ module tb_ctrl_jobs;
         stop_here = (u < SLOT_UNITS) ? slot_stop[u] : enc_stop;
         if (u < SLOT_UNITS && unit_state[u] != 0 && !core_clk_en[u/2]) begin
           fail($sformatf("slot %0d lost its clock while busy", u));
+        end
+        // A next job waits behind the running one and sees its own stop
+        if (u < SLOT_UNITS && unit_next[u] && slot_stop_next[u] != STOP_NONE && !unit_next_stop[u]) begin
+          unit_next_stop[u] = 1'b1;
+          next_stops_seen++;
+        end
+        if (unit_state[u] != 0 && dispatch_here && slot_takes_next(u)) begin
+          check_dispatch(u, dispatch_job);
+          unit_next[u] = 1'b1;
+          unit_next_job[u] = dispatch_job;
+          unit_next_stop[u] = 1'b0;
+          next_dispatches++;
+          dispatch_here = 1'b0;
         end
         case (unit_state[u])
           0: begin
@@ -729,9 +770,27 @@ module tb_ctrl_jobs;
               unit_state[u] = 0;
               unit_done_q[u] <= 1'b0;
               unit_free_q[u] <= 1'b1;
+
+              // The next job moves up and starts now
+              if (u < SLOT_UNITS && unit_next[u]) begin
+                unit_job[u] = unit_next_job[u];
+                unit_start[u] = cycle;
+                unit_end[u] = cycle + (duration_of.exists(unit_job[u].tag) ?
+                    duration_of[unit_job[u].tag] : 40);
+                unit_saw_stop[u] = unit_next_stop[u];
+                unit_stop_at[u] = cycle + $urandom_range(50, 300);
+                unit_next[u] = 1'b0;
+                unit_state[u] = 1;
+                unit_free_q[u] <= 1'b0;
+              end
             end
           end
         endcase
+        if (u < SLOT_UNITS && unit_state[u] != 0) begin
+          unit_free_q[u] <= slot_takes_next(u);
+        end
+        unit_busy_q[u] <= (unit_state[u] != 0);
+        unit_retiring_q[u] <= (unit_state[u] == 2) && slot_takes_next(u);
       end
     end
   end
@@ -1667,6 +1726,47 @@ module tb_ctrl_jobs;
     u_axil.read_check(REG_CORE_AWAKE, 32'h0);
   endtask
 
+  // Slots take next jobs behind running ones, and an abort reaches jobs that wait there
+  task automatic test_next_jobs();
+    int unsigned dispatches_before;
+    $display("test: next jobs behind running ones (cycle %0d)", cycle);
+    second_jobs = 1'b1;
+    next_dispatches = 0;
+    next_stops_seen = 0;
+    setup_queue(1, 5, 5, 1'b0, 1'b0);
+    setup_queue(3, 5, 5, 1'b0, 1'b0);
+    auto_ack[1] = 1'b1;
+    auto_ack[3] = 1'b1;
+    for (int n = 0; n < 2 * SLOT_UNITS; n++) post(1, OP_DECODE, $urandom_range(600, 1200));
+    doorbell(1);
+    wait_ok(1, q_tail[1], "next jobs");
+    if (next_dispatches == 0) fail("no job was dispatched behind a running one");
+    $display("  %0d jobs dispatched behind running ones", next_dispatches);
+
+    // Long jobs fill every slot, then jobs of an aborted queue wait behind them
+    for (int n = 0; n < SLOT_UNITS; n++) post(1, OP_DECODE, 3000);
+    dispatches_before = q_dispatches[1];
+    doorbell(1);
+    while (q_dispatches[1] < dispatches_before + SLOT_UNITS) @(posedge clk);
+    for (int n = 0; n < 4; n++) post(3, OP_DECODE, 200);
+    dispatches_before = q_dispatches[3];
+    doorbell(3);
+    while (q_dispatches[3] < dispatches_before + 4) @(posedge clk);
+    q_aborting[3] = 1'b1;
+    write_q(3, Q_CTRL, 32'h4);
+    wait_status(3, Q_STATUS_ABORT_DONE_BIT, 1'b1, "abort of next jobs");
+    wait_idle("next jobs");
+    if (next_stops_seen == 0) fail("no stop reached a job waiting behind a running one");
+    q_aborting[3] = 1'b0;
+    check_accounts(1, "next jobs");
+    auto_ack[1] = 1'b0;
+    auto_ack[3] = 1'b0;
+    acknowledge(1);
+    acknowledge(3);
+    write_q(3, Q_CTRL, 32'h1);
+    second_jobs = 1'b0;
+  endtask
+
   // Reset with traffic on every queue, then an access in the first cycle
   task automatic test_reset();
     logic [ 1:0] first_bresp;
@@ -1764,6 +1864,7 @@ module tb_ctrl_jobs;
     test_global_enable();
     test_interrupts();
     test_power();
+    test_next_jobs();
     test_reset();
 
     errors += u_axil.errors;

@@ -67,10 +67,12 @@ module tb_ctrl_profile;
 
   logic client_valid_q[CLIENTS];
   logic [PROFILE_IDX_W-1:0] client_profile_q[CLIENTS];
+  logic client_half_q[CLIENTS];
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client_wires
     assign copy_req_valid[c]   = client_valid_q[c];
     assign copy_req[c].profile = client_profile_q[c];
+    assign copy_req[c].half    = client_half_q[c];
   end
 
   hnl_tb_axil_master u_axil (
@@ -517,6 +519,7 @@ module tb_ctrl_profile;
     for (int c = 0; c < CLIENTS; c++) begin
       client_valid_q[c]   = 1'b0;
       client_profile_q[c] = '0;
+      client_half_q[c]    = 1'b0;
     end
   end
 
@@ -874,6 +877,45 @@ module tb_ctrl_profile;
       copy_and_check(n % CLIENTS, slot, "random profile");
     end
     u_axil.read_check(REG_PROFILE_VALID, 32'hFF);
+  endtask
+
+  // A copy that may use half a permutation region is granted only for a profile that fits
+  task automatic test_half_copies();
+    hnl_profile_t p;
+    int perm[T_MAX];
+    int version;
+    int unsigned target;
+    $display("test: copies into half a permutation region (cycle %0d)", cycle);
+    p = default_profile();
+    p.t_len = 11'd1024;
+    make_perm(int'(p.t_len), perm);
+    commit_version(6, p, perm, version);
+    p = default_profile();
+    make_perm(int'(p.t_len), perm);
+    commit_version(5, p, perm, version);
+
+    client_half_q[2] = 1'b1;
+    copy_and_check(2, 5, "half copy of a profile that fits");
+
+    // The larger profile waits, other clients go ahead, and the copy runs once the limit drops
+    target = copy_done[2] + 1;
+    copy_check[2] = 1'b1;
+    copy_context[2] = "half copy of a larger profile";
+    copy_slot[2] = 6;
+    copy_request[2] = 1'b1;
+    repeat (20) @(posedge clk);
+    copy_and_check(9, 6, "full copy beside a waiting half copy");
+    p = default_profile();
+    p.t_len = 11'd1024;
+    make_perm(int'(p.t_len), perm);
+    commit_version(6, p, perm, version);
+    repeat (100) @(posedge clk);
+    if (copy_done[2] >= target || !client_valid_q[2]) begin
+      errors++;
+      $error("half copy of a profile of 64 groups was granted");
+    end
+    client_half_q[2] = 1'b0;
+    while (copy_done[2] < target) @(posedge clk);
   endtask
 
   string case_name[$];
@@ -1334,6 +1376,7 @@ module tb_ctrl_profile;
     test_global_registers();
     test_shadow_fields();
     test_commit_and_copy();
+    test_half_copies();
     test_commit_errors();
     test_shadow_lock();
     test_commit_race();
