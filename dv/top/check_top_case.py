@@ -352,6 +352,37 @@ class Checker:
                 slots.append(((slot_addr - base) // jm.CPL_BYTES, cycle))
         return slots
 
+    def overlap(self, check):
+        """Each listed job was dispatched to a slot before the slot's last job completed, and
+        the jobs that met a commit took the profile their start order gives them."""
+        histories = {}
+        for cycle, core, slot, event, tag in self.observed.slots:
+            histories.setdefault((core, slot), []).append((cycle, event, tag))
+        missing = []
+        for tag in check["tags"]:
+            joined = False
+            for history in histories.values():
+                starts = [cycle for cycle, event, other in history if event == "start" and other == tag]
+                if not starts:
+                    continue
+                earlier = [(cycle, other) for cycle, event, other in history if event == "start" and cycle < starts[0]]
+                reset = self.observed.marks.get(check.get("reset_mark"))
+                if earlier:
+                    previous = max(earlier)[1]
+                    dones = [cycle for cycle, event, other in history if event == "done" and other == previous]
+                    if dones:
+                        joined = dones[0] > starts[0]
+                    else:
+                        joined = reset is not None and reset > starts[0]
+            if not joined:
+                missing.append(f"{tag:#x}")
+        self.result(check["label"], not missing,
+                    f"{len(check['tags'])} jobs" if not missing else f"no overlap for {', '.join(missing)}")
+        for entry in check.get("profiles", []):
+            labels = self.labels.get(entry["index"], set())
+            self.result(f"profile of job{entry['index']}", labels == {entry["label"]},
+                        f"matched {sorted(labels)}, expected {entry['label']}")
+
     def record_order(self, check):
         slots = [slot for slot, _ in self.record_slots(check["base"], check["entries"])]
         expected = [i % check["entries"] for i in range(len(slots))]
@@ -514,7 +545,9 @@ class Checker:
 
     def turnover_costs(self, label, check):
         """Where a slot's cycles go around a job change, from its core's dispatch and completion
-        ports, the engine's first call and the job's first and last block status writes."""
+        ports, the engine's first call and the job's first and last block status writes. Jobs
+        are paired in the order of their dispatches to the slot, and a next job may be
+        dispatched before the old one completes."""
         blocks = {}
         for job in check["status"]:
             cycles = sorted(cycle for cycle, first, end in self.written(job["addr"], 4 * job["blocks"]))
@@ -522,27 +555,27 @@ class Checker:
         events = {}
         for cycle, core, slot, event, tag in self.observed.slots:
             events.setdefault((core, slot), []).append((cycle, event, tag))
+        if not events:
+            print(f"{label}: no slot events were recorded")
+            return
         idle, to_call, to_block, after_block, block_gap = [], [], [], [], []
         for history in events.values():
             starts = {tag: cycle for cycle, event, tag in history if event == "start"}
             calls = {tag: cycle for cycle, event, tag in history if event == "call"}
-            dones = [(cycle, tag) for cycle, event, tag in history if event == "done"]
-            for tag, start in starts.items():
+            dones = {tag: cycle for cycle, event, tag in history if event == "done"}
+            order = [tag for _, tag in sorted((cycle, tag) for tag, cycle in starts.items())]
+            for tag in order:
                 if tag in calls:
-                    to_call.append(calls[tag] - start)
+                    to_call.append(calls[tag] - starts[tag])
                 if blocks.get(tag):
-                    to_block.append(blocks[tag][0] - start)
-            for cycle, tag in dones:
-                if blocks.get(tag):
-                    after_block.append(cycle - blocks[tag][1])
-                later = sorted((start, next_tag) for next_tag, start in starts.items() if start >= cycle)
-                if later:
-                    idle.append(later[0][0] - cycle)
-                    if blocks.get(tag) and blocks.get(later[0][1]):
-                        block_gap.append(blocks[later[0][1]][0] - blocks[tag][1])
-        if not events:
-            print(f"{label}: no slot events were recorded")
-            return
+                    to_block.append(blocks[tag][0] - starts[tag])
+                    if tag in dones:
+                        after_block.append(dones[tag] - blocks[tag][1])
+            for old, new in zip(order, order[1:]):
+                if old in dones:
+                    idle.append(max(0, starts[new] - dones[old]))
+                if blocks.get(old) and blocks.get(new):
+                    block_gap.append(blocks[new][0] - blocks[old][1])
 
         def mean(values):
             return f"{sum(values) / len(values):.0f}" if values else "none"
@@ -552,13 +585,12 @@ class Checker:
               f"to first block status {mean(to_block)}, last block status to completion {mean(after_block)}, "
               f"last block of one job to first block of the next {mean(block_gap)}")
 
-    # Steps of a job change in the order they happen: the old job's end, the job manager,
-    # then the new job's setup. Each is timed from the step before it.
+    # Steps of a job change, each timed from the old job's last call on its slot
     CHANGE_STEPS = [
         ("old", "last_grant", "last call of the old job issued"),
         ("old", "window_end", "old window ends (last call written, last block handed over)"),
         ("old", "done_valid", "old job's output written, completion offered"),
-        ("old", "done", "completion taken by the job manager"),
+        ("old", "done", "old completion taken by the job manager"),
         ("new", "start", "next job dispatched to the slot"),
         ("new", "copy", "profile copy granted"),
         ("new", "perm", "permutation copy ends"),
@@ -567,11 +599,12 @@ class Checker:
         ("new", "load", "first load request taken (after its clear)"),
         ("new", "first_read", "first read of the job's input on the bus"),
         ("new", "loaded", "first transmission in the stores"),
+        ("new", "promote", "next job promoted to the window"),
         ("new", "call", "first engine call"),
     ]
 
-    def job_change_steps(self, label, check):
-        """Mean cycles of each step of a slot's job change, from the slot probes and the bus."""
+    def job_changes(self, check):
+        """Marks of each change of a slot from one job to the next in dispatch order."""
         inputs = {job["tag"]: (job["in_addr"], job["in_len"]) for job in check["status"] if "in_addr" in job}
         reads = sorted((cycle, addr, beats) for _, cycle, _, addr, beats, _ in self.observed.of("AR"))
         histories = {}
@@ -593,28 +626,27 @@ class Checker:
                     if first:
                         marks[("new", "first_read")] = first[0]
                 changes.append(marks)
+        return changes
+
+    def job_change_steps(self, label, check):
+        """Mean cycle of each step of a slot's job change, from the slot probes and the bus."""
+        changes = [marks for marks in self.job_changes(check) if ("old", "last_grant") in marks]
         if not changes:
             print(f"{label}: no job change was recorded")
             return
-        print(f"{label}: job change steps over {len(changes)} changes, mean cycles from the step before:")
-        previous = None
+        print(f"{label}: job change steps over {len(changes)} changes, mean cycle from the old job's last call "
+              f"(range):")
         for side, event, text in self.CHANGE_STEPS:
-            if previous is not None:
-                gaps = [marks[(side, event)] - marks[previous] for marks in changes
-                        if (side, event) in marks and previous in marks]
-                mean = f"{sum(gaps) / len(gaps):7.0f}" if gaps else "   none"
-                low = min(gaps) if gaps else 0
-                high = max(gaps) if gaps else 0
-                print(f"{label}:   {mean}  ({low} to {high})  {text}")
+            offsets = [marks[(side, event)] - marks[("old", "last_grant")] for marks in changes
+                       if (side, event) in marks]
+            if offsets:
+                print(f"{label}:   {sum(offsets) / len(offsets):7.0f}  ({min(offsets)} to {max(offsets)})  {text}")
             else:
-                print(f"{label}:         0  {text}")
-            previous = (side, event)
-        spans = [marks[("new", "call")] - marks[("old", "last_grant")] for marks in changes
-                 if ("new", "call") in marks and ("old", "last_grant") in marks]
-        if spans:
-            print(f"{label}:   {sum(spans) / len(spans):7.0f}  in all, from the old job's last call to the new "
-                  f"job's first")
-
+                print(f"{label}:      none  {text}")
+        gaps = [marks[("new", "call")] - marks[("old", "last_grant")] for marks in changes if ("new", "call") in marks]
+        if gaps:
+            print(f"{label}: from the old job's last call to the new job's first call, mean {sum(gaps) / len(gaps):.0f} "
+                  f"cycles over {len(gaps)} changes")
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)

@@ -1433,6 +1433,161 @@ def case_reset_activity(case):
     return 800_000
 
 
+def wait_loaded(case, profile, jobs, timeout=200_000):
+    """Wait for the read of each job's last transmission, then for its load to end."""
+    for d in jobs:
+        offsets = jm.transmission_offsets(profile, d.chain_length)
+        lo = (d.in_addr + offsets[-2]) & ~31
+        case.emit(f"WAIT_AR {lo:x} {d.in_addr + d.in_len:x} {timeout:x}")
+    case.wait(1200)
+
+
+def wait_first_read(case, d, timeout=60_000):
+    case.emit(f"WAIT_AR {d.in_addr & ~31:x} {d.in_addr + 32:x} {timeout:x}")
+
+
+def overlap_start(case, profile, old_queue, filler_queue, tag, new_profile=None, new_slot=0, new_length=3):
+    """An old job on slot 0 of core 0 and a longer one on slot 1, then a next job once the
+    old job's loads have ended, so that it joins slot 0 while the old job still runs."""
+    old = case.decode_job(profile, 0, 6, tag=tag, ebn0=3.5, skew=1)
+    filler = case.decode_job(profile, 0, 10, tag=tag + 1, ebn0=3.5, skew=2)
+    case.post(old_queue, [old])
+    case.poll(jm.REG_SLOT_BUSY, 1, 1, 20_000)
+    case.wait(2000)
+    case.post(filler_queue, [filler])
+    case.poll(jm.REG_SLOT_BUSY, 3, 3, 20_000)
+    wait_loaded(case, profile, [old])
+    new = case.decode_job(new_profile or profile, new_slot, new_length, tag=tag + 2, ebn0=3.5, skew=3)
+    return old, filler, new
+
+
+def case_overlap_copy(case):
+    """Next jobs copy their permutation while the last jobs of their slots still read theirs."""
+    profile = default_profile()
+    other = regrouped_permutation(profile, 29)
+
+    # A new head for the old job's profile slot of the same store geometry: another
+    # permutation, min-sum offset and scale, and CRC polynomial
+    newer = regrouped_permutation(profile, 31).replace(offset=2, scale=10, crc_poly=0x8005)
+    assert other.perm != profile.perm and newer.perm != profile.perm and not jm.validate(newer)
+    bring_up(case)
+    case.load_profile(0, profile)
+    case.load_profile(1, other)
+    bases = [case.setup_queue(q, irq_count=0) for q in range(3)]
+    for q, base in enumerate(bases):
+        record_checks(case, q, base, 4)
+
+    case.echo("a next job of one block and another permutation joins slot 0, slow memory")
+    old, filler, new = overlap_start(case, profile, 0, 1, 0x0C00, new_profile=other, new_slot=1, new_length=1)
+    case.emit("LATENCY c8 c8")
+    case.emit("STALL 3c")
+    case.post(2, [new])
+    case.settle()
+    case.emit("LATENCY 14 78")
+    case.emit("STALL f")
+    overlaps = [new.tag]
+
+    case.echo("a commit to the old job's profile slot, then a next job of that slot copies it")
+    for q in range(3):
+        case.ack(q)
+    for addr, value in jm.profile_writes(newer):
+        case.write(addr, value)
+    old, filler, new = overlap_start(case, profile, 0, 1, 0x0C10)
+    case.write(jm.REG_COMMIT, 0)
+    case.model.race_commit()
+    case.post(2, [new])
+    case.settle()
+    case.check(jm.REG_COMMIT_STATUS)
+    overlaps.append(new.tag)
+    labels = {old.tag: "old", filler.tag: "old", new.tag: "new"}
+    case.checks.append({"type": "overlap", "label": "next job joins a running slot", "tags": overlaps,
+                        "profiles": [{"index": i, "label": labels[e.record.tag]}
+                                     for i, e in enumerate(case.model.expects) if e.record.tag in labels]})
+    return 400_000
+
+
+def case_overlap_stops(case):
+    """Aborts, a bus error and a reset while a slot holds an old job and a next one."""
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+    bases = [case.setup_queue(q, irq_count=0) for q in range(4)]
+    for q, base in enumerate(bases):
+        record_checks(case, q, base, 4)
+    overlaps = []
+
+    case.echo("abort the old job while the next one loads")
+    old, filler, new = overlap_start(case, profile, 0, 1, 0x0D00)
+    case.post(2, [new])
+    wait_first_read(case, new)
+    case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT)
+    case.settle()
+    for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
+        case.check(jm.queue_reg(0, offset))
+    overlaps.append(new.tag)
+
+    case.echo("abort the next job while the old one runs")
+    for q in range(4):
+        case.ack(q)
+    old, filler, new = overlap_start(case, profile, 1, 2, 0x0D10)
+    case.post(3, [new])
+    wait_first_read(case, new)
+    case.write(jm.queue_reg(3, jm.Q_CTRL), jm.Q_CTRL_ABORT)
+    case.settle()
+    for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
+        case.check(jm.queue_reg(3, offset))
+    overlaps.append(new.tag)
+
+    case.echo("a bus error on the next job's first read")
+    for q in range(4):
+        case.ack(q)
+    old, filler, new = overlap_start(case, profile, 1, 2, 0x0D20)
+    case.emit(f"RDERR {new.in_addr:x} {new.in_addr + 1:x} 2")
+    case.memory.add_read_error(new.in_addr, new.in_addr + 1)
+    case.post(1, [new])
+    case.settle()
+    assert case.model.expects[-1].record.code == jm.JOB_BUS_ERROR
+    case.emit("CLEAR_ERR")
+    case.memory.clear_errors()
+    overlaps.append(new.tag)
+    case.checks.append({"type": "overlap", "label": "next job joins a running slot", "tags": overlaps})
+    return 600_000
+
+
+def case_overlap_reset(case):
+    """A reset while a slot holds an old job and a next one that loads."""
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+    bases = [case.setup_queue(q, irq_count=0) for q in range(3)]
+    case.echo("reset while the next job loads")
+    old, filler, new = overlap_start(case, profile, 1, 2, 0x0D30)
+    case.post(1, [new])
+    for d in (old, filler, new):
+        case.dont_care += [(d.out_addr, d.out_len), (d.status_addr, d.status_len)]
+    for base in bases:
+        case.dont_care.append((base, 16 * jm.CPL_BYTES))
+    wait_first_read(case, new)
+    case.mark("reset")
+    case.emit("RESET 6 1")
+    case.model.reset()
+    case.emit("CLEAR_ALLOW")
+    for addr in (jm.REG_CTRL, jm.REG_STATUS, jm.REG_SLOT_BUSY, jm.REG_PROFILE_VALID):
+        case.check(addr)
+
+    case.echo("a decode job from the reset state")
+    bring_up(case)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(0, irq_count=1)
+    record_checks(case, 0, cpl_base, 4)
+    case.post(0, [case.decode_job(profile, 0, 2, tag=0x0D40, ebn0=3.5)])
+    case.settle()
+    case.irq_wait(0, 1)
+    case.checks.append({"type": "overlap", "label": "next job joins a running slot before the reset",
+                        "tags": [new.tag], "reset_mark": "reset"})
+    return 400_000
+
+
 DISTINCT_INPUTS = 8
 
 
@@ -1486,6 +1641,25 @@ def case_turnover(case, jobs_per_slot=3, length=50):
     slots, jobs = turnover_jobs(case, profile, jobs_per_slot, length, 0x7100)
     case.checks.append({
         "type": "turnover", "label": "throughput under job turnover", "slots": slots, "jobs_per_slot": jobs_per_slot,
+        "t_len": profile.t_len,
+        "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": 2.0,
+        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag, "in_addr": d.in_addr,
+                    "in_len": d.in_len} for d in jobs],
+    })
+    return 6_000_000
+
+
+def case_turnover_short(case):
+    """The turnover run with jobs of 12 blocks, four a slot, where job changes weigh most."""
+    profile = default_profile()
+    case.emit("LATENCY c8 c8")
+    case.emit("STALL 1e")
+    case.emit("REORDER 1")
+    case.write(jm.REG_CTRL, 1)
+    case.load_profile(0, profile, check=False)
+    slots, jobs = turnover_jobs(case, profile, 4, 12, 0x7600)
+    case.checks.append({
+        "type": "turnover", "label": "throughput under short-job turnover", "slots": slots, "jobs_per_slot": 4,
         "t_len": profile.t_len,
         "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": 2.0,
         "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag, "in_addr": d.in_addr,
@@ -1701,6 +1875,10 @@ CASES = {
     "random_init": case_random_init,
     "throughput": case_throughput,
     "turnover": case_turnover,
+    "turnover_short": case_turnover_short,
+    "overlap_copy": case_overlap_copy,
+    "overlap_stops": case_overlap_stops,
+    "overlap_reset": case_overlap_reset,
     "profiles": case_profiles,
     "encode_profiles": case_encode_profiles,
     "abort_window": case_abort_window,

@@ -9,7 +9,7 @@ module hnl_power_core_checks
     input logic i_mem_en,
 
     // Slots of the core
-    input logic [NUM_SLOTS-1:0] i_slot_free,
+    input logic [NUM_SLOTS-1:0] i_slot_busy,
     input logic [NUM_SLOTS-1:0] i_dispatch_valid,
 
     // Memory requests before the enable gate, and the gated parity port
@@ -21,8 +21,9 @@ module hnl_power_core_checks
   logic idle;
   logic ram_en;
 
-  // A core with no job has both slots free and no dispatch
-  assign idle   = (i_slot_free == '1) && (i_dispatch_valid == '0);
+  // A core with no job has no job in either slot and no dispatch. A slot that can take a
+  // dispatch may still hold a job, so its free flag does not say that.
+  assign idle   = (i_slot_busy == '0) && (i_dispatch_valid == '0);
   assign ram_en = ((i_store_request || i_perm_request) && i_mem_en) || i_par_en;
 
   // Assertions, with the reset sampled in each antecedent as at the top
@@ -43,7 +44,7 @@ bind hnl_core hnl_power_core_checks u_power_core_checks (
     .i_rst_n(i_rst_n),
     .i_clk_en(i_clk_en),
     .i_mem_en(i_mem_en),
-    .i_slot_free(o_slot_free),
+    .i_slot_busy(slot_busy),
     .i_dispatch_valid(i_dispatch_valid),
     .i_store_request((sys_rd_en | e1_rd_en | e2_rd_en | e1_wr_en | e2_wr_en) != '0 || i_sys_wr_valid),
     .i_perm_request((perm_wr_valid | perm_rd_valid) != '0),

@@ -83,9 +83,10 @@ package hnl_tb_call_pkg;
     endfunction
   endclass
 
-  // One job slot of a core
+  // One job held by a slot
   class slot_state;
     bit active;
+    bit promoted;
     logic [31:0] tag;
     int profile;
     job_calls job;
@@ -95,16 +96,17 @@ package hnl_tb_call_pkg;
     bit failed;
   endclass
 
-  // One core, found by the hierarchical path of its tracker
+  // One core, found by the hierarchical path of its tracker. Each slot holds up to two
+  // jobs, oldest first, and the calls belong to the job promoted last.
   class core_state;
     string path;
     int index;
-    slot_state slot[NUM_SLOTS];
+    slot_state held[NUM_SLOTS][$];
+    slot_state calling[NUM_SLOTS];
 
     function new(string core_path, int core_index);
       path = core_path;
       index = core_index;
-      foreach (slot[s]) slot[s] = new();
     endfunction
   endclass
 
@@ -162,15 +164,20 @@ package hnl_tb_call_pkg;
   function automatic void dispatch(core_state core, int slot, logic [31:0] tag, int profile);
     slot_state state;
     job_calls job;
-    state = core.slot[slot];
-    if (state.active) fail($sformatf("%s: job %h dispatched over job %h", slot_name(core, slot), tag, state.tag));
+    if (core.held[slot].size() >= 2)
+      fail($sformatf("%s: job %h dispatched to a slot that holds two jobs", slot_name(core, slot), tag));
+    state = new();
 
     // Count jobs that start beside a job of another profile on the same core
-    foreach (core.slot[other]) begin
-      if (other != slot && core.slot[other].active && core.slot[other].profile != profile) mixed_dispatches++;
+    for (int other = 0; other < NUM_SLOTS; other++) begin
+      foreach (core.held[other][j]) begin
+        if (other != slot && core.held[other][j].profile != profile) begin
+          mixed_dispatches++;
+          break;
+        end
+      end
     end
     if (case_dir == "" && !$value$plusargs("case_dir=%s", case_dir)) fail("no +case_dir for the model's calls");
-    if (state.job != null) state.job.close();
     job = new();
     job.tag = tag;
     if (job.load($sformatf("%s/calls/%08h.hex", case_dir, tag))) jobs_loaded++;
@@ -188,12 +195,28 @@ package hnl_tb_call_pkg;
     state.calls = 0;
     state.beats = 0;
     state.failed = 1'b0;
+    state.promoted = 1'b0;
+    core.held[slot].push_back(state);
+  endfunction
+
+  // The slot's oldest job not yet promoted takes over the window and its calls
+  function automatic void promote(core_state core, int slot);
+    foreach (core.held[slot][j]) begin
+      if (!core.held[slot][j].promoted) begin
+        core.held[slot][j].promoted = 1'b1;
+        core.calling[slot] = core.held[slot][j];
+        if (log_fd != 0)
+          $fdisplay(log_fd, "SLOT %0d %0d %0d promote %h", cycle, core.index, slot, core.held[slot][j].tag);
+        return;
+      end
+    end
+    fail($sformatf("%s: promotion with no waiting job", slot_name(core, slot)));
   endfunction
 
   function automatic void call_start(core_state core, int slot, int component);
     slot_state state;
-    state = core.slot[slot];
-    if (!state.active) begin
+    state = core.calling[slot];
+    if (state == null || !state.active) begin
       fail($sformatf("%s: call start with no job", slot_name(core, slot)));
       return;
     end
@@ -215,12 +238,12 @@ package hnl_tb_call_pkg;
     job_calls job;
     int survivors;
     string detail;
-    state = core.slot[slot];
-    job = state.job;
-    if (!state.active) begin
+    state = core.calling[slot];
+    if (state == null || !state.active) begin
       fail($sformatf("%s: output beat with no job", slot_name(core, slot)));
       return;
     end
+    job = state.job;
     if (state.failed) return;
     if (job == null) begin
       fail($sformatf("%s: job %h has calls but the model has none for it", slot_name(core, slot), state.tag));
@@ -310,12 +333,12 @@ package hnl_tb_call_pkg;
     slot_state state;
     job_calls job;
     int model_calls;
-    state = core.slot[slot];
-    job = state.job;
-    if (!state.active) begin
+    if (core.held[slot].size() == 0) begin
       fail($sformatf("%s: completion with no job", slot_name(core, slot)));
       return;
     end
+    state = core.held[slot].pop_front();
+    job = state.job;
     state.active = 1'b0;
     if (log_fd != 0) $fdisplay(log_fd, "SLOT %0d %0d %0d done %h", cycle, core.index, slot, state.tag);
     if (job != null) job.close();
@@ -341,10 +364,13 @@ package hnl_tb_call_pkg;
   endfunction
 
   function automatic void reset_core(core_state core);
-    foreach (core.slot[s]) begin
-      if (core.slot[s].job != null) core.slot[s].job.close();
-      core.slot[s].active = 1'b0;
-      core.slot[s].job = null;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      foreach (core.held[s][j]) begin
+        if (core.held[s][j].job != null) core.held[s][j].job.close();
+        core.held[s][j].active = 1'b0;
+      end
+      core.held[s].delete();
+      core.calling[s] = null;
     end
   endfunction
 

@@ -7,7 +7,7 @@ module hnl_tb_slot_probe
 ) (
     input logic        i_clk,
     input logic        i_rst_n,
-    input logic [31:0] i_tag,
+    input logic [31:0] i_setup_tag,
     input logic        i_copy_grant,
     input logic        i_copy_head,
     input logic        i_copy_last,
@@ -16,10 +16,11 @@ module hnl_tb_slot_probe
     input logic        i_clear_done,
     input logic        i_load_taken,
     input logic        i_first_loaded,
+    input logic        i_promote,
     input logic        i_call_grant,
     input logic        i_block_taken,
     input logic        i_window_end,
-    input logic        i_calls_idle,
+    input logic        i_retire,
     input logic        i_done_valid
 );
 
@@ -27,77 +28,84 @@ module hnl_tb_slot_probe
   string path;
   longint unsigned last_grant;
   longint unsigned last_block;
+  logic [31:0] window_tag;
+  logic [31:0] retire_tag;
   bit [6:0] seen;
   bit ending;
-  bit idle_seen;
   bit done_seen;
 
   initial path = $sformatf("%m");
 
-  function automatic void note(string name, longint unsigned at);
+  function automatic void find_core();
     if (core == null) core = hnl_tb_call_pkg::core_of(path);
     if (core == null) $fatal(1, "slot probe: %s is in no tracked core", path);
-    hnl_tb_call_pkg::slot_event(core, SLOT, name, i_tag, at);
   endfunction
 
-  // Record the first of each setup step, and the last call and block of each job
+  function automatic void note(string name, logic [31:0] tag, longint unsigned at);
+    find_core();
+    hnl_tb_call_pkg::slot_event(core, SLOT, name, tag, at);
+  endfunction
+
+  // Record the first of each setup step, the promotions, and the last call and block of each job
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       seen = '0;
       ending = 1'b0;
-      idle_seen = 1'b0;
       done_seen = 1'b0;
     end else begin
       if (i_copy_grant) begin
         seen = '0;
-        ending = 1'b0;
-        idle_seen = 1'b0;
-        done_seen = 1'b0;
-        note("copy", hnl_tb_call_pkg::cycle);
+        note("copy", i_setup_tag, hnl_tb_call_pkg::cycle);
       end
       if (i_copy_head && !seen[0]) begin
         seen[0] = 1'b1;
-        note("head", hnl_tb_call_pkg::cycle);
+        note("head", i_setup_tag, hnl_tb_call_pkg::cycle);
       end
       if (i_copy_last && !seen[1]) begin
         seen[1] = 1'b1;
-        note("perm", hnl_tb_call_pkg::cycle);
+        note("perm", i_setup_tag, hnl_tb_call_pkg::cycle);
       end
       if (i_checked && !seen[2]) begin
         seen[2] = 1'b1;
-        note("checked", hnl_tb_call_pkg::cycle);
+        note("checked", i_setup_tag, hnl_tb_call_pkg::cycle);
       end
       if (i_first_loaded && seen[3] && !seen[6]) begin
         seen[6] = 1'b1;
-        note("loaded", hnl_tb_call_pkg::cycle);
+        note("loaded", i_setup_tag, hnl_tb_call_pkg::cycle);
       end
       if (i_context && !seen[3]) begin
         seen[3] = 1'b1;
-        note("context", hnl_tb_call_pkg::cycle);
+        note("context", i_setup_tag, hnl_tb_call_pkg::cycle);
       end
-      if (i_clear_done && !seen[4]) begin
+      if (i_clear_done && seen[3] && !seen[4]) begin
         seen[4] = 1'b1;
-        note("clear", hnl_tb_call_pkg::cycle);
+        note("clear", i_setup_tag, hnl_tb_call_pkg::cycle);
       end
-      if (i_load_taken && !seen[5]) begin
+      if (i_load_taken && seen[3] && !seen[5]) begin
         seen[5] = 1'b1;
-        note("load", hnl_tb_call_pkg::cycle);
+        note("load", i_setup_tag, hnl_tb_call_pkg::cycle);
+      end
+      if (i_promote) begin
+        find_core();
+        hnl_tb_call_pkg::promote(core, SLOT);
+        window_tag = i_setup_tag;
+        ending = 1'b0;
       end
       if (i_call_grant) last_grant = hnl_tb_call_pkg::cycle;
       if (i_block_taken) last_block = hnl_tb_call_pkg::cycle;
       if (i_window_end && !ending) begin
         ending = 1'b1;
-        note("last_grant", last_grant);
-        note("last_block", last_block);
-        note("window_end", hnl_tb_call_pkg::cycle);
+        note("last_grant", window_tag, last_grant);
+        note("last_block", window_tag, last_block);
+        note("window_end", window_tag, hnl_tb_call_pkg::cycle);
       end
-      if (ending && i_calls_idle && !idle_seen) begin
-        idle_seen = 1'b1;
-        note("calls_idle", hnl_tb_call_pkg::cycle);
+      if (i_retire) begin
+        retire_tag = window_tag;
+        done_seen  = 1'b0;
       end
       if (i_done_valid && !done_seen) begin
         done_seen = 1'b1;
-        note("done_valid", hnl_tb_call_pkg::cycle);
+        note("done_valid", retire_tag, hnl_tb_call_pkg::cycle);
       end
     end
   end

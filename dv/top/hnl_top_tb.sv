@@ -221,19 +221,20 @@ module hnl_top_tb
   ) u_slot_probe (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_tag(job_r.tag),
+      .i_setup_tag(ld_job_r.tag),
       .i_copy_grant(o_copy_req_valid && i_copy_req_ready),
       .i_copy_head(i_copy_head_valid),
       .i_copy_last(i_copy_perm_valid && i_copy_perm.last),
       .i_checked(o_ctx_valid),
-      .i_context(start),
+      .i_context(load_start),
       .i_clear_done(i_clear_done),
       .i_load_taken(o_load_valid && i_load_ready),
       .i_first_loaded(loaded != '0),
+      .i_promote(promote),
       .i_call_grant(i_call_grant),
-      .i_block_taken(block_valid && i_block_ready),
+      .i_block_taken(handoff),
       .i_window_end(window_finished || window_stopped),
-      .i_calls_idle(!window_busy),
+      .i_retire(retire),
       .i_done_valid(o_done_valid)
   );
 

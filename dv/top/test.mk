@@ -12,7 +12,8 @@ TOP_GEN := python3 dv/top/gen_top_case.py --out $(TOP_BUILD) --cores $(TOP_CORES
 TOP_CHECK := python3 dv/top/check_top_case.py
 TOP_CASES := encode_default decode_default two_queues noiseless commit_errors job_errors abort \
 	reset_traffic harq_punctured votes_no_change commit_race desc_error_inflight harq_retry \
-	harq_saturation power_waves profiles abort_window reset_activity
+	harq_saturation power_waves profiles abort_window reset_activity overlap_copy overlap_stops \
+	overlap_reset
 TOP_RANDOM_STATES := 1 2
 
 # Cases that fail against the design run as tests of their own, top_<case>, so that
@@ -29,7 +30,7 @@ TOP_VERILATOR_FLAGS := --unroll-count 4 -fno-dfg -CFLAGS -O0
 # Cases that failed on a seed of their own run again on it
 TOP_SEEDED_CASES := harq_punctured:39
 
-TESTS += top top_verilator top_throughput top_turnover top_harq_throughput $(TOP_SOLO_CASES:%=top_%)
+TESTS += top top_verilator top_throughput top_turnover top_turnover_short top_harq_throughput $(TOP_SOLO_CASES:%=top_%)
 TESTS += $(foreach pair,$(TOP_SEEDED_CASES),top_$(subst :,_seed,$(pair)))
 $(foreach pair,$(TOP_SEEDED_CASES),$(eval top_$(subst :,_seed,$(pair))_CMD = \
 	$$(MAKE) test-top-seeded CASE=$(word 1,$(subst :, ,$(pair))) SEED=$(word 2,$(subst :, ,$(pair)))))
@@ -37,11 +38,12 @@ top_CMD = $(MAKE) test-top
 top_verilator_CMD = $(MAKE) test-top-verilator
 top_throughput_CMD = $(MAKE) test-throughput
 top_turnover_CMD = $(MAKE) test-turnover
+top_turnover_short_CMD = $(MAKE) test-turnover-short
 top_harq_throughput_CMD = $(MAKE) test-harq-throughput
 $(foreach name,$(TOP_SOLO_CASES),$(eval top_$(name)_CMD = $$(MAKE) test-top-case-$(name)))
 
-.PHONY: test-top test-top-verilator test-throughput test-turnover test-harq-throughput test-top-seeded \
-	top-verilator
+.PHONY: test-top test-top-verilator test-throughput test-turnover test-turnover-short test-harq-throughput \
+	test-top-seeded top-verilator
 
 # $(call top_sim_case,CASE,SEED,RUN,OPTIONS) runs one case in the simulator and checks
 # what it recorded. The checker runs after a failed run too, and either failure counts.
@@ -146,6 +148,17 @@ test-turnover:
 	$(call top_tally,$(call top_sim_case,turnover,7,sim),turnover,$(TOP_BUILD)/turnover/sim.log); \
 	grep -E '^(throughput under job turnover|call monitor):' $(TOP_BUILD)/turnover/sim.log || true; \
 	echo "top turnover: run took $$(( $$(date +%s) - start )) s"; \
+	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+test-turnover-short:
+	@echo "top: generating the short-job turnover case"
+	@$(TOP_GEN) turnover_short
+	@echo "top turnover_short: 64 jobs of 12 blocks on 16 slots, 200-cycle latency, 30 % ready stalls"
+	@passed=0; failed=0; start=$$(date +%s); \
+	$(call top_tally,$(call top_sim_case,turnover_short,8,sim),turnover_short,$(TOP_BUILD)/turnover_short/sim.log); \
+	grep -E '^(throughput under short-job turnover|call monitor):' $(TOP_BUILD)/turnover_short/sim.log || true; \
+	echo "top turnover_short: run took $$(( $$(date +%s) - start )) s"; \
 	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
