@@ -384,53 +384,62 @@ A job change is the time a slot spends between the last call of one job and the
 first call of the next. The table gives its steps as measured in the turnover run
 (``make test-turnover``: eight cores, 48 jobs of 50 blocks on 16 slots, 200-cycle
 memory latency with 30 % random ready stalls). Each figure is the mean over the 32
-changes of the run in cycles, timed from the step above it, with the range in
-parentheses. The slot probes of the top-level testbench record the steps, and the
-first read is the first AR burst that overlaps the new job's input buffer.
+changes of the run, in cycles from the old job's last call on the slot, with the
+range in parentheses. The slot probes of the top-level testbench record the steps,
+and the first read is the first AR burst that overlaps the new job's input buffer.
+The run before the overlap printed each step from the step before it, and its
+column gives the sums of those means.
 
 .. list-table:: Steps of a job change
    :header-rows: 1
-   :widths: 52 24 24
+   :widths: 52 20 28
 
    * - Step
      - Before the overlap
      - With the overlap
    * - Old job's window ends (its last call written, last block handed over)
-     - 50 (46 to 51)
-     -
-   * - Old job's last block written, completion offered
-     - 313 (255 to 448)
-     -
-   * - Completion taken, next job dispatched
-     - 5 (5 to 5)
-     -
+     - 50
+     - 50 (46 to 69)
+   * - Old job's last block written, completion offered and taken
+     - 363
+     - 359 (306 to 469)
+   * - Next job dispatched to the slot
+     - 368
+     - −3,081 (−3,142 to −2,955)
    * - Profile copy granted
-     - 4 (2 to 41)
-     -
+     - 372
+     - −3,079 (−3,140 to −2,953)
    * - Permutation copied
-     - 27 (27 to 27)
-     -
+     - 399
+     - −3,052 (−3,113 to −2,926)
    * - Buffer lengths checked
-     - 20 (20 to 20)
-     -
+     - 419
+     - −3,032 (−3,093 to −2,906)
    * - Context taken by the front end
-     - 1 (1 to 1)
-     -
+     - 420
+     - −3,031 (−3,092 to −2,905)
    * - First load request taken, after its clear
-     - 111 (19 to 647)
-     -
+     - 531
+     - −2,007 (−2,054 to −1,925)
    * - First read of the job's input on the bus
-     - 115 (9 to 429)
-     -
+     - 646
+     - −1,982 (−2,045 to −1,862)
    * - First transmission in the stores
-     - 328 (273 to 389)
-     -
+     - 974
+     - −1,673 (−1,772 to −1,508)
+   * - Next job promoted to the window
+     - (with the context)
+     - 52 (48 to 71)
    * - First call of the new job
-     - 8 (1 to 26)
-     -
-   * - From the old job's last call to the new job's first
      - 981
-     -
+     - 57 (52 to 75)
+
+The cost of a change shows best in the blocks of the slot. From the old job's last
+block status to the new job's first, the turnover run measured 2,268 cycles before the
+overlap and 1,562 with it, where a block takes 1,306 and 1,294 cycles of a slot in
+the steady state of the same runs. A change therefore cost a slot about 960 cycles
+before and costs about 270 now, the wait of the new job's first sweep for its third
+transmission.
 
 Before the overlap, nothing of the new job starts until the old job's completion
 has been taken, so the slot waits for the old job's last output write and then for
@@ -518,9 +527,10 @@ Loads
   window runs, or once it has been handed to the output unit and not drained, so an
   old job that stopped limits nothing once its window has ended and its handed
   blocks are drained. Otherwise the usual rules apply (n < t + w + 1 and n < d + w + 1
-  with the new job's own target and drain count). The limits are registered. They
-  never fall while a job loads, and they read zero in the first cycle of a job,
-  before its own c is in place. For the default profile, transmission 0 loads when
+  with the new job's own target and drain count). The limits are registered and only
+  rise while a job loads. They read zero in the first cycle of a job, before its own
+  c is in place, and they keep their value when the job's own window leaves the slot
+  early, since none of its entries are read after that. For the default profile, transmission 0 loads when
   the old window reaches block L−2 and transmission 1 at block L−1, so the first two
   columns of the new job are in the stores before the old job ends. Transmission 2
   needs the old job's last parity buffer and the decision buffer of block L−1, so it

@@ -199,6 +199,20 @@ the window schedule, noiseless codewords, zero-sum votes and CRC checks.
   ``decode_default``, ``noiseless`` and ``votes_no_change``.
 - Cover points: ``c_core_both_slots_busy``, ``c_core_load_error``.
 
+Job changes
+~~~~~~~~~~~
+
+A slot takes its next job while the last one ends: the permutation copy into the
+half that the running window does not read, the store rings continued from the old
+job, the promotion at the old window's end, completions in dispatch order, aborts of
+either job, a bus error on the next job's first read and a reset between the two.
+
+- Tests: ``ctrl`` (next jobs behind running ones, and half copies in the profile
+  testbench), top-level cases ``overlap_copy``, ``overlap_stops`` and
+  ``overlap_reset``, ``make test-turnover`` and ``make test-turnover-short``.
+- Cover points: ``c_core_next_job``, ``c_core_abort_next_job``,
+  ``c_core_copy_beside_lower_call``.
+
 Early termination and output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
