@@ -259,7 +259,8 @@ that is not written yet says so.
      - Top-level case ``overlap_copy`` (a commit that changes the permutation, the
        min-sum offset and scale and the CRC polynomial while the old job runs its
        last windows; every call of both jobs against the model, and each job matched
-       to the profile it copied) in ``make test TESTS=top``
+       to the profile it copied) and ``commit_race``, in which six jobs joined running
+       slots while the commit raced their copies (``make test TESTS=top``)
    * - R28
      - The guide did not say where the old job's output and status addresses and
        write bounds are kept once the next job starts. With one set per slot, the
@@ -271,8 +272,8 @@ that is not written yet says so.
        the running job's pointers. The guide says so.
      - Top-level cases ``overlap_copy`` and ``overlap_stops`` (disjoint buffers of both
        jobs, writes outside them fail the memory model; the first phase of
-       ``overlap_copy`` raises the memory latency to 400 to 800 cycles around the old
-       job's end)
+       ``overlap_copy`` holds the memory at 200 cycles of latency and 60 % ready stalls
+       around the old job's end)
    * - R29
      - The stops of a slot's two jobs are addressed by position, and the positions
        shift when the older job's completion is taken. A stop formed before the take
