@@ -69,8 +69,16 @@ module hnl_core_loader
   logic [BUF_IDX_W-1:0] origin_ring_r;
   logic [COLUMN_W-1:0] sys_limit_r;
   logic [COLUMN_W-1:0] xhat_limit_r;
-  logic [COLUMN_W-1:0] sys_limit_nxt;
-  logic [COLUMN_W-1:0] xhat_limit_nxt;
+  logic [COLUMN_W:0] sys_reach_r;
+  logic [COLUMN_W:0] xhat_reach_r;
+  logic sys_older_r;
+  logic xhat_older_r;
+  logic [COLUMN_W-1:0] sys_limit_nxt_r;
+  logic [COLUMN_W-1:0] xhat_limit_nxt_r;
+
+  // Cycles from a job's start until its limits are reckoned from its own carry
+  localparam logic [1:0] WARM_CYCLES = 2'd3;
+  logic [1:0] warm_r;
 
   logic [WIN_W-1:0] w;
   logic [MSC_W-1:0] msc;
@@ -78,8 +86,6 @@ module hnl_core_loader
   logic [BUF_IDX_W-1:0] ring;
   logic [BUF_WORDS_W-1:0] buf_words;
   logic [COLUMN_W-1:0] transmissions;
-  logic [COLUMN_W:0] sys_reach;
-  logic [COLUMN_W:0] xhat_reach;
   logic has_block;
   logic free;
   logic [WORD_ADDR_W-1:0] word_base;
@@ -93,48 +99,59 @@ module hnl_core_loader
 
   // Count transmissions the window and the decision store leave room for. While the
   // older job holds entries, its progress counts past the transmissions it loaded.
-  always_comb begin
-    sys_reach = (COLUMN_W + 1)'(w) + (COLUMN_W + 1)'(1);
-    if (i_target_valid) begin
-      sys_reach = sys_reach + (COLUMN_W + 1)'(i_target);
-    end
-    xhat_reach = (COLUMN_W + 1)'(w) + (COLUMN_W + 1)'(1);
-    if (i_drained_older || i_drained_own) begin
-      xhat_reach = xhat_reach + (COLUMN_W + 1)'(i_drained);
+  // Each input arrives registered, and the limit takes three more stages, each no
+  // more than one add or compare. A late limit only holds a load back a few cycles.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sys_reach_r <= '0;
+      xhat_reach_r <= '0;
+      sys_older_r <= 1'b0;
+      xhat_older_r <= 1'b0;
+      sys_limit_nxt_r <= '0;
+      xhat_limit_nxt_r <= '0;
+    end else begin
+      sys_reach_r <= (COLUMN_W + 1)'(w) + (COLUMN_W + 1)'(1)
+          + (i_target_valid ? (COLUMN_W + 1)'(i_target) : '0);
+      xhat_reach_r <= (COLUMN_W + 1)'(w) + (COLUMN_W + 1)'(1)
+          + ((i_drained_older || i_drained_own) ? (COLUMN_W + 1)'(i_drained) : '0);
+      sys_older_r <= i_target_valid && i_target_older;
+      xhat_older_r <= i_drained_older;
+
+      sys_limit_nxt_r <= COLUMN_W'(sys_reach_r);
+      if (sys_older_r) begin
+        sys_limit_nxt_r <= (sys_reach_r > (COLUMN_W + 1)'(carry_r)) ?
+            COLUMN_W'(sys_reach_r - (COLUMN_W + 1)'(carry_r)) : '0;
+      end
+      xhat_limit_nxt_r <= COLUMN_W'(xhat_reach_r);
+      if (xhat_older_r) begin
+        xhat_limit_nxt_r <= (xhat_reach_r > (COLUMN_W + 1)'(carry_r)) ?
+            COLUMN_W'(xhat_reach_r - (COLUMN_W + 1)'(carry_r)) : '0;
+      end
     end
   end
 
   // Register the limits, which only rise while a job loads. They hold at zero until the
-  // job's carry is in place, because the limits of the cycle that starts a job are still
-  // reckoned from the carry of the job before. When the job's own window leaves the slot
+  // stages have seen the job's carry, because the limits reckoned at its start still
+  // come from the carry of the job before. When the job's own window leaves the slot
   // early the reckoning falls back to a target of 0, but none of its entries are read
   // any more, so the limit is kept.
-  always_comb begin
-    sys_limit_nxt = COLUMN_W'(sys_reach);
-    if (i_target_valid && i_target_older) begin
-      sys_limit_nxt = (sys_reach > (COLUMN_W + 1)'(carry_r)) ?
-          COLUMN_W'(sys_reach - (COLUMN_W + 1)'(carry_r)) : '0;
-    end
-    xhat_limit_nxt = COLUMN_W'(xhat_reach);
-    if (i_drained_older) begin
-      xhat_limit_nxt = (xhat_reach > (COLUMN_W + 1)'(carry_r)) ?
-          COLUMN_W'(xhat_reach - (COLUMN_W + 1)'(carry_r)) : '0;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sys_limit_r  <= '0;
+      warm_r <= '0;
+      sys_limit_r <= '0;
       xhat_limit_r <= '0;
     end else if ((state_r == L_IDLE) || (state_r == L_WAIT)) begin
-      sys_limit_r  <= '0;
+      warm_r <= '0;
+      sys_limit_r <= '0;
       xhat_limit_r <= '0;
+    end else if (warm_r != WARM_CYCLES) begin
+      warm_r <= warm_r + 1'b1;
     end else begin
-      if (sys_limit_nxt > sys_limit_r) begin
-        sys_limit_r <= sys_limit_nxt;
+      if (sys_limit_nxt_r > sys_limit_r) begin
+        sys_limit_r <= sys_limit_nxt_r;
       end
-      if (xhat_limit_nxt > xhat_limit_r) begin
-        xhat_limit_r <= xhat_limit_nxt;
+      if (xhat_limit_nxt_r > xhat_limit_r) begin
+        xhat_limit_r <= xhat_limit_nxt_r;
       end
     end
   end

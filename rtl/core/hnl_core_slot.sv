@@ -105,6 +105,7 @@ module hnl_core_slot
   typedef enum logic [1:0] {
     R_EMPTY,
     R_WAIT,
+    R_SUM,
     R_DONE
   } hnl_retire_stage_e;
 
@@ -198,15 +199,24 @@ module hnl_core_slot
   logic ret_loading;
   logic [RECORDS-1:0] stop_request;
   hnl_stop_e [RECORDS-1:0] stop_in;
+  hnl_stop_e [RECORDS-1:0] stop_nxt;
+  logic [RECORDS-1:0] error_nxt;
+  logic [RECORDS-1:0] stop_request_nxt;
+  logic win_stop_r;
+  logic [COLUMN_W-1:0] window_loaded_r;
   logic [RECORDS-1:0] rec_valid;
   logic older_present;
   logic older_in_window;
   logic older_ended;
   logic older_undrained;
+  logic older_in_window_r;
+  logic older_undrained_r;
   logic handoff;
   logic [COUNT_W:0] access_sum;
   logic [COUNT_W-1:0] load_part;
   logic [COUNT_W-1:0] call_part;
+  logic [COUNT_W-1:0] load_part_r;
+  logic [COUNT_W-1:0] call_part_r;
 
   // Window, loader and check wiring
   logic window_start;
@@ -243,6 +253,26 @@ module hnl_core_slot
     end
   end
 
+  // Stops and errors of each record in the next cycle. The window's own stop flop is
+  // loaded from these, so that no record select lies on the path into the call issue.
+  always_comb begin
+    for (int r = 0; r < RECORDS; r++) begin
+      stop_nxt[r]  = rec_stop_r[r];
+      error_nxt[r] = rec_error_r[r];
+      if (rec_valid[r] && (stop_in[r] != STOP_NONE) && (rec_stop_r[r] == STOP_NONE)) begin
+        stop_nxt[r] = stop_in[r];
+      end
+      if ((load_error && (ld_rec_r == 1'(r))) || (i_write_error && (head_r == 1'(r)))) begin
+        error_nxt[r] = 1'b1;
+      end
+      if (dispatch && (new_rec == 1'(r))) begin
+        stop_nxt[r]  = STOP_NONE;
+        error_nxt[r] = 1'b0;
+      end
+      stop_request_nxt[r] = (stop_nxt[r] != STOP_NONE) || error_nxt[r];
+    end
+  end
+
   // Compare every buffer with what the job needs
   assign lengths_ok = ({1'b0, ld_job_r.in_len} >= input_bytes_r)
       && ({1'b0, ld_job_r.out_len} >= output_bytes_r)
@@ -250,11 +280,22 @@ module hnl_core_slot
       && (!(ld_job_r.flag_harq_combine || ld_job_r.flag_harq_store)
           || ({1'b0, ld_job_r.harq_len} >= harq_bytes_r));
 
-  // The older job, seen from the setup stage while the slot holds two jobs
+  // The older job, seen from the setup stage while the slot holds two jobs. The loader
+  // takes these a cycle late, which only holds its loads back for that cycle.
   assign older_present = (count_r == 2'd2) && (ld_rec_r != head_r);
   assign older_in_window = older_present && (win_state_r != V_EMPTY) && (win_rec_r == head_r);
   assign older_ended = (ret_state_r != R_EMPTY) || (win_state_r == V_END);
   assign older_undrained = older_present && !(older_ended && (drained_r == handed_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      older_in_window_r <= 1'b0;
+      older_undrained_r <= 1'b0;
+    end else begin
+      older_in_window_r <= older_in_window;
+      older_undrained_r <= older_undrained;
+    end
+  end
 
   // Stage moves
   assign new_rec = head_r ^ (count_r != 2'd0);
@@ -279,7 +320,7 @@ module hnl_core_slot
   // Add the load and call parts of the retiring job's accesses
   assign load_part = rec_load_kept_r[ret_rec_r] ? rec_load_acc_r[ret_rec_r] : i_load_accesses;
   assign call_part = rec_call_kept_r[ret_rec_r] ? rec_call_acc_r[ret_rec_r] : i_call_accesses;
-  assign access_sum = {1'b0, load_part} + {1'b0, call_part};
+  assign access_sum = {1'b0, load_part_r} + {1'b0, call_part_r};
 
   // Setup stage
   always_ff @(posedge i_clk) begin
@@ -475,6 +516,8 @@ module hnl_core_slot
       ret_rec_r <= 1'b0;
       done_status_r <= JOB_OK;
       done_accesses_r <= '0;
+      load_part_r <= '0;
+      call_part_r <= '0;
     end else begin
       case (ret_state_r)
         R_EMPTY: begin
@@ -484,9 +527,11 @@ module hnl_core_slot
           end
         end
         R_WAIT: begin
+          // Take both parts of the access count, then add them in the next cycle
           if (retire_done) begin
-            ret_state_r <= R_DONE;
-            done_accesses_r <= access_sum[COUNT_W] ? '1 : access_sum[COUNT_W-1:0];
+            ret_state_r <= R_SUM;
+            load_part_r <= load_part;
+            call_part_r <= call_part;
             if (rec_status_r[ret_rec_r] != JOB_OK) begin
               done_status_r <= rec_status_r[ret_rec_r];
             end else if (rec_error_r[ret_rec_r] || (rec_stop_r[ret_rec_r] == STOP_BUS_ERROR)) begin
@@ -497,6 +542,10 @@ module hnl_core_slot
               done_status_r <= JOB_OK;
             end
           end
+        end
+        R_SUM: begin
+          ret_state_r <= R_DONE;
+          done_accesses_r <= access_sum[COUNT_W] ? '1 : access_sum[COUNT_W-1:0];
         end
         R_DONE: begin
           if (i_done_ready) begin
@@ -519,6 +568,7 @@ module hnl_core_slot
         rec_stop_r[r]   <= STOP_NONE;
       end
       rec_error_r <= '0;
+      win_stop_r <= 1'b0;
       rec_calls_r <= '0;
       rec_load_acc_r <= '0;
       rec_load_kept_r <= '0;
@@ -535,17 +585,9 @@ module hnl_core_slot
       end
 
       // Remember stops and errors of each job until it completes
-      for (int r = 0; r < RECORDS; r++) begin
-        if (rec_valid[r] && (stop_in[r] != STOP_NONE) && (rec_stop_r[r] == STOP_NONE)) begin
-          rec_stop_r[r] <= stop_in[r];
-        end
-      end
-      if (load_error) begin
-        rec_error_r[ld_rec_r] <= 1'b1;
-      end
-      if (i_write_error) begin
-        rec_error_r[head_r] <= 1'b1;
-      end
+      rec_stop_r  <= stop_nxt;
+      rec_error_r <= error_nxt;
+      win_stop_r  <= stop_request_nxt[promote?ld_rec_r : win_rec_r];
 
       // Settle the status of a failed setup
       if ((state_r == S_COPY_HEAD) && i_copy_head_valid && i_copy_head.empty) begin
@@ -574,8 +616,6 @@ module hnl_core_slot
         end
         rec_job_id_r[new_rec] <= i_dispatch_job.job_id;
         rec_status_r[new_rec] <= JOB_OK;
-        rec_stop_r[new_rec] <= STOP_NONE;
-        rec_error_r[new_rec] <= 1'b0;
         rec_calls_r[new_rec] <= '0;
         rec_load_kept_r[new_rec] <= 1'b0;
         rec_call_kept_r[new_rec] <= 1'b0;
@@ -603,8 +643,18 @@ module hnl_core_slot
     end
   end
 
-  // Window scheduler
+  // Window scheduler. It sees the load count a cycle late, which only delays a call
+  // by that cycle. At promotion the count is still all ones for a cycle, while the
+  // window has not reached its first call.
   assign window_loaded = ((state_r != S_IDLE) && (ld_rec_r == win_rec_r)) ? loaded : '1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_loaded_r <= '0;
+    end else begin
+      window_loaded_r <= window_loaded;
+    end
+  end
 
   hnl_core_window #(
       .SLOT(SLOT)
@@ -619,7 +669,7 @@ module hnl_core_slot
       .i_origin_sys(origin_sys_r),
       .i_origin_ring(origin_ring_r),
       .i_perm_half(win_half_r),
-      .i_stop(stop_request[win_rec_r]),
+      .i_stop(win_stop_r),
       .o_finished(window_finished),
       .o_stopped(window_stopped),
       .o_call_busy(window_busy),
@@ -629,7 +679,7 @@ module hnl_core_slot
       .i_call_grant(i_call_grant),
       .i_call_done(i_call_done),
       .i_changed(i_changed),
-      .i_loaded(window_loaded),
+      .i_loaded(window_loaded_r),
       .o_check_start(check_start),
       .o_check_base(check_base),
       .i_check_done(check_done),
@@ -654,14 +704,14 @@ module hnl_core_slot
       .o_outstanding(loads_outstanding),
       .o_error(load_error),
       .i_continue(ld_same_ring_r),
-      .i_ring_free(!older_in_window && !older_undrained),
+      .i_ring_free(!older_in_window_r && !older_undrained_r),
       .o_origin_valid(origin_valid),
       .o_origin_sys(origin_sys),
       .o_origin_ring(origin_ring),
       .i_target_valid((win_state_r == V_RUN) || ((win_state_r == V_END) && win_ran_r)),
       .i_target_older(win_rec_r != ld_rec_r),
       .i_target(target),
-      .i_drained_older(older_undrained),
+      .i_drained_older(older_undrained_r),
       .i_drained_own(head_r == ld_rec_r),
       .i_drained(drained_r),
       .o_clear_valid(o_clear_valid),
@@ -810,6 +860,11 @@ module hnl_core_slot
   a_block_of_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) handoff |-> win_rec_r == head_r)
   else $error("%m: block handed over for a job that is not the oldest");
+
+  a_window_stop_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      win_state_r != V_EMPTY |-> win_stop_r == stop_request[win_rec_r])
+  else $error("%m: the window's stop differs from its job's record");
 
   a_promote_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) promote |-> !window_busy)
