@@ -527,10 +527,11 @@ Loads
   window runs, or once it has been handed to the output unit and not drained, so an
   old job that stopped limits nothing once its window has ended and its handed
   blocks are drained. Otherwise the usual rules apply (n < t + w + 1 and n < d + w + 1
-  with the new job's own target and drain count). The limits are registered and only
-  rise while a job loads. They read zero in the first cycle of a job, before its own
-  c is in place, and they keep their value when the job's own window leaves the slot
-  early, since none of its entries are read after that. For the default profile, transmission 0 loads when
+  with the new job's own target and drain count). The limits are registered, take
+  a few cycles to follow the window and the output, and only rise while a job loads.
+  They read zero in the first cycles of a job, until they are reckoned from its own
+  c, and they keep their value when the job's own window leaves the slot early,
+  since none of its entries are read after that. For the default profile, transmission 0 loads when
   the old window reaches block L−2 and transmission 1 at block L−1, so the first two
   columns of the new job are in the stores before the old job ends. Transmission 2
   needs the old job's last parity buffer and the decision buffer of block L−1, so it
