@@ -399,47 +399,49 @@ column gives the sums of those means.
      - With the overlap
    * - Old job's window ends (its last call written, last block handed over)
      - 50
-     - 50 (46 to 69)
+     - 51 (46 to 71)
    * - Old job's last block written, completion offered and taken
      - 363
-     - 359 (306 to 469)
+     - 365 (307 to 492)
    * - Next job dispatched to the slot
      - 368
-     - −3,081 (−3,142 to −2,955)
+     - −3,077 (−3,139 to −2,880)
    * - Profile copy granted
      - 372
-     - −3,079 (−3,140 to −2,953)
+     - −3,075 (−3,137 to −2,878)
    * - Permutation copied
      - 399
-     - −3,052 (−3,113 to −2,926)
+     - −3,048 (−3,110 to −2,851)
    * - Buffer lengths checked
      - 419
-     - −3,032 (−3,093 to −2,906)
+     - −3,028 (−3,090 to −2,831)
    * - Context taken by the front end
      - 420
-     - −3,031 (−3,092 to −2,905)
+     - −3,027 (−3,089 to −2,830)
    * - First load request taken, after its clear
      - 531
-     - −2,007 (−2,054 to −1,925)
+     - −2,007 (−2,054 to −1,945)
    * - First read of the job's input on the bus
      - 646
-     - −1,982 (−2,045 to −1,862)
+     - −1,981 (−2,045 to −1,834)
    * - First transmission in the stores
      - 974
-     - −1,673 (−1,772 to −1,508)
+     - −1,672 (−1,770 to −1,480)
    * - Next job promoted to the window
      - (with the context)
-     - 52 (48 to 71)
+     - 53 (48 to 73)
    * - First call of the new job
      - 981
-     - 57 (52 to 75)
+     - 58 (52 to 101)
 
 The cost of a change shows best in the blocks of the slot. From the old job's last
 block status to the new job's first, the turnover run measured 2,268 cycles before the
-overlap and 1,562 with it, where a block takes 1,306 and 1,294 cycles of a slot in
+overlap and 1,572 with it, where a block takes 1,306 and 1,293 cycles of a slot in
 the steady state of the same runs. A change therefore cost a slot about 960 cycles
-before and costs about 270 now, the wait of the new job's first sweep for its third
-transmission.
+before and costs about 280 now, the wait of the new job's first sweep for its third
+transmission. The run of 64 jobs of 12 blocks (``make test-turnover-short``)
+measured 2,207 cycles against 1,328 before and 1,565 against 1,282 with the
+overlap, about 880 and 280 cycles a change.
 
 Before the overlap, nothing of the new job starts until the old job's completion
 has been taken, so the slot waits for the old job's last output write and then for
