@@ -143,10 +143,10 @@ The harnesses assume these rules and nothing else.
        32 bytes.
    * - A completion write is answered only after the DMA took its record
      - The DMA answers a write after its data.
-   * - A unit reports done only for the job it was dispatched, and holds the
-       report until it is taken
+   * - A unit reports done only for a job it was dispatched, the oldest first
+       when a decoder slot holds two, and holds the report until it is taken
      - The decoder slots and the encoder follow the valid and ready
-       handshake.
+       handshake, and a slot completes its jobs in dispatch order.
    * - A waiting head job, its queue's write pointer, tail and size stay as
        they are (``job_bound`` only)
      - The job manager changes them only by writing the record, and an
@@ -206,6 +206,14 @@ out on the other six, which then fail ``make formal``. The default limit is
 therefore 1,500 s. In a later run of ``make ci`` on a lightly loaded machine
 ``dma_rd_match`` passed in 418 s and the eight proofs that pass took from 12 to
 418 s, but it stays listed until it passes under load too.
+
+``job_once`` and ``job_order`` ran again with two jobs per decoder slot in their
+harness (``make build/formal/job_once.seconds build/formal/job_order.seconds
+FORMAL_TIMEOUT=7000``), at lowered priority on the shared machine at a load average
+near 40. They passed in 6,107 s and 6,527 s, of which 625 s and 947 s were the
+proof engine and the rest the reading of the design. A first run with the default
+limit of 1,500 s timed out while the design was still being read. The table gives
+the earlier run.
 
 .. list-table::
    :header-rows: 1
