@@ -211,7 +211,8 @@ either job, a bus error on the next job's first read and a reset between the two
   testbench), top-level cases ``overlap_copy``, ``overlap_stops`` and
   ``overlap_reset``, ``make test-turnover`` and ``make test-turnover-short``.
 - Cover points: ``c_core_next_job``, ``c_core_abort_next_job``,
-  ``c_core_copy_beside_lower_call``.
+  ``c_core_copy_beside_lower_call``. They are bound in every core but not yet in
+  the coverage list, because ``make coverage`` has not run since they were added.
 
 Early termination and output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
