@@ -231,7 +231,8 @@ share a word with a live buffer.
      - core
      - 2 slots × 64 rows × 16 entries × 10 bits
      - 1R1W
-     - profile copy writes a slot while it is idle, lower calls read
+     - profile copy writes a half (T ≤ 512) or the whole region of a slot, never the
+       rows that the slot's window reads, lower calls read
    * - Write addresses
      - core
      - 32 tags of 180 bits (16 permutation entries and the store bases of a group)
@@ -662,6 +663,219 @@ block output from the eight cores). It splits transfers into bursts of up to 16 
 that never cross a 4 KB boundary, realigns unaligned buffers, keeps at most 16 reads
 and 8 writes outstanding, and issues a read only when its client has room for the
 whole burst.
+
+Job changes
+~~~~~~~~~~~
+
+A job change is the time a slot spends between the last call of one job and the
+first call of the next. The table gives its steps as measured in the turnover run
+(``make test-turnover``: eight cores, 48 jobs of 50 blocks on 16 slots, 200-cycle
+memory latency with 30 % random ready stalls). Each figure is the mean over the 32
+changes of the run, in cycles from the old job's last call on the slot, with the
+range in parentheses. The slot probes of the top-level testbench record the steps,
+and the first read is the first AR burst that overlaps the new job's input buffer.
+The run before the overlap printed each step from the step before it, and its
+column gives the sums of those means.
+
+.. list-table:: Steps of a job change
+   :header-rows: 1
+   :widths: 52 20 28
+
+   * - Step
+     - Before the overlap
+     - With the overlap
+   * - Old job's window ends (its last call written, last block handed over)
+     - 50
+     - 51 (46 to 71)
+   * - Old job's last block written, completion offered and taken
+     - 363
+     - 365 (307 to 492)
+   * - Next job dispatched to the slot
+     - 368
+     - −3,077 (−3,139 to −2,880)
+   * - Profile copy granted
+     - 372
+     - −3,075 (−3,137 to −2,878)
+   * - Permutation copied
+     - 399
+     - −3,048 (−3,110 to −2,851)
+   * - Buffer lengths checked
+     - 419
+     - −3,028 (−3,090 to −2,831)
+   * - Context taken by the front end
+     - 420
+     - −3,027 (−3,089 to −2,830)
+   * - First load request taken, after its clear
+     - 531
+     - −2,007 (−2,054 to −1,945)
+   * - First read of the job's input on the bus
+     - 646
+     - −1,981 (−2,045 to −1,834)
+   * - First transmission in the stores
+     - 974
+     - −1,672 (−1,770 to −1,480)
+   * - Next job promoted to the window
+     - (with the context)
+     - 53 (48 to 73)
+   * - First call of the new job
+     - 981
+     - 58 (52 to 101)
+
+The cost of a change shows best in the blocks of the slot. From the old job's last
+block status to the new job's first, the turnover run measured 2,268 cycles before the
+overlap and 1,572 with it, where a block takes 1,306 and 1,293 cycles of a slot in
+the steady state of the same runs. A change therefore cost a slot about 960 cycles
+before and costs about 280 now, the wait of the new job's first sweep for its third
+transmission. The run of 64 jobs of 12 blocks (``make test-turnover-short``)
+measured 2,207 cycles against 1,328 before and 1,565 against 1,282 with the
+overlap, about 880 and 280 cycles a change.
+
+Before the overlap, nothing of the new job starts until the old job's completion
+has been taken, so the slot waits for the old job's last output write and then for
+the new job's whole setup and first load. The slot's steady call interval is about
+54 cycles, so a change costs the slot about 930 cycles, and the other slot of the
+core runs alone in that time at the rate of one slot.
+
+The slot now works on two jobs at once. It is split into three stages, and each
+holds at most one job:
+
+- The setup stage copies the profile, checks the buffer lengths, hands the context
+  to the front end and runs the loader until every load of the job has ended.
+- The window stage runs the window scheduler and the CRC check.
+- The retire stage waits until the job's blocks are written and its loads have
+  ended, and then offers the completion.
+
+A job enters the setup stage at dispatch. It is promoted into the window stage once
+its setup has reached the loader and the window stage is empty. It leaves the setup
+stage only when it has been promoted and its last load has ended, so a short job
+whose loads end early stays there. When its window ends, it moves to the retire
+stage, and it leaves the slot when the job manager takes its completion. A job that
+fails its setup (empty profile, length error, stop before the first load) passes
+through the window and retire stages without a call, so that jobs always leave a
+slot in the order they entered it. A slot holds at most two jobs.
+
+Each stage keeps its own copy of what it reads of the job. The setup stage holds the
+descriptor and the profile head that the length check, the front-end context and the
+loader read. At promotion the window stage takes its own copy of the head, the chain
+length, the early-termination flag, the job number and the output and status
+addresses, which the window scheduler, the calls, the CRC check and the block
+handover read. A commit between the copies of two jobs of one slot therefore never
+reaches the older job. Each finished block carries its job number and addresses into
+the output unit, and the DMA checks its writes against the bounds that the job
+manager registered for that job number at dispatch, so the older job's last writes
+keep their own buffers while the newer job runs.
+
+Dispatch
+  A slot reports that it can take a job when its setup stage is empty and it holds
+  fewer than two jobs. A running job empties the setup stage when its last
+  transmission has loaded, which is w − m_sc + 1 windows before its end for a chain
+  that runs to the end. The job manager keeps up to two jobs per slot, oldest first.
+  It dispatches to empty slots of awake cores first, then to slots whose one job has
+  ended its window and waits only for its output, then to other slots that can take
+  a job, the lowest slot in each tier. It wakes a sleeping core only when no awake
+  core has a slot of any tier, so light traffic still stays on the fewest cores.
+  Completions of a slot come in the order of its dispatches, whatever their queues,
+  and the job manager retires the oldest job of the slot when it takes one.
+
+  Each slot receives a stop level for its older job and one for its newer job. The
+  job manager forms both in every cycle from its registered list of the slot's jobs
+  and the queues' abort and drop states. Its list and the slot's records shift at the
+  same clock edge, the one at which the older job's completion is taken, so a level
+  never reaches the other job. The job manager checks the job number of every
+  completion against the head of its list.
+
+  The completion buffer limits how many jobs can wait. One queue holds at most 20
+  records, so with every job on one queue only four slots of 16 get a next job, and
+  the others change jobs as before. The turnover runs spread their jobs over four
+  queues.
+
+Profile and permutation copy
+  The permutation region of a slot (64 rows) is split into two halves of 32 rows.
+  A job whose profile has at most 32 groups (T ≤ 512) uses one half, and a larger
+  profile uses the whole region. When a job is copied while the window stage holds
+  a job that uses one half, the copy goes to the other half. Its request then
+  carries a limit, and the profile store grants it only for an empty profile or one
+  of at most 32 groups, so a larger profile waits until the window stage is empty
+  and then takes the whole region. While the window stage holds a job that uses
+  the whole region, the request waits. A request that the store cannot grant is not
+  picked, so it neither holds the arbiter of its profile slot nor counts as a copy in
+  progress, and commits and other copies go ahead of it. The head and the
+  permutation are still copied in one grant, so a commit never falls between them.
+  Calls carry the half of their job into the permutation read address.
+
+Loads
+  Blocks of the new job go to the ring entries that the old job no longer reads.
+  When the two jobs have the same store geometry (the same w, m_sc, T and N), the
+  loader continues its ring indices from the old job, as if the new job's
+  transmissions followed the old job's. Let c be the number of transmissions that
+  the old job loaded, t_old its window target and d_old the number of its blocks
+  that the output has drained. Transmission n of the new job may load when n <
+  t_old + w + 1 − c while the old job's window runs, and the decision store lets a
+  transmission with a block load when n < d_old + w + 1 − c while the old job has
+  blocks that are not yet drained. A block counts as not yet drained while the old
+  window runs, or once it has been handed to the output unit and not drained, so an
+  old job that stopped limits nothing once its window has ended and its handed
+  blocks are drained. Otherwise the usual rules apply (n < t + w + 1 and n < d + w + 1
+  with the new job's own target and drain count). The limits are registered, take
+  a few cycles to follow the window and the output, and only rise while a job loads.
+  They read zero in the first cycles of a job, until they are reckoned from its own
+  c, and they keep their value when the job's own window leaves the slot early,
+  since none of its entries are read after that. For the default profile, transmission 0 loads when
+  the old window reaches block L−2 and transmission 1 at block L−1, so the first two
+  columns of the new job are in the stores before the old job ends. Transmission 2
+  needs the old job's last parity buffer and the decision buffer of block L−1, so it
+  loads once the old window has ended and block L−1 has been drained. With m_sc = 2
+  and w = 3, only transmission 0 loads during the old window. A new job of another
+  geometry waits until the old window has ended and its blocks are drained, and
+  starts again at ring entry 0.
+
+Window
+  The window scheduler of the promoted job starts at the ring entries where its
+  loader started. The job hands its first block to the output unit only after the
+  retire stage is empty. Its first window takes at least 24 calls, so the wait
+  costs nothing unless the old job's output write is held far longer than the
+  memory latency, and it keeps the output unit's reports (drained, written, write
+  error) with one job at a time.
+
+Access counts
+  Every access of a job belongs either to its loads (store rows written by the
+  front end, buffer clears, parity writes and the permutation copy) or to its calls
+  (store reads, extrinsic write-back, parity reads and permutation reads). The core
+  counts the two sides in two counters per slot. The load side restarts at
+  dispatch and the call side at promotion. Each counter's value is kept with its
+  job when the next job restarts it, and the completion adds the two parts with
+  saturation, so the counts stay exactly those of the specification.
+
+Power
+  A slot is busy while any stage holds a job, and the core's busy flag, its wake
+  and its sleep follow that as before. An awake core whose slots each hold one job
+  and whose loads have ended can take the next jobs, so a sleeping core is not
+  woken for them.
+
+Abort and bus errors
+  Each job keeps its own stop and error flags. An abort of the old job stops its
+  window at the next call boundary while the new job's loads go on into the free
+  entries. An abort of the new job stops its loader, lets its outstanding loads
+  end, and completes it with ``ABORTED`` after the old job, with the accesses its
+  copy and loads made. A bus error on a load is reported with that load's end and
+  marks the job in the setup stage, and a bus error on an output write marks the
+  job that owns the output, which is the oldest one.
+
+Reset
+  A reset empties every stage and both records of every slot, as before.
+
+With the default profile and the turnover run's memory, the new job's setup and its
+first two transmissions are hidden behind the old job's last windows, and its first
+call follows the old window's end within a few cycles. Its first sweep then makes the
+four calls of columns 0 and 1 and waits for transmission 2, which is requested once
+block L−1 has been drained (about 50 + 25 cycles after the old job's last call) and
+takes about 554 cycles to reach the stores. The fifth call of the new job therefore
+comes about 637 cycles after the old job's last call, against 5 × 54 = 270 cycles in
+the steady state, so a change is expected to cost the slot about 370 cycles, against
+about 930 before. This holds for a forward first sweep. With the chosen
+early-termination profile, whose first sweep runs in reverse, the first call already
+needs transmission 2, and a change costs about 580 cycles. With m_sc = 2 and w = 3
+the new job makes two calls before it waits, about 450 cycles.
 
 Power
 -----

@@ -83,9 +83,10 @@ package hnl_tb_call_pkg;
     endfunction
   endclass
 
-  // One job slot of a core
+  // One job held by a slot
   class slot_state;
     bit active;
+    bit promoted;
     logic [31:0] tag;
     int profile;
     job_calls job;
@@ -102,16 +103,17 @@ package hnl_tb_call_pkg;
     bit stopped;
   endclass
 
-  // One core, found by the hierarchical path of its tracker
+  // One core, found by the hierarchical path of its tracker. Each slot holds up to two
+  // jobs, oldest first, and the calls belong to the job promoted last.
   class core_state;
     string path;
     int index;
-    slot_state slot[NUM_SLOTS];
+    slot_state held[NUM_SLOTS][$];
+    slot_state calling[NUM_SLOTS];
 
     function new(string core_path, int core_index);
       path = core_path;
       index = core_index;
-      foreach (slot[s]) slot[s] = new();
     endfunction
   endclass
 
@@ -178,15 +180,20 @@ package hnl_tb_call_pkg;
   function automatic void dispatch(core_state core, int slot, logic [31:0] tag, int profile);
     slot_state state;
     job_calls job;
-    state = core.slot[slot];
-    if (state.active) fail($sformatf("%s: job %h dispatched over job %h", slot_name(core, slot), tag, state.tag));
+    if (core.held[slot].size() >= 2)
+      fail($sformatf("%s: job %h dispatched to a slot that holds two jobs", slot_name(core, slot), tag));
+    state = new();
 
     // Count jobs that start beside a job of another profile on the same core
-    foreach (core.slot[other]) begin
-      if (other != slot && core.slot[other].active && core.slot[other].profile != profile) mixed_dispatches++;
+    for (int other = 0; other < NUM_SLOTS; other++) begin
+      foreach (core.held[other][j]) begin
+        if (other != slot && core.held[other][j].profile != profile) begin
+          mixed_dispatches++;
+          break;
+        end
+      end
     end
     if (case_dir == "" && !$value$plusargs("case_dir=%s", case_dir)) fail("no +case_dir for the model's calls");
-    if (state.job != null) state.job.close();
     job = new();
     job.tag = tag;
     if (job.load($sformatf("%s/calls/%08h.hex", case_dir, tag))) jobs_loaded++;
@@ -210,12 +217,28 @@ package hnl_tb_call_pkg;
     state.target = -1;
     state.last_end = 0;
     state.stopped = 1'b0;
+    state.promoted = 1'b0;
+    core.held[slot].push_back(state);
+  endfunction
+
+  // The slot's oldest job not yet promoted takes over the window and its calls
+  function automatic void promote(core_state core, int slot);
+    foreach (core.held[slot][j]) begin
+      if (!core.held[slot][j].promoted) begin
+        core.held[slot][j].promoted = 1'b1;
+        core.calling[slot] = core.held[slot][j];
+        if (log_fd != 0)
+          $fdisplay(log_fd, "SLOT %0d %0d %0d promote %h", cycle, core.index, slot, core.held[slot][j].tag);
+        return;
+      end
+    end
+    fail($sformatf("%s: promotion with no waiting job", slot_name(core, slot)));
   endfunction
 
   function automatic void call_start(core_state core, int slot, int component);
     slot_state state;
-    state = core.slot[slot];
-    if (!state.active) begin
+    state = core.calling[slot];
+    if (state == null || !state.active) begin
       fail($sformatf("%s: call start with no job", slot_name(core, slot)));
       return;
     end
@@ -239,6 +262,12 @@ package hnl_tb_call_pkg;
     state.beats_seen = 0;
   endfunction
 
+  // A step of a slot's job change, for the turnover breakdown
+  function automatic void slot_event(core_state core, int slot, string name, logic [31:0] tag,
+                                     longint unsigned at);
+    if (log_fd != 0) $fdisplay(log_fd, "SLOT %0d %0d %0d %s %h", at, core.index, slot, name, tag);
+  endfunction
+
   // One output beat against every profile the job may run with
   function automatic void beat(core_state core, int slot, int component, logic [LANES-1:0][EXT_W-1:0] ext,
                                logic [LANES-1:0] xhat, logic [LANES-1:0] written, logic last);
@@ -247,13 +276,13 @@ package hnl_tb_call_pkg;
     int survivors;
     int target;
     string detail;
-    state = core.slot[slot];
-    job = state.job;
-    if (!state.active) begin
+    state = core.calling[slot];
+    if (state == null || !state.active) begin
       fail($sformatf("%s: output beat with no job", slot_name(core, slot)));
       return;
     end
     if (engine_log) log_beat(core, slot, state, component, last);
+    job = state.job;
     if (state.failed) return;
     if (job == null) begin
       fail($sformatf("%s: job %h has calls but the model has none for it", slot_name(core, slot), state.tag));
@@ -349,10 +378,12 @@ package hnl_tb_call_pkg;
     end
   endfunction
 
-  // A stop seen by the core at the next edge, with the calls started and ended before it
-  function automatic void stop(core_state core, int slot);
+  // A stop seen by the core at the next edge, with the calls started and ended before it.
+  // The slot's older job is 0 and its newer job 1.
+  function automatic void stop(core_state core, int slot, int which);
     slot_state state;
-    state = core.slot[slot];
+    if (which >= core.held[slot].size()) return;
+    state = core.held[slot][which];
     if (!state.active || state.stopped) return;
     state.stopped = 1'b1;
     if (log_fd != 0)
@@ -363,8 +394,10 @@ package hnl_tb_call_pkg;
   // Calls that the running job with this tag has ended, or -1 when no slot runs it
   function automatic int calls_of(logic [31:0] tag);
     foreach (cores[c]) begin
-      foreach (cores[c].slot[s]) begin
-        if (cores[c].slot[s].active && cores[c].slot[s].tag == tag) return cores[c].slot[s].calls;
+      foreach (cores[c].held[s]) begin
+        foreach (cores[c].held[s][j]) begin
+          if (cores[c].held[s][j].active && cores[c].held[s][j].tag == tag) return cores[c].held[s][j].calls;
+        end
       end
     end
     return -1;
@@ -375,12 +408,12 @@ package hnl_tb_call_pkg;
     slot_state state;
     job_calls job;
     int model_calls;
-    state = core.slot[slot];
-    job = state.job;
-    if (!state.active) begin
+    if (core.held[slot].size() == 0) begin
       fail($sformatf("%s: completion with no job", slot_name(core, slot)));
       return;
     end
+    state = core.held[slot].pop_front();
+    job = state.job;
     state.active = 1'b0;
     if (log_fd != 0) $fdisplay(log_fd, "SLOT %0d %0d %0d done %h", cycle, core.index, slot, state.tag);
     if (job != null) job.close();
@@ -406,10 +439,13 @@ package hnl_tb_call_pkg;
   endfunction
 
   function automatic void reset_core(core_state core);
-    foreach (core.slot[s]) begin
-      if (core.slot[s].job != null) core.slot[s].job.close();
-      core.slot[s].active = 1'b0;
-      core.slot[s].job = null;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      foreach (core.held[s][j]) begin
+        if (core.held[s][j].job != null) core.held[s][j].job.close();
+        core.held[s][j].active = 1'b0;
+      end
+      core.held[s].delete();
+      core.calling[s] = null;
     end
   endfunction
 

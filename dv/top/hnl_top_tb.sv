@@ -213,9 +213,33 @@ module hnl_top_tb
       .i_dispatch_job(i_dispatch_job),
       .i_slot_free(o_slot_free),
       .i_slot_stop(i_slot_stop),
+      .i_slot_stop_next(i_slot_stop_next),
       .i_done_valid(o_done_valid),
       .i_done(o_done),
       .i_done_ready(i_done_ready)
+  );
+
+  // Steps of each job change, for the turnover breakdown
+  bind hnl_core_slot hnl_tb_slot_probe #(
+      .SLOT(SLOT)
+  ) u_slot_probe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_setup_tag(ld_job_r.tag),
+      .i_copy_grant(o_copy_req_valid && i_copy_req_ready),
+      .i_copy_head(i_copy_head_valid),
+      .i_copy_last(i_copy_perm_valid && i_copy_perm.last),
+      .i_checked(o_ctx_valid),
+      .i_context(load_start),
+      .i_clear_done(i_clear_done),
+      .i_load_taken(o_load_valid && i_load_ready),
+      .i_first_loaded(loaded != '0),
+      .i_promote(promote),
+      .i_call_grant(i_call_grant),
+      .i_block_taken(handoff),
+      .i_window_end(window_finished || window_stopped),
+      .i_retire(retire),
+      .i_done_valid(o_done_valid)
   );
 
   bind hnl_engine hnl_tb_call_monitor u_call_monitor (

@@ -6,14 +6,14 @@ TOP_BUILD := build/top$(if $(filter-out 8,$(TOP_CORES)),_$(TOP_CORES)cores)
 TOP_RTL_LIST ?= rtl/hnl_scpcc_top.f
 TOP_TB := -f $(TOP_RTL_LIST) dv/ctrl/hnl_tb_axil_master.sv dv/top/hnl_axi_mem_bfm.sv \
 	dv/top/hnl_irq_monitor.sv dv/top/hnl_tb_call_pkg.sv dv/top/hnl_tb_slot_tracker.sv \
-	dv/top/hnl_tb_call_monitor.sv dv/top/hnl_power_core_checks.sv dv/top/hnl_power_checks.sv \
+	dv/top/hnl_tb_call_monitor.sv dv/top/hnl_tb_slot_probe.sv dv/top/hnl_power_core_checks.sv dv/top/hnl_power_checks.sv \
 	dv/top/hnl_top_tb.sv dv/top/hnl_order_checks.sv
 TOP_GEN := python3 dv/top/gen_top_case.py --out $(TOP_BUILD) --cores $(TOP_CORES)
 TOP_CHECK := python3 dv/top/check_top_case.py
 TOP_CASES := encode_default decode_default two_queues noiseless commit_errors job_errors abort \
 	reset_traffic harq_punctured votes_no_change commit_race desc_error_inflight harq_retry \
 	harq_saturation power_waves profiles abort_window reset_activity window_start_stall et_verdict_abort \
-	profile_corners queue_limits bus_error_running
+	profile_corners queue_limits bus_error_running overlap_copy overlap_stops overlap_reset
 TOP_RANDOM_STATES := 1 2
 
 # Cases that fail against the design run as tests of their own, top_<case>, so that
@@ -35,7 +35,7 @@ TOP_VERILATOR_CASES := $(TOP_BUILD)/verilator_cases
 # Cases that failed on a seed of their own run again on it
 TOP_SEEDED_CASES := harq_punctured:39
 
-TESTS += top top_verilator top_throughput top_turnover top_harq_throughput $(TOP_SOLO_CASES:%=top_%)
+TESTS += top top_verilator top_throughput top_turnover top_turnover_short top_harq_throughput $(TOP_SOLO_CASES:%=top_%)
 TESTS += $(foreach pair,$(TOP_SEEDED_CASES),top_$(subst :,_seed,$(pair)))
 $(foreach pair,$(TOP_SEEDED_CASES),$(eval top_$(subst :,_seed,$(pair))_CMD = \
 	$$(MAKE) test-top-seeded CASE=$(word 1,$(subst :, ,$(pair))) SEED=$(word 2,$(subst :, ,$(pair)))))
@@ -45,9 +45,10 @@ $(foreach pair,$(TOP_SEEDED_CASES),$(eval top_$(subst :,_seed,$(pair))_CMD = \
 top_PARTS = $(TOP_CASES:%=top_%) top_random_init
 top_verilator_PARTS = $(TOP_CASES:%=top_verilator_%)
 VERILATOR_RUNS += $(top_verilator_PARTS)
-LONG_TESTS += top_turnover top_verilator top_harq_throughput top_throughput top
+LONG_TESTS += top_turnover top_turnover_short top_verilator top_harq_throughput top_throughput top
 top_throughput_CMD = $(MAKE) test-throughput
 top_turnover_CMD = $(MAKE) test-turnover
+top_turnover_short_CMD = $(MAKE) test-turnover-short
 top_harq_throughput_CMD = $(MAKE) test-harq-throughput
 $(foreach name,$(TOP_SOLO_CASES),$(eval top_$(name)_CMD = $$(MAKE) test-top-case-$(name)))
 
@@ -55,8 +56,8 @@ $(foreach name,$(TOP_SOLO_CASES),$(eval top_$(name)_CMD = $$(MAKE) test-top-case
 $(foreach pair,$(TOP_SEEDED_CASES),$(eval $(TEST_DIR)/top_$(subst :,_seed,$(pair)).result: \
 	$(TEST_DIR)/top_$(word 1,$(subst :, ,$(pair))).result))
 
-.PHONY: test-top test-top-verilator test-throughput test-turnover test-harq-throughput test-top-seeded \
-	top-verilator
+.PHONY: test-top test-top-verilator test-throughput test-turnover test-turnover-short test-harq-throughput \
+	test-top-seeded top-verilator
 
 # $(call top_index,CASE) is the place of CASE in TOP_CASES, counted from 0
 top_index = $(words $(call top_before,$(1),$(TOP_CASES)))
@@ -189,6 +190,17 @@ test-turnover:
 	$(call top_tally,$(call top_sim_case,turnover,7,sim),turnover,$(TOP_BUILD)/turnover/sim.log); \
 	grep -E '^(throughput under job turnover|call monitor):' $(TOP_BUILD)/turnover/sim.log || true; \
 	echo "top turnover: run took $$(( $$(date +%s) - start )) s"; \
+	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+test-turnover-short:
+	@echo "top: generating the short-job turnover case"
+	@$(TOP_GEN) turnover_short
+	@echo "top turnover_short: 64 jobs of 12 blocks on 16 slots, 200-cycle latency, 30 % ready stalls"
+	@passed=0; failed=0; start=$$(date +%s); \
+	$(call top_tally,$(call top_sim_case,turnover_short,8,sim),turnover_short,$(TOP_BUILD)/turnover_short/sim.log); \
+	grep -E '^(throughput under short-job turnover|call monitor):' $(TOP_BUILD)/turnover_short/sim.log || true; \
+	echo "top turnover_short: run took $$(( $$(date +%s) - start )) s"; \
 	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
