@@ -97,8 +97,8 @@ include formal/formal.mk dv/coverage/coverage.mk
 
 TEST_PARTS := $(sort $(foreach name,$(TESTS),$($(name)_PARTS)))
 
-.PHONY: ci ci-runs lint lint-runs lint-summary elab elab-runs elab-summary test test-summary \
-	synth clean help list-tests list-parts run-tests FORCE
+.PHONY: ci ci-runs ci-low-priority ci-other-runs lint lint-runs lint-summary elab elab-runs elab-summary \
+	test test-summary synth clean help list-tests list-parts run-tests FORCE
 
 help:
 	@echo "make ci       lint, elab, mutants, formal, coverage and test, as CI runs them"
@@ -158,7 +158,15 @@ ci:
 	$(MAKE) test-summary || status=1; \
 	exit $$status
 
-ci-runs: $(BUILD_DIR)/formal.result $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(filter $(TESTS),$(LONG_TESTS)))) \
+# The proofs have wall-clock limits, so they keep the normal priority and the
+# other runs take a lower one. A proof then runs about as fast as it would
+# alone, and the other runs take the processors that the proofs leave.
+ci-runs: $(BUILD_DIR)/formal.result ci-low-priority
+
+ci-low-priority:
+	@nice -n 10 $(MAKE) -k ci-other-runs
+
+ci-other-runs: $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(filter $(TESTS),$(LONG_TESTS)))) \
 	mutants-runs mutant-proof-runs run-tests lint-runs elab-runs
 
 # The proofs as one step of CI, with their own report kept in the log
