@@ -884,7 +884,7 @@ The power controller keeps each core asleep, waking or awake. An asleep core has
 clock-gate enable and every memory enable low. A core wakes on a dispatch and sleeps
 once both slots, its loads and its output are idle. An awake core with no job holds
 every memory enable low too. A sleeping core is woken only when no awake core has a
-free slot, so light traffic stays on the fewest cores. Reset forces the gates on so
+slot that can take the job, so light traffic stays on the fewest cores. Reset forces the gates on so
 that the synchronous reset reaches every flop. Assertions bound into every core of the
 top-level testbench check these rules in every cycle, and the case ``power_waves``
 reads ``CORE_AWAKE`` across waves of jobs (``make test TESTS=top``).
@@ -989,7 +989,7 @@ Budgets
      - 8 × 400 bits / 648 cycles × 425 MHz = 2.10 Gb/s
    * - Target
      - 2.0 Gb/s of decoded information, counted as T bits per target block, so at most
-       31 lost engine cycles per target block per core; payload alone (T−C = 384) is
+       32 lost engine cycles per target block per core; payload alone (T−C = 384) is
        2.015 Gb/s nominal
    * - Input bandwidth at 2.1 Gb/s
      - 826 LLR bytes per target block, 10.2 bytes a cycle
