@@ -48,8 +48,8 @@ that is not written yet says so.
      - The target counts T bits per block, as the requirements' arithmetic does. The
        shift reads no store, because decisions are kept in the decision store.
        The throughput test reports both rates.
-     - ``make test-throughput``: 2.106 Gb/s of T bits and 2.022 Gb/s of payload in
-       steady state; ``make test-turnover``: 2.083 and 1.999 Gb/s under job turnover
+     - ``make test-throughput`` (steady state) and ``make test-turnover`` (job
+       turnover), which report both rates. Their figures are in the README's results table.
    * - R4
      - A queue whose completion ring software does not drain keeps fetching until its
        records fill the shared completion buffer, and no other queue can fetch.
@@ -97,14 +97,16 @@ that is not written yet says so.
      - Area
      - Several entries per 64-bit word with the bit write mask, PAR as a wide one-port
        memory. 53 macros per core.
-     - ``make synth`` macro count (not run yet)
+     - ``make synth`` macro count against the macro budget of :doc:`architecture`,
+       which holds 58 macros per core, one more for PERM and four for the write
+       addresses (``make synth SYNTH_TOPS=hnl_core``)
    * - R10
      - HARQ write-back needs about 9.5 outstanding writes at 2.0 Gb/s, against 8.
      - Throughput with HARQ
      - HARQ streams in full 16-beat bursts. The throughput target is measured without
        HARQ, as the requirements state it.
-     - ``make test-harq-throughput``: 1.283 Gb/s of T bits with combining and storing
-       on every job, reported beside the target run
+     - ``make test-harq-throughput``, with combining and storing on every job,
+       reported beside the target run in the README's results table
    * - R11
      - With four rows of a bank in one word, a lower call reads one row of a word while
        its write-back writes another row of the same word. A 1R1W macro does not
@@ -242,10 +244,10 @@ that is not written yet says so.
        cost in flops and area, and the core still meets the clock
        (``make synth SYNTH_TOPS=hnl_core``).
      - ``make test-core`` times every verdict at T/16 + 3 cycles from the cycle after
-       the sweep's last write. ``make test-et-throughput``: 2.819 Gb/s of T bits, 12.48
-       calls a block and the engine busy 69.4 % of the steady interval. Verdicts that
-       go on after reading both blocks idle the engine 27.4 cycles on average and 48 at
-       most, against 39.8 and 76 with serial passes.
+       the sweep's last write. ``make test-et-throughput`` gives the rate, the calls
+       a block and the engine's busy share (the README's results table). Verdicts
+       that go on after reading both blocks idle the engine 27.4 cycles on average
+       and 48 at most, against 39.8 and 76 with serial passes.
    * - R25
      - The first-sweep-reverse bit also changed jobs with early termination off, whose
        accuracy was measured with forward first sweeps only.
