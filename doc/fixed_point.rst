@@ -249,6 +249,11 @@ The fixed-point study kept the starting values (Q = 4, offset 1, scale 12), so
 no intermediate width was widened. The two curves are within 0.01 dB of each
 other from BER 1.7e-2 down to 9e-5.
 
+The early-termination study measures the fixed schedule's BER 1e-3 point on its
+own noise, with 6,400 blocks at each of 3.0, 3.2 and 3.4 dB. It found 3.241 dB and
+runs at 3.741 dB. The fixed-point study's 3.222 dB comes from other seeds and
+12,800 blocks a point, so the two points differ by 0.019 dB.
+
 The early-termination study decodes the fixed schedule and every variant on the
 same noise. ``make study-et STUDY_ET_ALL=1`` first screens 63 variants on 4,800
 blocks and then runs the chosen profile and the two cheapest variants that met
