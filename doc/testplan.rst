@@ -38,8 +38,9 @@ Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line, each with the
 file, the source text or function it applies to, the kind of point and the
 reason. Tests that run only in the simulator (random start states, the macro
 view of the units and the throughput case) add nothing to these figures, because
-the simulator counts no coverage. Top-level cases that run on their own because
-they fail (``TOP_SOLO_CASES``) are left out too.
+the simulator counts no coverage. Top-level cases that run as tests of their own
+(``TOP_SOLO_CASES``, kept apart while they failed so that each could be listed) are
+left out too.
 
 Cover points
 ~~~~~~~~~~~~
@@ -191,7 +192,8 @@ Encoder
 Coupled source matrix, permutation, both component encoders with termination
 and puncturing, at 16 information bits a cycle.
 
-- Tests: ``enc``, top-level case ``encode_default``.
+- Tests: ``enc``, top-level case ``encode_default``, and ``top_encode_profiles``
+  (encode jobs on eight profiles at the limits).
 - Cover points: line and branch coverage of ``rtl/enc``.
 
 Front end and HARQ
@@ -201,7 +203,8 @@ Depuncturing, saturation on entry, HARQ combining and storing, and the loads
 into the cores' stores.
 
 - Tests: ``fe``, top-level cases ``harq_punctured``, ``harq_saturation`` and
-  ``harq_retry``.
+  ``harq_retry``, ``top_harq_store_raw`` (store without combining, which writes
+  the received bytes, −128 included) and ``top_harq_punctured_seed39``.
 - Cover points: line and branch coverage of ``rtl/fe``.
 
 Threshold engine and decoder core
@@ -259,7 +262,8 @@ buffers must be written exactly once.
 
 - Tests: ``core``, top-level cases ``decode_default``, ``noiseless``,
   ``votes_no_change``, ``et_verdict_abort``, ``window_start_stall`` and
-  ``profile_corners`` (eight sweeps with early termination off).
+  ``profile_corners`` (eight sweeps with early termination off), and
+  ``top_et_operating_point``, ``top_et_msc2`` and ``top_et_off_reverse``.
 - Cover points: ``block_status_cg``.
 
 Throughput
