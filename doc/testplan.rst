@@ -114,7 +114,8 @@ commit checks in the order of their codes, derived values, and commits that meet
 profile copies of the same slot.
 
 - Tests: ``ctrl`` (profile testbench), top-level cases ``commit_errors``,
-  ``commit_race`` and ``profile_corners``.
+  ``commit_race`` and ``profile_corners``, and ``regs_header``, which compares
+  every define of the C register header with the package.
 - Cover points: ``commit_code_cg``, ``profile_commit_cg``.
 
 Profiles in use
