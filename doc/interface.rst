@@ -102,7 +102,8 @@ Global registers
    * - 0x0000
      - ``ID``
      - RO
-     - 0x484E4C01
+     - [31:8] block code 0x484E4C ("HNL" in ASCII), [7:4] release major, [3:0]
+       release minor. Release 1.0 reads 0x484E4C10.
    * - 0x0004
      - ``CONFIG``
      - RO

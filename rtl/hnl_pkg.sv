@@ -348,7 +348,21 @@ package hnl_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0014;
   localparam logic [AXIL_ADDR_W-1:0] REG_SLOT_BUSY = 16'h0018;
 
-  localparam logic [31:0] ID_VALUE = 32'h484E_4C01;
+  // ID fields: block code "HNL" in ASCII, then the release as major and minor
+  localparam int ID_RELEASE_MINOR_LSB = 0;
+  localparam int ID_RELEASE_MINOR_W = 4;
+  localparam int ID_RELEASE_MAJOR_LSB = 4;
+  localparam int ID_RELEASE_MAJOR_W = 4;
+  localparam int ID_BLOCK_LSB = 8;
+  localparam int ID_BLOCK_W = 24;
+  localparam int ID_BLOCK = 'h48_4E4C;
+
+  // Release 1.0
+  localparam int ID_RELEASE_MAJOR = 1;
+  localparam int ID_RELEASE_MINOR = 0;
+
+  localparam logic [31:0] ID_VALUE = (ID_BLOCK << ID_BLOCK_LSB)
+      | (ID_RELEASE_MAJOR << ID_RELEASE_MAJOR_LSB) | (ID_RELEASE_MINOR << ID_RELEASE_MINOR_LSB);
 
   // CONFIG fields (read only)
   localparam int CONFIG_CORES_LSB = 0;

@@ -15,9 +15,9 @@ PREFIX = "HNL_"
 GUARD = "HNL_SCPCC_REGS_H"
 
 # Constants that software sees, by name
-VISIBLE_PREFIXES = ("REG_", "Q_", "SH_", "COMMIT_", "CONFIG_", "CTRL_", "STATUS_", "DESC_",
-                    "CPL_", "BLK_")
-VISIBLE_NAMES = ("ID_VALUE", "QUEUE_STRIDE")
+VISIBLE_PREFIXES = ("REG_", "ID_", "Q_", "SH_", "COMMIT_", "CONFIG_", "CTRL_", "STATUS_",
+                    "DESC_", "CPL_", "BLK_")
+VISIBLE_NAMES = ("QUEUE_STRIDE",)
 
 # Codes that software writes or reads, by enum type
 VISIBLE_ENUMS = ("hnl_op_e", "hnl_crc_sel_e", "hnl_job_status_e", "hnl_blk_crc_e",
@@ -98,7 +98,7 @@ class Package:
         for statement in statements:
             if statement.group("decl") is not None:
                 name = re.findall(r"[A-Za-z_]\w*", statement.group("decl"))[-1]
-                self.expressions[name] = statement.group("value").strip()
+                self.expressions[name] = " ".join(statement.group("value").split())
                 continue
             previous = None
             for member in statement.group("members").split(","):
