@@ -9,7 +9,8 @@ behaviour that is visible at those ports. The decoder's arithmetic is specified 
 :doc:`fixed_point`, and the units behind the ports in :doc:`architecture`.
 
 Names of constants (``K_MAX``, ``REG_SH_CODE`` and so on) are those of the package
-``hnl_pkg`` in ``rtl/hnl_pkg.sv`` and of the C header ``sw/hnl_scpcc_regs.h``.
+``hnl_pkg`` in ``rtl/hnl_pkg.sv``. The C header ``sw/hnl_scpcc_regs.h`` gives the
+register map under the same names with the prefix ``HNL_`` (``HNL_REG_SH_CODE``).
 
 Ports
 -----
@@ -32,14 +33,89 @@ Every port is synchronous to ``i_clk``. There is one clock domain.
      - in
      - 1
      - Synchronous reset, active low, for the whole block and both AXI interfaces
-   * - ``i_s_axil_aw*``, ``w*``, ``b*``, ``ar*``, ``r*``
-     - 
-     - 
-     - AXI4-Lite slave: 16-bit address, 32-bit data, ``awprot``/``arprot`` ignored
-   * - ``o_m_axi_aw*``, ``w*``, ``b*``, ``ar*``, ``r*``
-     - 
-     - 
-     - AXI4 master: 4-bit ID, 40-bit address, 256-bit data, INCR bursts, size 32 bytes
+   * - ``i_s_axil_awaddr``, ``i_s_axil_awprot``, ``i_s_axil_awvalid``
+     - in
+     - 16, 3, 1
+     - AXI4-Lite write address (``awprot`` is ignored)
+   * - ``o_s_axil_awready``
+     - out
+     - 1
+     - AXI4-Lite write address ready
+   * - ``i_s_axil_wdata``, ``i_s_axil_wstrb``, ``i_s_axil_wvalid``
+     - in
+     - 32, 4, 1
+     - AXI4-Lite write data
+   * - ``o_s_axil_wready``
+     - out
+     - 1
+     - AXI4-Lite write data ready
+   * - ``o_s_axil_bresp``, ``o_s_axil_bvalid``
+     - out
+     - 2, 1
+     - AXI4-Lite write response
+   * - ``i_s_axil_bready``
+     - in
+     - 1
+     - AXI4-Lite write response ready
+   * - ``i_s_axil_araddr``, ``i_s_axil_arprot``, ``i_s_axil_arvalid``
+     - in
+     - 16, 3, 1
+     - AXI4-Lite read address (``arprot`` is ignored)
+   * - ``o_s_axil_arready``
+     - out
+     - 1
+     - AXI4-Lite read address ready
+   * - ``o_s_axil_rdata``, ``o_s_axil_rresp``, ``o_s_axil_rvalid``
+     - out
+     - 32, 2, 1
+     - AXI4-Lite read data
+   * - ``i_s_axil_rready``
+     - in
+     - 1
+     - AXI4-Lite read data ready
+   * - ``o_m_axi_awid``, ``o_m_axi_awaddr``, ``o_m_axi_awlen``, ``o_m_axi_awsize``,
+       ``o_m_axi_awburst``, ``o_m_axi_awvalid``
+     - out
+     - 4, 40, 8, 3, 2, 1
+     - AXI4 write address
+   * - ``i_m_axi_awready``
+     - in
+     - 1
+     - AXI4 write address ready
+   * - ``o_m_axi_wdata``, ``o_m_axi_wstrb``, ``o_m_axi_wlast``, ``o_m_axi_wvalid``
+     - out
+     - 256, 32, 1, 1
+     - AXI4 write data
+   * - ``i_m_axi_wready``
+     - in
+     - 1
+     - AXI4 write data ready
+   * - ``i_m_axi_bid``, ``i_m_axi_bresp``, ``i_m_axi_bvalid``
+     - in
+     - 4, 2, 1
+     - AXI4 write response
+   * - ``o_m_axi_bready``
+     - out
+     - 1
+     - AXI4 write response ready
+   * - ``o_m_axi_arid``, ``o_m_axi_araddr``, ``o_m_axi_arlen``, ``o_m_axi_arsize``,
+       ``o_m_axi_arburst``, ``o_m_axi_arvalid``
+     - out
+     - 4, 40, 8, 3, 2, 1
+     - AXI4 read address
+   * - ``i_m_axi_arready``
+     - in
+     - 1
+     - AXI4 read address ready
+   * - ``i_m_axi_rid``, ``i_m_axi_rdata``, ``i_m_axi_rresp``, ``i_m_axi_rlast``,
+       ``i_m_axi_rvalid``
+     - in
+     - 4, 256, 2, 1, 1
+     - AXI4 read data
+   * - ``o_m_axi_rready``
+     - out
+     - 1
+     - AXI4 read data ready
    * - ``o_irq[3:0]``
      - out
      - 4
@@ -386,7 +462,7 @@ Each queue q = 0..3 has the block of registers below at 0x1000 + 0x100·q.
    * - 0x44
      - ``Q_ABORT_COUNT``
      - RO
-     - [16:0] number of descriptors discarded by the last abort
+     - [15:0] number of descriptors discarded by the last abort
 
 Ring indices are free-running 16-bit counters. Entry ``i`` of a ring of 2^S entries
 sits at base + (i mod 2^S) times the entry size. A descriptor ring holds work while
