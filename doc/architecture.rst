@@ -686,49 +686,49 @@ column gives the sums of those means.
      - With the overlap
    * - Old job's window ends (its last call written, last block handed over)
      - 50
-     - 51 (46 to 71)
+     - 50 (46 to 51)
    * - Old job's last block written, completion offered and taken
      - 363
-     - 365 (307 to 492)
+     - 357 (302 to 529)
    * - Next job dispatched to the slot
      - 368
-     - −3,077 (−3,139 to −2,880)
+     - −3,066 (−3,139 to −2,858)
    * - Profile copy granted
      - 372
-     - −3,075 (−3,137 to −2,878)
+     - −3,064 (−3,137 to −2,856)
    * - Permutation copied
      - 399
-     - −3,048 (−3,110 to −2,851)
+     - −3,037 (−3,110 to −2,829)
    * - Buffer lengths checked
      - 419
-     - −3,028 (−3,090 to −2,831)
+     - −3,017 (−3,090 to −2,809)
    * - Context taken by the front end
      - 420
-     - −3,027 (−3,089 to −2,830)
+     - −3,016 (−3,089 to −2,808)
    * - First load request taken, after its clear
      - 531
-     - −2,007 (−2,054 to −1,945)
+     - −2,018 (−2,054 to −1,946)
    * - First read of the job's input on the bus
      - 646
-     - −1,981 (−2,045 to −1,834)
+     - −2,003 (−2,045 to −1,934)
    * - First transmission in the stores
      - 974
-     - −1,672 (−1,770 to −1,480)
+     - −1,675 (−1,770 to −1,552)
    * - Next job promoted to the window
      - (with the context)
-     - 53 (48 to 73)
+     - 52 (48 to 53)
    * - First call of the new job
      - 981
-     - 58 (52 to 101)
+     - 56 (52 to 63)
 
 The cost of a change shows best in the blocks of the slot. From the old job's last
 block status to the new job's first, the turnover run measured 2,268 cycles before the
-overlap and 1,572 with it, where a block takes 1,306 and 1,293 cycles of a slot in
-the steady state of the same runs. A change therefore cost a slot about 960 cycles
-before and costs about 280 now, the wait of the new job's first sweep for its third
+overlap and 1,553 with it, where a block takes 1,306 and 1,292 cycles of a slot in
+the intervals of the same runs. A change therefore cost a slot about 960 cycles
+before and costs about 260 now, the wait of the new job's first sweep for its third
 transmission. The run of 64 jobs of 12 blocks (``make test-turnover-short``)
-measured 2,207 cycles against 1,328 before and 1,565 against 1,282 with the
-overlap, about 880 and 280 cycles a change.
+measured 2,207 cycles against 1,328 before and 1,540 against 1,280 with the
+overlap, about 880 and 260 cycles a change.
 
 Before the overlap, nothing of the new job starts until the old job's completion
 has been taken, so the slot waits for the old job's last output write and then for
