@@ -1805,6 +1805,16 @@ module tb_ctrl_jobs;
            "first access after reset: %0d %0d 0x%08h", first_bresp, first_rresp, first_data));
     end
     check_q(0, Q_DESC_BASE_LO, 32'h0000_1000);
+
+    // Base bits below the entry size and reserved size bits ignore writes
+    write_q(1, Q_DESC_BASE_LO, 32'h0000_107F);
+    check_q(1, Q_DESC_BASE_LO, 32'h0000_1040);
+    write_q(1, Q_CPL_BASE_LO, 32'h0000_203F);
+    check_q(1, Q_CPL_BASE_LO, 32'h0000_2020);
+    write_q(1, Q_DESC_SIZE, 32'hFFFF_FF13);
+    check_q(1, Q_DESC_SIZE, 32'h0000_0003);
+    write_q(1, Q_CPL_SIZE, 32'h0000_0125);
+    check_q(1, Q_CPL_SIZE, 32'h0000_0005);
     for (int q = 0; q < NUM_QUEUES; q++) begin
       check_q(q, Q_STATUS, 32'h0);
       check_q(q, Q_DESC_HEAD, 32'h0);

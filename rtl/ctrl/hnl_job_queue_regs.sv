@@ -19,6 +19,10 @@ module hnl_job_queue_regs
     output logic             [NUM_QUEUES-1:0] o_irq
 );
 
+  // Base bits below the entry size read 0
+  localparam int DESC_ALIGN_W = $clog2(DESC_BYTES);
+  localparam int CPL_ALIGN_W = $clog2(CPL_BYTES);
+
   logic             [NUM_QUEUES-1:0]                  enable_r;
   logic             [NUM_QUEUES-1:0]                  high_r;
   logic             [NUM_QUEUES-1:0]                  irq_enable_r;
@@ -65,7 +69,6 @@ module hnl_job_queue_regs
   logic             [NUM_QUEUES-1:0]                  irq_raw;
   logic             [NUM_QUEUES-1:0]                  tail_too_far;
   logic             [NUM_QUEUES-1:0]                  ack_too_far;
-  logic             [NUM_QUEUES-1:0]                  size_too_big;
   logic             [NUM_QUEUES-1:0]                  ctrl_locked;
   logic             [NUM_QUEUES-1:0]                  config_locked;
 
@@ -157,16 +160,6 @@ module hnl_job_queue_regs
     endcase
 
     merged = apply_strobes(read_value, i_req.wdata, i_req.wstrb);
-
-    // Reject sizes past the limit, posts past the ring and acks past the head
-    case (bus_offset)
-      Q_DESC_SIZE, Q_CPL_SIZE: begin
-        if (size_too_big[bus_queue]) begin
-          write_refused = 1'b1;
-        end
-      end
-      default: ;
-    endcase
   end
 
   always_ff @(posedge i_clk) begin
@@ -232,12 +225,6 @@ module hnl_job_queue_regs
     );
     assign ack_too_far[q] = (ack_value_r[q] - cpl_tail_r[q]) > unacked[q];
 
-    always_comb begin
-      size_too_big[q] = (i_req.wstrb[0] && i_req.wdata[7:RING_SIZE_W] != '0)
-          || (i_req.wstrb[1] && i_req.wdata[15:8] != '0)
-          || (i_req.wstrb[2] && i_req.wdata[23:16] != '0)
-          || (i_req.wstrb[3] && i_req.wdata[31:24] != '0);
-    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -289,15 +276,15 @@ module hnl_job_queue_regs
         end
         if (config_write) begin
           case (bus_offset)
-            Q_DESC_BASE_LO: desc_base_r[q][31:0] <= merged;
+            Q_DESC_BASE_LO: desc_base_r[q][31:0] <= {merged[31:DESC_ALIGN_W], DESC_ALIGN_W'(0)};
             Q_DESC_BASE_HI: desc_base_r[q][AXI_ADDR_W-1:32] <= merged[BASE_HI_W-1:0];
             Q_DESC_SIZE: begin
-              if (!size_too_big[q]) desc_size_r[q] <= merged[RING_SIZE_W-1:0];
+              desc_size_r[q] <= merged[RING_SIZE_W-1:0];
             end
-            Q_CPL_BASE_LO: cpl_base_r[q][31:0] <= merged;
+            Q_CPL_BASE_LO: cpl_base_r[q][31:0] <= {merged[31:CPL_ALIGN_W], CPL_ALIGN_W'(0)};
             Q_CPL_BASE_HI: cpl_base_r[q][AXI_ADDR_W-1:32] <= merged[BASE_HI_W-1:0];
             Q_CPL_SIZE: begin
-              if (!size_too_big[q]) cpl_size_r[q] <= merged[RING_SIZE_W-1:0];
+              cpl_size_r[q] <= merged[RING_SIZE_W-1:0];
             end
             default: ;
           endcase
