@@ -17,6 +17,9 @@ module tb_dma;
   localparam int BOUNDS_BYTES = 96 * 1024;
   localparam int UNBOUND_JOB = 31;
   localparam int TIMEOUT_CYCLES = 400000;
+  localparam int DEEP_WRITE_BEATS = 64;
+  localparam int FILL_CYCLES = 600;
+  localparam int QUIET_CYCLES = 200;
 
   typedef struct {
     longint addr;
@@ -136,8 +139,22 @@ module tb_dma;
   int reads_checked;
   int writes_checked;
   int seed_counter;
+  int data_beats[WR_PORTS];
+  longint last_beat_cycle[WR_PORTS];
+  longint cycle;
 
   always #5 clk = ~clk;
+
+  // Count the write beats that each port hands over
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    for (int port = 0; port < WR_PORTS; port++) begin
+      if (wr_data_valid[port] && wr_data_ready[port]) begin
+        data_beats[port] <= data_beats[port] + 1;
+        last_beat_cycle[port] <= cycle;
+      end
+    end
+  end
 
   // Map the testbench write ports onto the DUT
   for (genvar port = 0; port < NUM_WR_DIRECT; port++) begin : g_direct
@@ -778,11 +795,17 @@ module tb_dma;
 
   initial begin
     longint from[WR_PORTS][BUFFERS];
+    int taken_before[WR_PORTS];
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_dma: seed %0d", seed);
     clk = 1'b0;
+    cycle = 0;
+    for (int port = 0; port < WR_PORTS; port++) begin
+      data_beats[port] = 0;
+      last_beat_cycle[port] = 0;
+    end
     failures = 0;
     phase_failures = 0;
     seed_counter = seed * 1000;
@@ -879,6 +902,37 @@ module tb_dma;
     close_ranges(from);
     check_memory("reset");
     finish_phase("reset");
+
+    // Fill the HARQ and encoder output write buffers while the bus stalls, with runs
+    // that start and end inside a beat, then drain them
+    $display("phase full buffers");
+    configure(1, 1, 100, 100, 100);
+    snapshot(from);
+    for (int port = WR_DIRECT_FE_HARQ; port <= WR_DIRECT_ENC_OUTPUT; port++) begin
+      taken_before[port] = data_beats[port];
+      add_bounded_write(port, 0, 3001, 13);
+      add_bounded_write(port, 0, 45, 7);
+      add_bounded_write(port, 0, 2, 29);
+    end
+    repeat (FILL_CYCLES) @(negedge clk);
+    for (int port = WR_DIRECT_FE_HARQ; port <= WR_DIRECT_ENC_OUTPUT; port++) begin
+      int taken;
+      taken = data_beats[port] - taken_before[port];
+      $display("full buffers: port %0d took %0d beats while the bus stalled", port, taken);
+      if (taken < DEEP_WRITE_BEATS) begin
+        fail($sformatf("full buffers: port %0d took %0d beats while the bus stalled, expected at least %0d", port,
+                       taken, DEEP_WRITE_BEATS));
+      end
+      if (cycle - last_beat_cycle[port] < QUIET_CYCLES) begin
+        fail($sformatf("full buffers: port %0d took a beat %0d cycles ago with the bus stalled", port,
+                       cycle - last_beat_cycle[port]));
+      end
+    end
+    configure(1, 60, 30, 100, 100);
+    wait_done("full buffers");
+    close_ranges(from);
+    check_memory("full buffers");
+    finish_phase("full buffers");
 
     $display("tb_dma: %0d passed, %0d failed", phases_passed, phases_failed);
     if (failures != 0) begin
