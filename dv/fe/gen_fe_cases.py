@@ -85,7 +85,7 @@ def draw_bytes(rng, count):
     return np.where(pick, edges, values).astype(np.int64)
 
 
-def draw_profile(rng, throughput):
+def draw_profile(rng, throughput, period=None):
     if throughput:
         return dict(k=2, m=13, t_len=400, msc=1, period=1, masks=(0xFFFFFFFF, 0xFFFFFFFF))
     k = int(rng.integers(1, 5))
@@ -93,6 +93,10 @@ def draw_profile(rng, throughput):
     t_len = int(rng.choice([32, 48, 64, 96, 160, 400, 512, 1024]))
     t_len = max(t_len, LANES * (msc + 1))
     m = int(rng.integers(3, 64))
+    if period is not None:
+        # Masks of a given period keep some steps of every component
+        masks = (int(rng.integers(1, 1 << 32)), int(rng.integers(1, 1 << 32)))
+        return dict(k=k, m=m, t_len=t_len, msc=msc, period=period, masks=masks)
     period = int(rng.choice([1, 2, 3, 5, 7, 8, 13, 16, 17, 31, 32]))
     kind = rng.integers(0, 6)
     full = (1 << 32) - 1
@@ -125,9 +129,9 @@ class Case:
         self.errors.add(block)
         self.lines.append(f"E {block * BLOCK:x} {resp}")
 
-    def job(self, job_id, core, slot_id, rounds_left):
+    def job(self, job_id, core, slot_id, rounds_left, period=None):
         rng = self.rng
-        shape = draw_profile(rng, self.throughput)
+        shape = draw_profile(rng, self.throughput, period)
         t_len, msc, period = shape["t_len"], shape["msc"], shape["period"]
         steps = -(-t_len // shape["k"])
         n_par = steps + shape["m"]
@@ -230,7 +234,7 @@ class Case:
                                 hex_lines("H", out_addr + start + i, [value], self.lines)
 
 
-def generate(seed, rounds, throughput):
+def generate(seed, rounds, throughput, periods=False):
     rng = np.random.default_rng(seed)
     case = Case(rng, throughput)
     job_id = 0
@@ -239,9 +243,16 @@ def generate(seed, rounds, throughput):
         jobs = []
         for core in range(CORES):
             for slot in range(SLOTS):
+                slot_id = core * SLOTS + slot
+                if periods:
+                    # Every puncture period once, on every slot in turn
+                    period = 1 + (round_index * CORES * SLOTS + slot_id) % PAR_STEPS
+                    jobs.append(case.job(job_id % 32, core, slot_id, rounds - round_index, period))
+                    job_id += 1
+                    continue
                 if not throughput and rng.random() < 0.15:
                     continue
-                jobs.append(case.job(job_id % 32, core, core * SLOTS + slot, rounds - round_index))
+                jobs.append(case.job(job_id % 32, core, slot_id, rounds - round_index))
                 job_id += 1
         for core in range(CORES):
             bases = {"row": [0, 0], "xhat": [0, 0], "par": 0}
@@ -257,9 +268,12 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--rounds", type=int, default=2)
     parser.add_argument("--throughput", action="store_true")
+    parser.add_argument("--periods", action="store_true", help="every puncture period from 1 to 32 over two rounds")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
-    case = generate(args.seed, args.rounds, args.throughput)
+    if args.periods and args.rounds * CORES * SLOTS < PAR_STEPS:
+        raise SystemExit("--periods needs at least two rounds to reach every period")
+    case = generate(args.seed, args.rounds, args.throughput, args.periods)
     with open(args.out, "w") as handle:
         handle.write("\n".join(case.lines) + "\n")
     kinds = {}

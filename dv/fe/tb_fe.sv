@@ -766,11 +766,13 @@ module tb_fe;
   initial begin
     string random_case;
     string throughput_case;
+    string periods_case;
     real rate;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cases=%s", random_case)) random_case = "";
     if (!$value$plusargs("throughput=%s", throughput_case)) throughput_case = "";
+    if (!$value$plusargs("periods=%s", periods_case)) periods_case = "";
     void'($urandom(seed));
     $display("tb_fe: seed %0d", seed);
     clk = 1'b0;
@@ -779,8 +781,8 @@ module tb_fe;
     phase_failures = 0;
     clear_ports();
     rst_n = 1'b0;
-    if (random_case == "" || throughput_case == "") begin
-      fail("case files not given (+cases= and +throughput=)");
+    if (random_case == "" || throughput_case == "" || periods_case == "") begin
+      fail("case files not given (+cases=, +throughput= and +periods=)");
     end
 
     // Random profiles, HARQ and errors on a quiet bus
@@ -810,6 +812,12 @@ module tb_fe;
              input_bytes, last_done_cycle - first_load_cycle, rate);
     if (rate < 10.2) fail($sformatf("throughput %.2f bytes a cycle is below 10.2", rate));
     finish_phase("throughput");
+
+    // Every puncture period, so every repeat of a stored keep mask, under stalls
+    configure(1, 100, 30, 60, 4);
+    apply_reset(3);
+    run_case("periods", periods_case, 0);
+    finish_phase("periods");
 
     $display("tb_fe: %0d passed, %0d failed", phases_passed, phases_failed);
     if (failures != 0) begin

@@ -11,8 +11,10 @@ VERILATOR_RUNS += fe_verilator
 
 fe_cases = mkdir -p $(FE_BUILD)/$(1) && echo "fe: writing cases" && \
 	python3 dv/fe/gen_fe_cases.py --seed 1 --out $(FE_BUILD)/$(1)/cases.txt && \
-	python3 dv/fe/gen_fe_cases.py --seed 2 --rounds 1 --throughput --out $(FE_BUILD)/$(1)/throughput.txt
-fe_inputs = +cases=$(FE_BUILD)/$(1)/cases.txt +throughput=$(FE_BUILD)/$(1)/throughput.txt
+	python3 dv/fe/gen_fe_cases.py --seed 2 --rounds 1 --throughput --out $(FE_BUILD)/$(1)/throughput.txt && \
+	python3 dv/fe/gen_fe_cases.py --seed 5 --rounds 2 --periods --out $(FE_BUILD)/$(1)/periods.txt
+fe_inputs = +cases=$(FE_BUILD)/$(1)/cases.txt +throughput=$(FE_BUILD)/$(1)/throughput.txt \
+	+periods=$(FE_BUILD)/$(1)/periods.txt
 
 fe_verilator_CMD = $(call fe_cases,fe_verilator) && \
 	$(call verilator_run,fe_verilator,$(FE_TB) -f dv/dma/dma_cover.f,tb_fe,+seed=1 $(call fe_inputs,fe_verilator))
