@@ -8,7 +8,9 @@ was found in the RTL when the macro models stopped holding their read data. R18 
 found by a top-level encode test and R19 by a top-level HARQ run. A review of the
 reworked early-termination rule added R20 to R26. A review of the verdict that checks
 the target and block t+1 in one pass added R27 to R29, and a review of the overlapped
-job change added R30 to R39. Each row gives the failing case,
+job change added R30 to R39. The memories of the shared units outside the cores
+were reorganised before any review, and the review made after their RTL added R40
+and R41. Each row gives the failing case,
 its severity, the fix now in the design, and the test or run that covers it. A test
 that is not written yet says so.
 
@@ -402,3 +404,34 @@ that is not written yet says so.
        in progress. The guide says so.
      - ``make test TESTS=ctrl`` (a half copy of a 64-group profile waits while another
        client copies the same profile and a commit to it ends)
+   * - R40
+     - The completion writer of the job manager copies the job's counts into its
+       record in every cycle that its write request waits, so a request that waits
+       more than one cycle takes the word that the counts memory (``u_job_mgr.u_counts``)
+       holds after its read. That memory is the one user outside the cores that asks
+       its wrapper for a held read, and the wrapper's register view then skips its X
+       check, although the guide says that every user takes the word in the cycle
+       after the read and that the register views drive X after it.
+     - Documents disagree
+     - The completion writer should read the counts again in every cycle that its
+       request waits, as the front end's setup stage does with a slot context, and
+       the wrapper's held read should go. No wrong record was seen. With the hold
+       removed from a copy of the design, the ctrl job testbench and the one-core
+       cases ``two_queues`` and ``job_errors`` passed. With an assertion added there
+       that the counts are known while a record waits, ``two_queues`` and
+       ``queue_limits`` passed and the assertion never fired, so neither case made a
+       record wait.
+     - Not written. A ctrl test whose completion write request waits several cycles
+       is needed before the fix.
+   * - R41
+     - The front end keeps each keep mask over 32 positions and extends it to 48
+       through a table of the period. A lane reads past position 31 only in a group
+       that starts at a phase of 17 or more, which periods 19, 21 to 23 and 25 to 31
+       reach. The front-end cases drew their periods from 1, 2, 3, 5, 7, 8, 13, 16,
+       17, 31 and 32, so only period 31 used the extension. An entry for period 19
+       that is one too large, planted in a copy, passed every phase of ``fe``.
+     - Test gap
+     - None needed in the RTL. A new phase of ``fe`` gives the 32 jobs of two rounds
+       every period once, with random masks, and passes. The planted entry fails
+       that phase with 1,794 errors.
+     - ``make test TESTS=fe`` (phase ``periods``)

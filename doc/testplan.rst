@@ -182,7 +182,10 @@ DMA
 256-bit reads and writes at any byte address and length, splits at 4 KB and at
 16 beats, write strobes, outstanding limits, bounds checks and error responses.
 
-- Tests: ``dma``, ``fe``, top-level cases.
+- Tests: ``dma``, ``fe``, top-level cases. The last phase of ``dma`` stalls every
+  bus channel while the HARQ and encoder output clients write runs that start and
+  end inside a beat, checks that each hands over at least the 64 beats of its
+  write buffer and then waits, and checks the memory once the bus drains them.
 - Cover points: ``hnl_dma_cover``.
 
 Encoder
@@ -201,7 +204,9 @@ Depuncturing, saturation on entry, HARQ combining and storing, and the loads
 into the cores' stores.
 
 - Tests: ``fe``, top-level cases ``harq_punctured``, ``harq_saturation`` and
-  ``harq_retry``.
+  ``harq_retry``. The last phase of ``fe`` gives the 32 jobs of two rounds every
+  puncture period from 1 to 32 once, because each period repeats its stored keep
+  mask in its own way.
 - Cover points: line and branch coverage of ``rtl/fe``.
 
 Threshold engine and decoder core
