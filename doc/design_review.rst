@@ -413,9 +413,9 @@ that is not written yet says so.
        check, although the guide says that every user takes the word in the cycle
        after the read and that the register views drive X after it.
      - Documents disagree
-     - The completion writer should read the counts again in every cycle that its
-       request waits, as the front end's setup stage does with a slot context, and
-       the wrapper's held read should go. No wrong record was seen. With the hold
+     - Not yet made. The completion writer should read the counts again in every
+       cycle that its request waits, as the front end's setup stage does with a slot
+       context, and the wrapper's held read should go. No wrong record was seen. With the hold
        removed from a copy of the design, the ctrl job testbench and the one-core
        cases ``two_queues`` and ``job_errors`` passed. With an assertion added there
        that the counts are known while a record waits, ``two_queues`` and
