@@ -4,7 +4,6 @@ module ram_1r1w_check #(
     parameter string NAME = "ram_1r1w",
     parameter int DEPTH = 32,
     parameter int WIDTH = 16,
-    parameter bit HOLD_READ = 1'b0,
     parameter int RANDOM_CYCLES = 2000,
     parameter bit EXPECT_MACROS = 1'b0,
     parameter int EXPECT_ROWS = 1,
@@ -30,8 +29,7 @@ module ram_1r1w_check #(
 
   hnl_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH),
-      .HOLD_READ(HOLD_READ)
+      .WIDTH(WIDTH)
   ) u_dut (
       .i_clk    (i_clk),
       .i_rd_en  (rd_en),
@@ -97,11 +95,9 @@ module ram_1r1w_check #(
 
     @(posedge i_clk);
     #1;
-    if (do_read || !HOLD_READ) begin
-      expected = read_word;
-      expected_known = do_read && !collision;
-      expected_x = !do_read || collision;
-    end
+    expected = read_word;
+    expected_known = do_read && !collision;
+    expected_x = !do_read || collision;
     rd_en = 1'b0;
     wr_en = 1'b0;
 

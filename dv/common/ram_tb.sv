@@ -2,7 +2,7 @@
 
 module ram_tb;
 
-  localparam int NUM_CHECKERS = 8;
+  localparam int NUM_CHECKERS = 7;
   localparam int TIMEOUT_CYCLES = 200000;
 
   logic clk;
@@ -119,23 +119,6 @@ module ram_tb;
       .o_done      (done[6]),
       .o_checks    (checks[6]),
       .o_errors    (errors[6])
-  );
-
-  // One 128x64 macro in the macro view, holding its read data
-  ram_1r1w_check #(
-      .NAME          ("ram_1r1w 128x56 held"),
-      .DEPTH         (128),
-      .WIDTH         (56),
-      .HOLD_READ     (1'b1),
-      .EXPECT_MACROS (1'b1),
-      .EXPECT_ROWS   (1),
-      .EXPECT_COLUMNS(1)
-  ) u_held_1r1w (
-      .i_clk       (clk),
-      .i_four_state(four_state),
-      .o_done      (done[7]),
-      .o_checks    (checks[7]),
-      .o_errors    (errors[7])
   );
 
   initial begin

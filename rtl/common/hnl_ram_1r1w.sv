@@ -5,7 +5,6 @@ module hnl_ram_1r1w
 #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 32,
-    parameter bit HOLD_READ = 1'b0,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
@@ -91,22 +90,7 @@ module hnl_ram_1r1w
       assign macro_rd_data = rd_data_padded[0][WIDTH-1:0];
     end
 
-    if (HOLD_READ) begin : g_hold
-      logic read_r;
-      logic [WIDTH-1:0] hold_r;
-
-      // Keep the last word read for users that take it later
-      always_ff @(posedge i_clk) begin
-        read_r <= i_rd_en;
-        if (read_r) begin
-          hold_r <= macro_rd_data;
-        end
-      end
-
-      assign o_rd_data = read_r ? macro_rd_data : hold_r;
-    end else begin : g_direct
-      assign o_rd_data = macro_rd_data;
-    end
+    assign o_rd_data = macro_rd_data;
 
     // Place the macro array
     for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -181,8 +165,8 @@ module hnl_ram_1r1w
       end
 `ifndef SYNTHESIS
       // Return X after a cycle without a read, as the macros do, so that no
-      // user can rely on the data being held unless it asked for a hold.
-      if (!i_rd_en && !HOLD_READ) begin
+      // user can rely on the data being held
+      if (!i_rd_en) begin
         rd_data_r <= 'x;
       end
 `endif

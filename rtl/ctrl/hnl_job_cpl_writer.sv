@@ -124,8 +124,9 @@ module hnl_job_cpl_writer
   assign o_issue_entry = pick_entry;
 
   // Read the job counts from the registered entry, a cycle after the pick, so that the pick
-  // does not reach the counts memory. They join the record while its request waits.
-  assign o_counts_rd_en = (state_r == CPLW_READ);
+  // does not reach the counts memory. The read repeats while the request waits, because
+  // the memory keeps no read data, and each word read joins the record.
+  assign o_counts_rd_en = (state_r == CPLW_READ) || (state_r == CPLW_REQ);
   assign o_counts_rd_addr = cur_entry_r;
 
   // ---------------------------------------------------------------------------

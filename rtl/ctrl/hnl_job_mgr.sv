@@ -425,12 +425,11 @@ module hnl_job_mgr
     end
   end
 
-  // Job counts, written at done and read by the completion writer, which takes them in the
-  // cycles after the read while its request waits
+  // Job counts, written at done and read by the completion writer in every cycle that its
+  // record waits
   hnl_ram_1r1w #(
       .DEPTH(CPL_ENTRIES),
-      .WIDTH(CPL_COUNTS_W),
-      .HOLD_READ(1'b1)
+      .WIDTH(CPL_COUNTS_W)
   ) u_counts (
       .i_clk(i_clk),
       .i_rd_en(counts_rd_en && i_rst_n),
