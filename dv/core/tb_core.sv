@@ -1008,6 +1008,24 @@ module tb_core;
     while (!done_seen[slot]) @(posedge clk);
   endtask
 
+  // Start a job on each slot and wait for both to complete
+  task automatic run_jobs(hnl_job_status_e status0 = JOB_OK, hnl_job_status_e status1 = JOB_OK);
+    fork
+      start_job(0, status0, 0);
+      start_job(1, status1, 0);
+    join
+    wait_done(0);
+    wait_done(1);
+  endtask
+
+  // Load a case into each slot and run both
+  task automatic run_cases(string case0, string case1, hnl_job_status_e status0 = JOB_OK,
+                           hnl_job_status_e status1 = JOB_OK);
+    load_case(0, case0);
+    load_case(1, case1);
+    run_jobs(status0, status1);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Engine busy fraction while both slots decode
   // ---------------------------------------------------------------------------
@@ -1144,15 +1162,8 @@ module tb_core;
 
     // Two default chains, one per slot, with early termination off
     $display("[%0d] scenario: two default chains", cycle);
-    load_case(0, "pair_a");
-    load_case(1, "pair_b");
     measuring = 1'b1;
-    fork
-      start_job(0, JOB_OK, 0);
-      start_job(1, JOB_OK, 0);
-    join
-    wait_done(0);
-    wait_done(1);
+    run_cases("pair_a", "pair_b");
     measuring = 1'b0;
     report_busy((n_par[0] + 7) / 8);
 
@@ -1161,25 +1172,11 @@ module tb_core;
 
     // Shortest chains with m_sc=2 and the minimum window
     $display("[%0d] scenario: chain ends with m_sc=2 and w=3", cycle);
-    load_case(0, "short_a");
-    load_case(1, "short_b");
-    fork
-      start_job(0, JOB_OK, 0);
-      start_job(1, JOB_OK, 0);
-    join
-    wait_done(0);
-    wait_done(1);
+    run_cases("short_a", "short_b");
 
     // Two profiles at once, early termination on, one without CRC
     $display("[%0d] scenario: two profiles with early termination", cycle);
-    load_case(0, "mixed_a");
-    load_case(1, "mixed_b");
-    fork
-      start_job(0, JOB_OK, 0);
-      start_job(1, JOB_OK, 0);
-    join
-    wait_done(0);
-    wait_done(1);
+    run_cases("mixed_a", "mixed_b");
 
     // Load ends held back and let out in bursts, as the front end reports loads that
     // wait on their HARQ write responses, while parity words of later loads stream in.
@@ -1201,69 +1198,27 @@ module tb_core;
 
     // Abort at a call boundary in the middle of a window, the other slot running
     $display("[%0d] scenario: abort with unfinished target blocks", cycle);
-    load_case(0, "abort_a");
-    load_case(1, "abort_b");
     stop_after_calls[0] = 30 + $urandom % 40;
-    fork
-      start_job(0, JOB_ABORTED, 0);
-      start_job(1, JOB_OK, 0);
-    join
-    wait_done(0);
-    wait_done(1);
+    run_cases("abort_a", "abort_b", JOB_ABORTED);
     stop_after_calls[0] = 0;
 
     // Chosen early-termination profile on both slots at the study's operating point
     $display("[%0d] scenario: chosen early-termination profile on both slots", cycle);
-    load_case(0, "chosen_a");
-    load_case(1, "chosen_b");
-    fork
-      start_job(0, JOB_OK, 0);
-      start_job(1, JOB_OK, 0);
-    join
-    wait_done(0);
-    wait_done(1);
+    run_cases("chosen_a", "chosen_b");
 
     // Smallest decision rings with every early-termination bit set
     $display("[%0d] scenario: smallest windows with every early-termination bit", cycle);
-    load_case(0, "ring_a");
-    load_case(1, "ring_b");
-    fork
-      start_job(0, JOB_OK, 0);
-      start_job(1, JOB_OK, 0);
-    join
-    wait_done(0);
-    wait_done(1);
-    load_case(0, "ring_c");
-    load_case(1, "ring_d");
-    fork
-      start_job(0, JOB_OK, 0);
-      start_job(1, JOB_OK, 0);
-    join
-    wait_done(0);
-    wait_done(1);
+    run_cases("ring_a", "ring_b");
+    run_cases("ring_c", "ring_d");
 
     // First sweep reverse set with early termination off
     $display("[%0d] scenario: first sweep reverse with early termination off", cycle);
-    load_case(0, "reverse_off");
-    load_case(1, "pair_b");
-    fork
-      start_job(0, JOB_OK, 0);
-      start_job(1, JOB_OK, 0);
-    join
-    wait_done(0);
-    wait_done(1);
+    run_cases("reverse_off", "pair_b");
 
     // Verdicts of two profiles whose passes overlap, one per slot
     $display("[%0d] scenario: overlapping verdicts of T=1024 with CRC-32 and T=400", cycle);
-    load_case(0, "wide_a");
-    load_case(1, "wide_b");
     overlap_cycles = 0;
-    fork
-      start_job(0, JOB_OK, 0);
-      start_job(1, JOB_OK, 0);
-    join
-    wait_done(0);
-    wait_done(1);
+    run_cases("wide_a", "wide_b");
     $display("[%0d] both slots in a CRC pass for %0d cycles", cycle, overlap_cycles);
     if (overlap_cycles == 0) begin
       $error("the verdicts of the two slots never overlapped");
@@ -1282,12 +1237,7 @@ module tb_core;
         automatic bit bus_error = (offset % 2) != 0;
         choose_verdict_stop(0, chain_len[0] - 2, offset, bus_error ? STOP_BUS_ERROR : STOP_ABORT);
         choose_verdict_stop(1, chain_len[1] - 1, offset, bus_error ? STOP_ABORT : STOP_BUS_ERROR);
-        fork
-          start_job(0, bus_error ? JOB_BUS_ERROR : JOB_ABORTED, 0);
-          start_job(1, bus_error ? JOB_ABORTED : JOB_BUS_ERROR, 0);
-        join
-        wait_done(0);
-        wait_done(1);
+        run_jobs(bus_error ? JOB_BUS_ERROR : JOB_ABORTED, bus_error ? JOB_ABORTED : JOB_BUS_ERROR);
       end
     end
     foreach (abort_window[slot]) abort_window[slot] = -1;
@@ -1301,42 +1251,21 @@ module tb_core;
 
     // Largest profiles: k=4, J=6, m=63, T=1024 beside k=3, w=6
     $display("[%0d] scenario: profiles at the limits", cycle);
-    load_case(0, "limit_a");
-    load_case(1, "limit_b");
-    fork
-      start_job(0, JOB_OK, 0);
-      start_job(1, JOB_OK, 0);
-    join
-    wait_done(0);
-    wait_done(1);
+    run_cases("limit_a", "limit_b");
 
     // Bus-error stop at a call boundary in the middle of a window, the other slot running
     $display("[%0d] scenario: bus-error stop with unfinished target blocks", cycle);
-    load_case(0, "abort_a");
-    load_case(1, "abort_b");
     stop_after_calls[0] = 30 + $urandom % 40;
     stop_reason[0] = STOP_BUS_ERROR;
-    fork
-      start_job(0, JOB_BUS_ERROR, 0);
-      start_job(1, JOB_OK, 0);
-    join
-    wait_done(0);
-    wait_done(1);
+    run_cases("abort_a", "abort_b", JOB_BUS_ERROR);
     stop_after_calls[0] = 0;
     stop_reason[0] = STOP_ABORT;
 
     // Error response on a block write, and a failed load on the other slot
     $display("[%0d] scenario: bus errors", cycle);
-    load_case(0, "abort_a");
-    load_case(1, "pair_b");
     error_block[0] = 1;
     load_error_transmission[1] = 4;
-    fork
-      start_job(0, JOB_BUS_ERROR, 0);
-      start_job(1, JOB_BUS_ERROR, 0);
-    join
-    wait_done(0);
-    wait_done(1);
+    run_cases("abort_a", "pair_b", JOB_BUS_ERROR, JOB_BUS_ERROR);
     error_block[0] = -1;
     load_error_transmission[1] = -1;
 
