@@ -26,7 +26,7 @@ netlist-list:
 # Leave reset from unknown state with every valid, ready and interrupt known
 netlist-reset: netlist-list
 	@echo "netlist reset: simulating $(NETLIST_FILE)"
-	@$(call sim_run,$(SIM_NETLIST_FLAGS) -f $(NETLIST_LIST) syn/hnl_netlist_reset_tb.sv,hnl_netlist_reset_tb,1,) \
+	@$(call sim_run,$(SIM_NETLIST_FLAGS) -f $(NETLIST_LIST) +incdir+dv/top syn/hnl_netlist_reset_tb.sv,hnl_netlist_reset_tb,1,) \
 	  > $(NETLIST_DIR)/reset.log 2>&1 || { tail -n 20 $(NETLIST_DIR)/reset.log; echo "netlist reset: FAIL"; exit 1; }
 	@grep '^netlist reset' $(NETLIST_DIR)/reset.log
 	@grep -q '^netlist reset: pass' $(NETLIST_DIR)/reset.log || { echo "netlist reset: FAIL"; exit 1; }
