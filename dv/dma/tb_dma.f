@@ -1,3 +1,4 @@
 -f rtl/dma/hnl_dma.f
++incdir+dv/dma
 dv/dma/hnl_axi_mem.sv
 dv/dma/tb_dma.sv

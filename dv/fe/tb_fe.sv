@@ -93,35 +93,7 @@ module tb_fe;
   logic dma_idle;
 
   // AXI4
-  logic [AXI_ID_W-1:0] awid;
-  logic [AXI_ADDR_W-1:0] awaddr;
-  logic [AXI_LEN_W-1:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic awvalid;
-  logic awready;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic wlast;
-  logic wvalid;
-  logic wready;
-  logic [AXI_ID_W-1:0] bid;
-  logic [1:0] bresp;
-  logic bvalid;
-  logic bready;
-  logic [AXI_ID_W-1:0] arid;
-  logic [AXI_ADDR_W-1:0] araddr;
-  logic [AXI_LEN_W-1:0] arlen;
-  logic [2:0] arsize;
-  logic [1:0] arburst;
-  logic arvalid;
-  logic arready;
-  logic [AXI_ID_W-1:0] rid;
-  logic [AXI_DATA_W-1:0] rdata;
-  logic [1:0] rresp;
-  logic rlast;
-  logic rvalid;
-  logic rready;
+  `include "hnl_tb_axi_nets.svh"
 
   // Parsed case
   ctx_item_t ctx_list[MAX_ROUNDS][CORES][$];
@@ -243,89 +215,10 @@ module tb_fe;
       .i_wr_data(wr_data),
       .o_wr_resp_valid(wr_resp_valid),
       .o_wr_resp(wr_resp),
-      .i_blk_req_valid(blk_req_valid),
-      .o_blk_req_ready(blk_req_ready),
-      .i_blk_req(blk_req),
-      .i_blk_data_valid(blk_data_valid),
-      .o_blk_data_ready(blk_data_ready),
-      .i_blk_data(blk_data),
-      .o_blk_resp_valid(blk_resp_valid),
-      .o_blk_resp(blk_resp),
-      .i_bounds_wr_valid(bounds_wr_valid),
-      .i_bounds_wr_job(bounds_wr_job),
-      .i_bounds_wr_buf(bounds_wr_buf),
-      .i_bounds_wr(bounds_wr),
-      .o_m_axi_awid(awid),
-      .o_m_axi_awaddr(awaddr),
-      .o_m_axi_awlen(awlen),
-      .o_m_axi_awsize(awsize),
-      .o_m_axi_awburst(awburst),
-      .o_m_axi_awvalid(awvalid),
-      .i_m_axi_awready(awready),
-      .o_m_axi_wdata(wdata),
-      .o_m_axi_wstrb(wstrb),
-      .o_m_axi_wlast(wlast),
-      .o_m_axi_wvalid(wvalid),
-      .i_m_axi_wready(wready),
-      .i_m_axi_bid(bid),
-      .i_m_axi_bresp(bresp),
-      .i_m_axi_bvalid(bvalid),
-      .o_m_axi_bready(bready),
-      .o_m_axi_arid(arid),
-      .o_m_axi_araddr(araddr),
-      .o_m_axi_arlen(arlen),
-      .o_m_axi_arsize(arsize),
-      .o_m_axi_arburst(arburst),
-      .o_m_axi_arvalid(arvalid),
-      .i_m_axi_arready(arready),
-      .i_m_axi_rid(rid),
-      .i_m_axi_rdata(rdata),
-      .i_m_axi_rresp(rresp),
-      .i_m_axi_rlast(rlast),
-      .i_m_axi_rvalid(rvalid),
-      .o_m_axi_rready(rready),
-      .o_idle(dma_idle)
+      `include "hnl_tb_dma_connect.svh"
   );
 
-  hnl_axi_mem #(
-      .ID_W(AXI_ID_W),
-      .ADDR_W(AXI_ADDR_W),
-      .DATA_W(AXI_DATA_W),
-      .MAX_READS(AXI_MAX_READS),
-      .MAX_WRITES(AXI_MAX_WRITES)
-  ) u_mem (
-      .i_clk(clk),
-      .i_rst_n(rst_n),
-      .i_awid(awid),
-      .i_awaddr(awaddr),
-      .i_awlen(awlen),
-      .i_awsize(awsize),
-      .i_awburst(awburst),
-      .i_awvalid(awvalid),
-      .o_awready(awready),
-      .i_wdata(wdata),
-      .i_wstrb(wstrb),
-      .i_wlast(wlast),
-      .i_wvalid(wvalid),
-      .o_wready(wready),
-      .o_bid(bid),
-      .o_bresp(bresp),
-      .o_bvalid(bvalid),
-      .i_bready(bready),
-      .i_arid(arid),
-      .i_araddr(araddr),
-      .i_arlen(arlen),
-      .i_arsize(arsize),
-      .i_arburst(arburst),
-      .i_arvalid(arvalid),
-      .o_arready(arready),
-      .o_rid(rid),
-      .o_rdata(rdata),
-      .o_rresp(rresp),
-      .o_rlast(rlast),
-      .o_rvalid(rvalid),
-      .i_rready(rready)
-  );
+  `include "hnl_tb_axi_mem.svh"
 
   // ---------------------------------------------------------------------------
   // Case file
