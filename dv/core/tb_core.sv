@@ -1009,10 +1009,11 @@ module tb_core;
   endtask
 
   // Start a job on each slot and wait for both to complete
-  task automatic run_jobs(hnl_job_status_e status0 = JOB_OK, hnl_job_status_e status1 = JOB_OK);
+  task automatic run_jobs(hnl_job_status_e status0 = JOB_OK, hnl_job_status_e status1 = JOB_OK,
+                          int slot1_shortfall = 0);
     fork
       start_job(0, status0, 0);
-      start_job(1, status1, 0);
+      start_job(1, status1, slot1_shortfall);
     join
     wait_done(0);
     wait_done(1);
@@ -1152,12 +1153,7 @@ module tb_core;
     load_case(0, "abort_b");
     load_case(1, "abort_b");
     profile_empty[0] = 1'b1;
-    fork
-      start_job(0, JOB_PROFILE_EMPTY, 0);
-      start_job(1, JOB_LENGTH_ERROR, 1);
-    join
-    wait_done(0);
-    wait_done(1);
+    run_jobs(JOB_PROFILE_EMPTY, JOB_LENGTH_ERROR, 1);
     profile_empty[0] = 1'b0;
 
     // Two default chains, one per slot, with early termination off
