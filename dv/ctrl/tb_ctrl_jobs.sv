@@ -53,32 +53,7 @@ module tb_ctrl_jobs;
   // Design under test
   // ---------------------------------------------------------------------------
 
-  logic [AXIL_ADDR_W-1:0] awaddr;
-  logic [2:0] awprot;
-  logic awvalid;
-  logic awready;
-  logic [AXIL_DATA_W-1:0] wdata;
-  logic [3:0] wstrb;
-  logic wvalid;
-  logic wready;
-  logic [1:0] bresp;
-  logic bvalid;
-  logic bready;
-  logic [AXIL_ADDR_W-1:0] araddr;
-  logic [2:0] arprot;
-  logic arvalid;
-  logic arready;
-  logic [AXIL_DATA_W-1:0] rdata;
-  logic [1:0] rresp;
-  logic rvalid;
-  logic rready;
-
-  logic prof_req_valid;
-  logic jm_req_valid;
-  hnl_reg_req_t reg_req;
-  hnl_reg_rsp_t prof_rsp;
-  hnl_reg_rsp_t jm_rsp;
-  logic enable;
+  `include "hnl_tb_regs_nets.svh"
 
   logic desc_req_valid;
   hnl_dma_req_t desc_req;
@@ -126,58 +101,10 @@ module tb_ctrl_jobs;
   logic enc_busy;
   logic [SLOT_UNITS-1:0] slot_busy;
 
-  hnl_tb_axil_master u_axil (
-      .i_clk(clk),
-      .i_rst_n(rst_n),
-      .o_awaddr(awaddr),
-      .o_awprot(awprot),
-      .o_awvalid(awvalid),
-      .i_awready(awready),
-      .o_wdata(wdata),
-      .o_wstrb(wstrb),
-      .o_wvalid(wvalid),
-      .i_wready(wready),
-      .i_bresp(bresp),
-      .i_bvalid(bvalid),
-      .o_bready(bready),
-      .o_araddr(araddr),
-      .o_arprot(arprot),
-      .o_arvalid(arvalid),
-      .i_arready(arready),
-      .i_rdata(rdata),
-      .i_rresp(rresp),
-      .i_rvalid(rvalid),
-      .o_rready(rready)
-  );
+  `include "hnl_tb_axil.svh"
 
   hnl_regs u_regs (
-      .i_clk(clk),
-      .i_rst_n(rst_n),
-      .i_s_axil_awaddr(awaddr),
-      .i_s_axil_awprot(awprot),
-      .i_s_axil_awvalid(awvalid),
-      .o_s_axil_awready(awready),
-      .i_s_axil_wdata(wdata),
-      .i_s_axil_wstrb(wstrb),
-      .i_s_axil_wvalid(wvalid),
-      .o_s_axil_wready(wready),
-      .o_s_axil_bresp(bresp),
-      .o_s_axil_bvalid(bvalid),
-      .i_s_axil_bready(bready),
-      .i_s_axil_araddr(araddr),
-      .i_s_axil_arprot(arprot),
-      .i_s_axil_arvalid(arvalid),
-      .o_s_axil_arready(arready),
-      .o_s_axil_rdata(rdata),
-      .o_s_axil_rresp(rresp),
-      .o_s_axil_rvalid(rvalid),
-      .i_s_axil_rready(rready),
-      .o_prof_req_valid(prof_req_valid),
-      .o_jm_req_valid(jm_req_valid),
-      .o_reg_req(reg_req),
-      .i_prof_rsp(prof_rsp),
-      .i_jm_rsp(jm_rsp),
-      .o_enable(enable),
+      `include "hnl_tb_regs_connect.svh"
       .i_busy(busy),
       .i_encoder_busy(enc_busy),
       .i_core_awake(core_awake),

@@ -1,4 +1,5 @@
 -f rtl/hnl_common.f
 -f rtl/ctrl/hnl_ctrl.f
++incdir+dv/ctrl
 dv/ctrl/hnl_tb_axil_master.sv
 dv/ctrl/tb_ctrl_profile.sv

@@ -1,0 +1,28 @@
+// Register port nets of the control testbenches
+
+  logic [AXIL_ADDR_W-1:0] awaddr;
+  logic [2:0] awprot;
+  logic awvalid;
+  logic awready;
+  logic [AXIL_DATA_W-1:0] wdata;
+  logic [3:0] wstrb;
+  logic wvalid;
+  logic wready;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [AXIL_ADDR_W-1:0] araddr;
+  logic [2:0] arprot;
+  logic arvalid;
+  logic arready;
+  logic [AXIL_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rvalid;
+  logic rready;
+
+  logic prof_req_valid;
+  logic jm_req_valid;
+  hnl_reg_req_t reg_req;
+  hnl_reg_rsp_t prof_rsp;
+  hnl_reg_rsp_t jm_rsp;
+  logic enable;
