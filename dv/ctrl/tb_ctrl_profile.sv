@@ -343,18 +343,20 @@ module tb_ctrl_profile;
     end
   endtask
 
-  // Commit and wait for the result; returns the status word
-  task automatic commit(input int slot, output logic [31:0] status, output longint request_cycle,
-                        output longint accepted_cycle);
+  // Write the commit register and check that the write was taken
+  task automatic request_commit(input int slot);
     logic [1:0] resp;
-    longint start;
-    request_cycle = cycle;
     u_axil.write(REG_COMMIT, 32'(slot), 4'hF, resp);
-    accepted_cycle = cycle;
     if (resp !== AXI_RESP_OKAY) begin
       errors++;
       $error("COMMIT to slot %0d refused", slot);
     end
+  endtask
+
+  // Poll the commit status until the commit has finished
+  task automatic wait_commit(input int slot, output logic [31:0] status);
+    logic [1:0] resp;
+    longint start;
     start = cycle;
     do begin
       u_axil.read(REG_COMMIT_STATUS, status, resp);
@@ -366,26 +368,36 @@ module tb_ctrl_profile;
     end while (status[COMMIT_BUSY_BIT]);
   endtask
 
+  // Commit and wait for the result; returns the status word
+  task automatic commit(input int slot, output logic [31:0] status, output longint request_cycle,
+                        output longint accepted_cycle);
+    request_cycle = cycle;
+    request_commit(slot);
+    accepted_cycle = cycle;
+    wait_commit(slot, status);
+  endtask
+
   // Commit and note when the write was answered, before waiting for the result
   task automatic commit_tracked(input int slot, input int version, output logic [31:0] status);
-    logic [1:0] resp;
-    longint start;
-    u_axil.write(REG_COMMIT, 32'(slot), 4'hF, resp);
+    request_commit(slot);
     version_accepted_cycle[version] = cycle;
-    if (resp !== AXI_RESP_OKAY) begin
-      errors++;
-      $error("COMMIT to slot %0d refused", slot);
-    end
-    start = cycle;
-    do begin
-      u_axil.read(REG_COMMIT_STATUS, status, resp);
-      if (cycle - start > 20000) begin
-        errors++;
-        $error("commit to slot %0d did not finish", slot);
-        break;
-      end
-    end while (status[COMMIT_BUSY_BIT]);
+    wait_commit(slot, status);
   endtask
+
+  // Record a profile as the next version of a slot, with its commit not yet answered
+  function automatic int record_version(input int slot, input hnl_profile_t p,
+                                        input int perm[T_MAX]);
+    int version;
+    version = version_count++;
+    version_slot[version] = slot;
+    version_full[version].fields = p;
+    version_full[version].derived = expected_derived(p);
+    version_perm[version] = perm;
+    version_live[version] = 1'b1;
+    version_request_cycle[version] = cycle;
+    version_accepted_cycle[version] = 64'h7FFF_FFFF_FFFF_FFFF;
+    return version;
+  endfunction
 
   // Commit a legal profile and record it as a new version
   task automatic commit_version(input int slot, input hnl_profile_t p, ref int perm[T_MAX],
@@ -395,14 +407,7 @@ module tb_ctrl_profile;
     longint accepted_cycle;
     write_shadow(p);
     write_perm(perm, int'(p.t_len));
-    version = version_count++;
-    version_slot[version] = slot;
-    version_full[version].fields = p;
-    version_full[version].derived = expected_derived(p);
-    version_perm[version] = perm;
-    version_live[version] = 1'b1;
-    version_request_cycle[version] = cycle;
-    version_accepted_cycle[version] = 64'h7FFF_FFFF_FFFF_FFFF;
+    version = record_version(slot, p, perm);
     commit_tracked(slot, version, status);
     if (!status[COMMIT_DONE_BIT] || status[COMMIT_ERROR_LSB+:8] != COMMIT_OK
         || status[COMMIT_SLOT_STATUS_LSB+:COMMIT_SLOT_STATUS_W] != COMMIT_SLOT_STATUS_W'(slot)) begin
@@ -1068,14 +1073,7 @@ module tb_ctrl_profile;
     write_shadow(p);
     write_perm(perm, 1024);
     u_axil.write_check(REG_SH_PERM_INDEX, 32'd21);
-    version = version_count++;
-    version_slot[version] = 6;
-    version_full[version].fields = p;
-    version_full[version].derived = expected_derived(p);
-    version_perm[version] = perm;
-    version_live[version] = 1'b1;
-    version_request_cycle[version] = cycle;
-    version_accepted_cycle[version] = 64'h7FFF_FFFF_FFFF_FFFF;
+    version = record_version(6, p, perm);
     u_axil.write_check(REG_COMMIT, 32'd6);
     version_accepted_cycle[version] = cycle;
     start = cycle;
@@ -1153,14 +1151,7 @@ module tb_ctrl_profile;
         begin
           while (!copy_req_ready[0]) @(posedge clk);
           repeat (4) @(posedge clk);
-          version = version_count++;
-          version_slot[version] = 3;
-          version_full[version].fields = p;
-          version_full[version].derived = expected_derived(p);
-          version_perm[version] = perm;
-          version_live[version] = 1'b1;
-          version_request_cycle[version] = cycle;
-          version_accepted_cycle[version] = 64'h7FFF_FFFF_FFFF_FFFF;
+          version = record_version(3, p, perm);
           commit_tracked(3, version, status);
           if (status[15:0] != 16'h0002) fail_status("commit behind a copy", status);
         end
