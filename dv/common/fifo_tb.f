@@ -1,3 +1,4 @@
 -f rtl/hnl_common.f
++incdir+dv/common
 dv/common/fifo_check.sv
 dv/common/fifo_tb.sv

@@ -85,31 +85,8 @@ module fifo_tb;
       .o_errors(errors[5])
   );
 
-  initial begin
-    int total_checks;
-    int total_errors;
+  `include "checker_total.svh"
 
-    // Wait for every checker or the time limit
-    fork
-      wait (&done);
-      begin
-        repeat (TIMEOUT_CYCLES) @(posedge clk);
-        $fatal(1, "fifo_tb: FAIL, timed out with checkers done %b", done);
-      end
-    join_any
-    disable fork;
-
-    total_checks = 0;
-    total_errors = 0;
-    for (int index = 0; index < NUM_CHECKERS; index++) begin
-      total_checks += checks[index];
-      total_errors += errors[index];
-    end
-    if (total_errors != 0 || total_checks == 0) begin
-      $fatal(1, "fifo_tb: FAIL, %0d errors in %0d checks", total_errors, total_checks);
-    end
-    $display("fifo_tb: PASS, %0d checks", total_checks);
-    $finish;
-  end
+  initial finish_checks("fifo_tb");
 
 endmodule

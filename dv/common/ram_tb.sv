@@ -138,10 +138,9 @@ module ram_tb;
       .o_errors    (errors[7])
   );
 
-  initial begin
-    int total_checks;
-    int total_errors;
+  `include "checker_total.svh"
 
+  initial begin
     // Find out whether X can be seen at all
     probe = 1'bx;
     four_state = $isunknown(probe);
@@ -154,27 +153,7 @@ module ram_tb;
       $fatal(1, "ram_tb: FAIL, +four_state given but X is not visible");
     end
 
-    // Wait for every checker or the time limit
-    fork
-      wait (&done);
-      begin
-        repeat (TIMEOUT_CYCLES) @(posedge clk);
-        $fatal(1, "ram_tb: FAIL, timed out with checkers done %b", done);
-      end
-    join_any
-    disable fork;
-
-    total_checks = 0;
-    total_errors = 0;
-    for (int index = 0; index < NUM_CHECKERS; index++) begin
-      total_checks += checks[index];
-      total_errors += errors[index];
-    end
-    if (total_errors != 0 || total_checks == 0) begin
-      $fatal(1, "ram_tb: FAIL, %0d errors in %0d checks", total_errors, total_checks);
-    end
-    $display("ram_tb: PASS, %0d checks", total_checks);
-    $finish;
+    finish_checks("ram_tb");
   end
 
 endmodule
