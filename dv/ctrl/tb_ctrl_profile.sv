@@ -29,32 +29,7 @@ module tb_ctrl_profile;
   // Design under test
   // ---------------------------------------------------------------------------
 
-  logic [AXIL_ADDR_W-1:0] awaddr;
-  logic [2:0] awprot;
-  logic awvalid;
-  logic awready;
-  logic [AXIL_DATA_W-1:0] wdata;
-  logic [3:0] wstrb;
-  logic wvalid;
-  logic wready;
-  logic [1:0] bresp;
-  logic bvalid;
-  logic bready;
-  logic [AXIL_ADDR_W-1:0] araddr;
-  logic [2:0] arprot;
-  logic arvalid;
-  logic arready;
-  logic [AXIL_DATA_W-1:0] rdata;
-  logic [1:0] rresp;
-  logic rvalid;
-  logic rready;
-
-  logic prof_req_valid;
-  logic jm_req_valid;
-  hnl_reg_req_t reg_req;
-  hnl_reg_rsp_t prof_rsp;
-  hnl_reg_rsp_t jm_rsp;
-  logic enable;
+  `include "hnl_tb_regs_nets.svh"
 
   logic [CLIENTS-1:0] copy_req_valid;
   hnl_copy_req_t [CLIENTS-1:0] copy_req;
@@ -75,58 +50,10 @@ module tb_ctrl_profile;
     assign copy_req[c].half    = client_half_q[c];
   end
 
-  hnl_tb_axil_master u_axil (
-      .i_clk(clk),
-      .i_rst_n(rst_n),
-      .o_awaddr(awaddr),
-      .o_awprot(awprot),
-      .o_awvalid(awvalid),
-      .i_awready(awready),
-      .o_wdata(wdata),
-      .o_wstrb(wstrb),
-      .o_wvalid(wvalid),
-      .i_wready(wready),
-      .i_bresp(bresp),
-      .i_bvalid(bvalid),
-      .o_bready(bready),
-      .o_araddr(araddr),
-      .o_arprot(arprot),
-      .o_arvalid(arvalid),
-      .i_arready(arready),
-      .i_rdata(rdata),
-      .i_rresp(rresp),
-      .i_rvalid(rvalid),
-      .o_rready(rready)
-  );
+  `include "hnl_tb_axil.svh"
 
   hnl_regs u_regs (
-      .i_clk(clk),
-      .i_rst_n(rst_n),
-      .i_s_axil_awaddr(awaddr),
-      .i_s_axil_awprot(awprot),
-      .i_s_axil_awvalid(awvalid),
-      .o_s_axil_awready(awready),
-      .i_s_axil_wdata(wdata),
-      .i_s_axil_wstrb(wstrb),
-      .i_s_axil_wvalid(wvalid),
-      .o_s_axil_wready(wready),
-      .o_s_axil_bresp(bresp),
-      .o_s_axil_bvalid(bvalid),
-      .i_s_axil_bready(bready),
-      .i_s_axil_araddr(araddr),
-      .i_s_axil_arprot(arprot),
-      .i_s_axil_arvalid(arvalid),
-      .o_s_axil_arready(arready),
-      .o_s_axil_rdata(rdata),
-      .o_s_axil_rresp(rresp),
-      .o_s_axil_rvalid(rvalid),
-      .i_s_axil_rready(rready),
-      .o_prof_req_valid(prof_req_valid),
-      .o_jm_req_valid(jm_req_valid),
-      .o_reg_req(reg_req),
-      .i_prof_rsp(prof_rsp),
-      .i_jm_rsp(jm_rsp),
-      .o_enable(enable),
+      `include "hnl_tb_regs_connect.svh"
       .i_busy(1'b1),
       .i_encoder_busy(1'b0),
       .i_core_awake(8'hA5),
@@ -416,18 +343,20 @@ module tb_ctrl_profile;
     end
   endtask
 
-  // Commit and wait for the result; returns the status word
-  task automatic commit(input int slot, output logic [31:0] status, output longint request_cycle,
-                        output longint accepted_cycle);
+  // Write the commit register and check that the write was taken
+  task automatic request_commit(input int slot);
     logic [1:0] resp;
-    longint start;
-    request_cycle = cycle;
     u_axil.write(REG_COMMIT, 32'(slot), 4'hF, resp);
-    accepted_cycle = cycle;
     if (resp !== AXI_RESP_OKAY) begin
       errors++;
       $error("COMMIT to slot %0d refused", slot);
     end
+  endtask
+
+  // Poll the commit status until the commit has finished
+  task automatic wait_commit(input int slot, output logic [31:0] status);
+    logic [1:0] resp;
+    longint start;
     start = cycle;
     do begin
       u_axil.read(REG_COMMIT_STATUS, status, resp);
@@ -439,26 +368,36 @@ module tb_ctrl_profile;
     end while (status[COMMIT_BUSY_BIT]);
   endtask
 
+  // Commit and wait for the result; returns the status word
+  task automatic commit(input int slot, output logic [31:0] status, output longint request_cycle,
+                        output longint accepted_cycle);
+    request_cycle = cycle;
+    request_commit(slot);
+    accepted_cycle = cycle;
+    wait_commit(slot, status);
+  endtask
+
   // Commit and note when the write was answered, before waiting for the result
   task automatic commit_tracked(input int slot, input int version, output logic [31:0] status);
-    logic [1:0] resp;
-    longint start;
-    u_axil.write(REG_COMMIT, 32'(slot), 4'hF, resp);
+    request_commit(slot);
     version_accepted_cycle[version] = cycle;
-    if (resp !== AXI_RESP_OKAY) begin
-      errors++;
-      $error("COMMIT to slot %0d refused", slot);
-    end
-    start = cycle;
-    do begin
-      u_axil.read(REG_COMMIT_STATUS, status, resp);
-      if (cycle - start > 20000) begin
-        errors++;
-        $error("commit to slot %0d did not finish", slot);
-        break;
-      end
-    end while (status[COMMIT_BUSY_BIT]);
+    wait_commit(slot, status);
   endtask
+
+  // Record a profile as the next version of a slot, with its commit not yet answered
+  function automatic int record_version(input int slot, input hnl_profile_t p,
+                                        input int perm[T_MAX]);
+    int version;
+    version = version_count++;
+    version_slot[version] = slot;
+    version_full[version].fields = p;
+    version_full[version].derived = expected_derived(p);
+    version_perm[version] = perm;
+    version_live[version] = 1'b1;
+    version_request_cycle[version] = cycle;
+    version_accepted_cycle[version] = 64'h7FFF_FFFF_FFFF_FFFF;
+    return version;
+  endfunction
 
   // Commit a legal profile and record it as a new version
   task automatic commit_version(input int slot, input hnl_profile_t p, ref int perm[T_MAX],
@@ -468,14 +407,7 @@ module tb_ctrl_profile;
     longint accepted_cycle;
     write_shadow(p);
     write_perm(perm, int'(p.t_len));
-    version = version_count++;
-    version_slot[version] = slot;
-    version_full[version].fields = p;
-    version_full[version].derived = expected_derived(p);
-    version_perm[version] = perm;
-    version_live[version] = 1'b1;
-    version_request_cycle[version] = cycle;
-    version_accepted_cycle[version] = 64'h7FFF_FFFF_FFFF_FFFF;
+    version = record_version(slot, p, perm);
     commit_tracked(slot, version, status);
     if (!status[COMMIT_DONE_BIT] || status[COMMIT_ERROR_LSB+:8] != COMMIT_OK
         || status[COMMIT_SLOT_STATUS_LSB+:COMMIT_SLOT_STATUS_W] != COMMIT_SLOT_STATUS_W'(slot)) begin
@@ -1144,14 +1076,7 @@ module tb_ctrl_profile;
     write_shadow(p);
     write_perm(perm, 1024);
     u_axil.write_check(REG_SH_PERM_INDEX, 32'd21);
-    version = version_count++;
-    version_slot[version] = 6;
-    version_full[version].fields = p;
-    version_full[version].derived = expected_derived(p);
-    version_perm[version] = perm;
-    version_live[version] = 1'b1;
-    version_request_cycle[version] = cycle;
-    version_accepted_cycle[version] = 64'h7FFF_FFFF_FFFF_FFFF;
+    version = record_version(6, p, perm);
     u_axil.write_check(REG_COMMIT, 32'd6);
     version_accepted_cycle[version] = cycle;
     start = cycle;
@@ -1229,14 +1154,7 @@ module tb_ctrl_profile;
         begin
           while (!copy_req_ready[0]) @(posedge clk);
           repeat (4) @(posedge clk);
-          version = version_count++;
-          version_slot[version] = 3;
-          version_full[version].fields = p;
-          version_full[version].derived = expected_derived(p);
-          version_perm[version] = perm;
-          version_live[version] = 1'b1;
-          version_request_cycle[version] = cycle;
-          version_accepted_cycle[version] = 64'h7FFF_FFFF_FFFF_FFFF;
+          version = record_version(3, p, perm);
           commit_tracked(3, version, status);
           if (status[15:0] != 16'h0002) fail_status("commit behind a copy", status);
         end
