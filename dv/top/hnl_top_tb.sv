@@ -103,7 +103,9 @@ module hnl_top_tb
       .i_irq(irq)
   );
 
-  // Per-call checks in every core
+  // Per-call checks in every core. A netlist keeps no core or engine to bind them
+  // into, so a netlist run leaves them out.
+`ifndef HNL_TB_NETLIST
   bind hnl_core hnl_tb_slot_tracker u_slot_tracker (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -149,6 +151,7 @@ module hnl_top_tb
       .i_out_valid(o_out_valid),
       .i_out(o_out)
   );
+`endif
 
   // Hold write data off at every window start while a case asks for it
   int window_hold = 0;
@@ -518,7 +521,12 @@ module hnl_top_tb
     if (u_mem.wready_holds != 0)
       $display("tb: write ready held at %0d window starts, low for %0d cycles in all", u_mem.wready_holds,
                u_mem.wready_held_cycles);
-    total = errors + u_mem.errors + u_axil.errors + u_irq.errors + hnl_tb_call_pkg::finish();
+    total = errors + u_mem.errors + u_axil.errors + u_irq.errors;
+`ifdef HNL_TB_NETLIST
+    $display("call monitor: off in a netlist run");
+`else
+    total += hnl_tb_call_pkg::finish();
+`endif
     if (total != 0) $fatal(1, "tb: case %s failed with %0d errors at cycle %0d", case_name, total, cycle);
     $display("tb: case %s ended at cycle %0d with no testbench errors", case_name, cycle);
     $finish;
