@@ -415,16 +415,14 @@ that is not written yet says so.
        check, although the guide says that every user takes the word in the cycle
        after the read and that the register views drive X after it.
      - Documents disagree
-     - Not yet made. The completion writer should read the counts again in every
-       cycle that its request waits, as the front end's setup stage does with a slot
-       context, and the wrapper's held read should go. No wrong record was seen. With the hold
-       removed from a copy of the design, the ctrl job testbench and the one-core
-       cases ``two_queues`` and ``job_errors`` passed. With an assertion added there
-       that the counts are known while a record waits, ``two_queues`` and
-       ``queue_limits`` passed and the assertion never fired, so neither case made a
-       record wait.
-     - Not written. A ctrl test whose completion write request waits several cycles
-       is needed before the fix.
+     - The completion writer now reads the counts again in every cycle that its
+       request waits, and the wrapper's held read is gone, so no memory of the
+       design relies on held read data.
+     - ``make test TESTS=ctrl``: the job testbench stalls the completion request in
+       30 % of cycles, so records wait several cycles, and its record check now
+       fails on unknown bits (it compared with ``!=``, which let them pass). With
+       the repeated read removed in a copy, ``ctrl_jobs_sim`` fails on counts read
+       as X.
    * - R41
      - The front end keeps each keep mask over 32 positions and extends it to 48
        through a table of the period. A lane reads past position 31 only in a group

@@ -428,9 +428,10 @@ module tb_ctrl_jobs;
         fail($sformatf("queue %0d descriptor %0d completed without running", q, ring_index));
       end
     end
-    if (beat[CPL_TAG*8+:32] != want_tag || status[7:0] != want_code
-        || status[15:8] != want_op || beat[CPL_BLOCKS*8+:128] != want_counts
-        || beat[255:192] != '0) begin
+    // Case inequality, so that an unknown bit in a record fails
+    if (beat[CPL_TAG*8+:32] !== want_tag || status[7:0] !== want_code
+        || status[15:8] !== want_op || beat[CPL_BLOCKS*8+:128] !== want_counts
+        || beat[255:192] !== '0) begin
       fail($sformatf(
            {
              "queue %0d descriptor %0d record: tag 0x%0h status 0x%08h counts 0x%0h,",

@@ -530,7 +530,7 @@ module tb_dma;
     mismatches = 0;
     foreach (checked[index]) begin
       for (longint addr = checked[index].start; addr < checked[index].stop; addr++) begin
-        if (u_mem.read_byte(addr) != expected_byte(addr)) begin
+        if (u_mem.read_byte(addr) !== expected_byte(addr)) begin
           mismatches++;
           if (mismatches <= 8) begin
             fail($sformatf("%s: memory 0x%0h holds 0x%02h, expected 0x%02h", name, addr,

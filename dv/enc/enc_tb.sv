@@ -465,7 +465,7 @@ module enc_tb;
     for (int i = 0; i < written_end; i++) begin
       if ((out_writes[i] == 0) && !write_failed)
         fail($sformatf("output byte %0d never written", i));
-      if ((out_writes[i] != 0) && (i < full_bytes) && (out_mem[i] != exp_mem[i])) begin
+      if ((out_writes[i] !== 0) && (i < full_bytes) && (out_mem[i] !== exp_mem[i])) begin
         fail($sformatf("output byte %0d is %h, model %h", i, out_mem[i], exp_mem[i]));
       end
       if ((out_writes[i] != 0) && (i == full_bytes)
@@ -508,7 +508,7 @@ module enc_tb;
       end else if ((i >= stream_bytes) && (out_writes[i] != 0)) begin
         fail($sformatf("output byte %0d past the stream was written", i));
       end
-      if ((i < stream_bytes) && (out_mem[i] != exp_mem[i])) begin
+      if ((i < stream_bytes) && (out_mem[i] !== exp_mem[i])) begin
         if (mismatches < 8) begin
           fail($sformatf("output byte %0d is %h, model %h", i, out_mem[i], exp_mem[i]));
         end

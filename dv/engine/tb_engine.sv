@@ -253,8 +253,8 @@ module tb;
     logic signed [EXT_W-1:0] got_ext;
     logic got_xhat;
     logic got_written;
-    if (out_beat.slot != want.slot || out_beat.comp != want.comp
-        || out_beat.last != want.last) begin
+    if (out_beat.slot !== want.slot || out_beat.comp !== want.comp
+        || out_beat.last !== want.last) begin
       report_failure($sformatf(
                      "beat %0d tag slot %0d comp %0d last %0d, expected %0d %0d %0d",
                      index,

@@ -431,7 +431,7 @@ module tb_fe;
       fail($sformatf("core %0d: unexpected SYS write slot %0d row %0d", core, write.slot, write.row));
       return;
     end
-    if (write.llr != exp_sys[round][key].llr || write.xhat_row != exp_sys[round][key].xhat_row) begin
+    if (write.llr !== exp_sys[round][key].llr || write.xhat_row !== exp_sys[round][key].xhat_row) begin
       fail($sformatf("core %0d slot %0d row %0d: SYS %h xhat row %0d, expected %h row %0d", core, write.slot,
                      write.row, write.llr, write.xhat_row, exp_sys[round][key].llr,
                      exp_sys[round][key].xhat_row));
@@ -447,7 +447,7 @@ module tb_fe;
       fail($sformatf("core %0d: unexpected PAR write at %0d", core, write.addr));
       return;
     end
-    if (write.data != exp_par[round][key]) begin
+    if (write.data !== exp_par[round][key]) begin
       fail($sformatf("core %0d PAR word %0d: %h, expected %h", core, write.addr, write.data,
                      exp_par[round][key]));
     end
@@ -576,7 +576,7 @@ module tb_fe;
     int mismatches;
     mismatches = 0;
     foreach (exp_harq[index][item]) begin
-      if (u_mem.read_byte(exp_harq[index][item].addr) != exp_harq[index][item].value) begin
+      if (u_mem.read_byte(exp_harq[index][item].addr) !== exp_harq[index][item].value) begin
         mismatches++;
         if (mismatches <= 8) begin
           fail($sformatf("%s: HARQ byte 0x%0h holds 0x%02h, expected 0x%02h", name, exp_harq[index][item].addr,

@@ -327,8 +327,8 @@ package hnl_tb_call_pkg;
       want_written = want[BEAT_BITS-1-:LANES];
       want_xhat = want[BEAT_BITS-LANES-1-:LANES];
       for (int lane = 0; lane < LANES; lane++) begin
-        if (written[lane] != want_written[lane]) lanes_off++;
-        else if (written[lane] && (ext[lane] != want[EXT_W*lane+:EXT_W] || xhat[lane] != want_xhat[lane]))
+        if (written[lane] !== want_written[lane]) lanes_off++;
+        else if (written[lane] && (ext[lane] !== want[EXT_W*lane+:EXT_W] || xhat[lane] !== want_xhat[lane]))
           lanes_off++;
       end
       if (lanes_off != 0) begin
