@@ -408,6 +408,136 @@ class Checker:
             self.result(f"aborts in a verdict, {kind}", any(hits),
                         f"{sum(hits)} of {len(hits)} stops reached the slot in the verdict")
 
+    def change_abort(self, check):
+        """Aborts around the take of a slot's older completion reach only the jobs of the
+        aborted queue. The offset is the abort write's script cycle less the cycle in which
+        the core's completion port took the older job."""
+        offsets = {}
+        for entry in check["rounds"]:
+            name = f"abort of the {entry['variant']} job {entry['aborted']:#x}, {entry['delay']} cycles"
+            problems = []
+            takes = [cycle for cycle, _, _, event, tag in self.observed.slots if event == "done" and tag == entry["old"]]
+            mark = self.observed.marks.get(entry["mark"])
+            if not takes or mark is None:
+                self.result(name, False, "the older job's completion or the abort mark was not recorded")
+                continue
+            offset = mark - takes[0]
+            offsets.setdefault(entry["variant"], []).append(offset)
+            for tag in entry["kept"]:
+                stops = [cycle for cycle, _, _, event, seen in self.observed.slots if event == "stop" and seen == tag]
+                if stops:
+                    problems.append(f"job {tag:#x} of a queue not aborted saw a stop at cycle {stops[0]} "
+                                    f"({stops[0] - takes[0]:+d} from the take)")
+            stops = [cycle for cycle, _, _, event, seen in self.observed.slots
+                     if event == "stop" and seen == entry["aborted"]]
+            where = (f"stop reached the slot {stops[0] - takes[0]:+d} from the take" if stops
+                     else "no stop reached the slot")
+            dump = self.observed.dumps.get(f"job{entry['aborted_index']}", {})
+            base = entry["aborted_record"]
+            if any(base + i not in dump for i in range(jm.CPL_BYTES)):
+                problems.append("the aborted job's record was not recorded")
+            else:
+                record = jm.Record.from_bytes(bytes(dump[base + i] for i in range(jm.CPL_BYTES)))
+                where += f", record status {record.code} with {record.blocks} blocks"
+                if entry["must_abort"] and record.code != jm.JOB_ABORTED:
+                    problems.append(f"record status {record.code}, expected {jm.JOB_ABORTED}")
+                if entry["must_abort"] and not stops:
+                    problems.append("the running next job saw no stop")
+            detail = f"abort written {offset:+d} from the take, {where}"
+            if problems:
+                print(f"    stimulus: queue aborted {entry['delay']} cycles after the last call of the older job "
+                      f"{entry['old']:#x}, next job {entry['new']:#x} held by the slot")
+            self.result(name, not problems, "; ".join(problems + [detail]) if problems else detail)
+        low, high = check["span"]
+        for variant, seen in sorted(offsets.items()):
+            missing = [k for k in range(low, high + 1) if k not in seen]
+            self.result(f"aborts of the {variant} job around the take", not missing,
+                        f"offsets {min(seen):+d} to {max(seen):+d}" + (f", none at {missing}" if missing else ""))
+
+    def calls_seen(self, check):
+        """Calls of each job at the engine, from the per-call record, against the model's count."""
+        counts = {}
+        for call in self.observed.calls:
+            counts[call[5]] = counts.get(call[5], 0) + 1
+        for job in check["jobs"]:
+            seen = counts.get(job["tag"], 0)
+            note = f", {job['note']}" if job["note"] else ""
+            self.result(f"{check['label']}, job {job['tag']:#x}", seen == job["calls"],
+                        f"{seen} calls compared at the engine, model {job['calls']}{note}")
+
+    def dumped(self, tag, addr, count):
+        dump = self.observed.dumps.get(tag, {})
+        data = [dump.get(addr + i) for i in range(count)]
+        return None if None in data else bytes(data)
+
+    def noiseless(self, check):
+        """Noiseless chains against their source payload, not the model: unchanged payloads,
+        CRC passes, and one sweep a block with early termination."""
+        for job in check["jobs"]:
+            name = f"noiseless job {job['tag']:#x} decodes its source"
+            source = bytes.fromhex(job["source"])
+            payload = self.dumped(f"source{job['tag']:x}", job["out_addr"], len(source))
+            status = self.dumped(f"source{job['tag']:x}", job["status_addr"], 4 * job["blocks"])
+            if payload is None or status is None:
+                self.result(name, False, "its output was not recorded")
+                continue
+            problems = []
+            wrong = sum(bin(a ^ b).count("1") for a, b in zip(payload, source))
+            if wrong:
+                problems.append(f"{wrong} payload bits differ from the source")
+            for t in range(job["blocks"]):
+                fields = jm.pkg.status_fields(int.from_bytes(status[4 * t:4 * t + 4], "little"))
+                if job["crc"] and fields["crc"] != 1:
+                    problems.append(f"block {t} CRC result {fields['crc']}")
+                if fields["sweeps"] != job["sweeps"]:
+                    problems.append(f"block {t} ran {fields['sweeps']} sweeps, expected {job['sweeps']}")
+            self.result(name, not problems, "; ".join(problems) if problems else
+                        f"{job['blocks']} blocks, {job['sweeps']} sweep{'' if job['sweeps'] == 1 else 's'} each")
+
+    def perm_once(self, check):
+        """A payload with a single 1 gives exactly J ones in the parity of each component."""
+        t_len, n_par, j = check["t_len"], check["n_par"], check["j"]
+        offsets = check["offsets"]
+        failures = []
+        for job in check["jobs"]:
+            data = self.dumped(f"stream{job['tag']:x}", job["out_addr"], job["out_len"])
+            if data is None:
+                failures.append(f"position {job['position']}: stream not recorded")
+                continue
+            bits = np.unpackbits(np.frombuffer(data, np.uint8), bitorder="little")
+            weights = [0, 0, 0]
+            for t in range(len(offsets) - 1):
+                start = offsets[t]
+                systematic = t_len if t == 0 else 0
+                weights[0] += int(bits[start:start + systematic].sum())
+                for component in (0, 1):
+                    lo = start + systematic + component * n_par
+                    weights[1 + component] += int(bits[lo:lo + n_par].sum())
+            if weights != [1, j, j]:
+                failures.append(f"position {job['position']}: systematic, upper and lower weights {weights}")
+        self.result("each information bit once per component", not failures,
+                    "; ".join(failures[:4]) if failures else
+                    f"{len(check['jobs'])} positions, each with weights 1, {j} and {j}")
+
+    def stop_in_window(self, check):
+        """A stop that reached a job while its window held target blocks not yet finished."""
+        for job in check["jobs"]:
+            name = f"stop of job {job['tag']:#x} inside a window"
+            stops = self.slot_event("stop", job["tag"])
+            if not stops:
+                self.result(name, False, "no stop reached its slot")
+                continue
+            started, ended, _ = stops[0][1]
+            ends = list(accumulate(job["block_calls"]))
+            target = next((t for t, end in enumerate(ends) if end > ended), None)
+            if target is None:
+                self.result(name, False, f"the stop came after the last window, call {ended}")
+                continue
+            into = ended - (ends[target - 1] if target else 0)
+            self.result(name, into > 0 or started > ended,
+                        f"stop after {ended} calls ended and {started} started, {into} calls into the window of "
+                        f"target {target} of {len(ends)}")
+
     def window_hold(self, check):
         """Output writes of a block held past the start of the next window."""
         for job in check["jobs"]:

@@ -1348,6 +1348,10 @@ def case_abort_window(case):
     for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
         case.check(jm.queue_reg(0, offset))
 
+    by_tag = {expect.record.tag: expect for expect in case.model.expects}
+    case.checks.append({"type": "stop_in_window", "jobs": [
+        {"tag": d.tag, "block_calls": list(by_tag[d.tag].block_calls)} for d in jobs[:2]]})
+
     case.echo("the slots take a job after the abort")
     case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE)
     case.ack(0)
@@ -2246,6 +2250,243 @@ def case_bus_error_running(case):
     return 800_000
 
 
+# Cycles after the old job's last call at which the abort is written. With the memory
+# latency fixed at 20 cycles, the one-core top takes the completion 82 cycles after that
+# call, and a stop reaches the slot 5 cycles after the abort write starts.
+CHANGE_ABORT_DELAYS = tuple(range(60, 97))
+
+
+def fixed_calls(profile, length):
+    """Calls of a decode with early termination off."""
+    return sum(2 * profile.iv * profile.ih * min(profile.w, length + profile.msc - t) for t in range(length))
+
+
+def case_abort_job_change(case):
+    """Aborts written in every cycle around the take of a slot's older completion, while
+    the slot already holds its next job, of the older job's queue and of the next job's."""
+    profile = default_profile()
+    bring_up(case, latency=(20, 20), stall=0)
+    case.load_profile(0, profile)
+    bases = [case.setup_queue(q, irq_count=0, irq=False) for q in range(3)]
+    for q, base in enumerate(bases):
+        record_checks(case, q, base, 4)
+
+    rounds = []
+    round_index = 0
+    for variant, aborted_queue in (("older", 0), ("newer", 2)):
+        for delay in CHANGE_ABORT_DELAYS:
+            case.echo(f"abort the {variant} job's queue {delay} cycles after the older job's last call")
+            tag = 0xAC000000 + (round_index << 4)
+            old, filler, new = overlap_start(case, profile, 0, 1, tag)
+            case.post(2, [new])
+            case.emit(f"WAIT_CALLS {old.tag:x} {fixed_calls(profile, old.chain_length):x} 186a0")
+            case.emit("AXIL_DELAY 0")
+            if delay:
+                case.wait(delay)
+            mark = f"abort {round_index}"
+            case.mark(mark)
+            case.write(jm.queue_reg(aborted_queue, jm.Q_CTRL), jm.Q_CTRL_ABORT)
+            case.emit("AXIL_DELAY 2")
+            case.settle()
+            for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
+                case.check(jm.queue_reg(aborted_queue, offset))
+            case.write(jm.queue_reg(aborted_queue, jm.Q_CTRL), jm.Q_CTRL_ENABLE)
+            for q in range(3):
+                case.ack(q)
+            aborted = old if variant == "older" else new
+            kept = [filler, new] if variant == "older" else [old, filler]
+            rounds.append({"variant": variant, "delay": delay, "mark": mark, "old": old.tag, "new": new.tag,
+                           "aborted": aborted.tag, "kept": [d.tag for d in kept],
+                           "must_abort": variant == "newer"})
+            round_index += 1
+
+    by_tag = {expect.record.tag: index for index, expect in enumerate(case.model.expects)}
+    for entry in rounds:
+        index = by_tag[entry["aborted"]]
+        entry["aborted_index"] = index
+        entry["aborted_record"] = case.model.expects[index].record_addr
+        assert not case.model.expects[index].exact
+        assert all(case.model.expects[by_tag[tag]].exact for tag in entry["kept"])
+    case.checks.append({"type": "overlap", "label": "next job joins a running slot",
+                        "tags": [entry["new"] for entry in rounds]})
+    case.checks.append({"type": "change_abort", "rounds": rounds, "span": [-14, 8]})
+    return 200_000 * len(rounds)
+
+
+def calls_seen_check(case, label, jobs, notes=None):
+    """Ask the checker to count each job's calls at the engine against the model's record."""
+    by_tag = {expect.record.tag: expect for expect in case.model.expects}
+    entries = []
+    for d in jobs:
+        expect = by_tag[d.tag]
+        assert expect.exact and expect.record.code == jm.JOB_OK, f"job {d.tag:#x} does not complete"
+        entries.append({"tag": d.tag, "calls": expect.record.calls, "note": (notes or {}).get(d.tag, "")})
+    case.checks.append({"type": "calls_seen", "label": label, "jobs": entries})
+
+
+def case_chain_ends_msc2(case):
+    """Short chains of m_sc 2 at the smallest window, whose windows all meet a chain end."""
+    smallest = default_profile(msc=2, w=3, t_len=48, ih=3)
+    wider = default_profile(msc=2, w=3, t_len=192, ih=2, crc_len=0)
+    bring_up(case)
+    for slot, profile in enumerate((smallest, wider)):
+        assert not jm.validate(profile), jm.validate(profile)
+        case.load_profile(slot, profile)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    record_checks(case, 0, cpl_base, 4)
+    case.emit("ENGINE_LOG 1")
+
+    case.echo("chains of one to five blocks, m_sc 2, w 3, T 48 and T 192")
+    plan = [(0, 1, False), (0, 2, False), (0, 3, True), (0, 5, False), (1, 1, True), (1, 2, False), (1, 4, True)]
+    profiles = (smallest, wider)
+    jobs, notes = [], {}
+    for index, (slot, length, early) in enumerate(plan):
+        profile = profiles[slot]
+        d = case.decode_job(profile, slot, length, tag=0xCE200 + index, ebn0=3.0, early=early, skew=(9 * index) % 32)
+        widths = [min(profile.w, length + profile.msc - t) for t in range(length)]
+        notes[d.tag] = f"T {profile.t_len}, L {length}, window widths {widths}"
+        jobs.append(d)
+    case.post(0, jobs)
+    case.settle()
+    calls_seen_check(case, "chain end", jobs, notes)
+    return 600_000
+
+
+def erased_checks(profile, records):
+    """Checks of the model's calls whose parity bit was punctured, so their min1 is 0."""
+    count = 0
+    for record in records:
+        mask = profile.punct_mask[record.component]
+        steps = np.arange(profile.geometry.n_par)
+        erased = ((mask >> (steps % profile.punct_period)) & 1) == 0
+        count += int((erased & (np.asarray(record.parity) == 0)).sum())
+    return count
+
+
+def case_punctured_zero_weight(case):
+    """Punctured parity that leaves checks of zero weight, down to a component with none kept."""
+    sparse = default_profile(punct_period=8, punct_mask=(0x01, 0x11))
+    upper_only = default_profile(punct_period=1, punct_mask=(0x1, 0x0), crc_len=24)
+    bring_up(case)
+    for slot, profile in enumerate((sparse, upper_only)):
+        assert not jm.validate(profile), jm.validate(profile)
+        case.load_profile(slot, profile)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    record_checks(case, 0, cpl_base, 4)
+    case.emit("ENGINE_LOG 1")
+
+    case.echo("parity kept at one step in eight, and a lower component with no parity kept")
+    plan = [(0, 3, 6.0, False), (0, 2, 7.0, True), (1, 3, 5.0, False), (1, 2, 6.0, True)]
+    profiles = (sparse, upper_only)
+    jobs = [case.decode_job(profiles[slot], slot, length, tag=0xCE300 + index, ebn0=ebn0, early=early,
+                            skew=(11 * index) % 32)
+            for index, (slot, length, ebn0, early) in enumerate(plan)]
+    case.post(0, jobs)
+    case.settle()
+
+    notes = {}
+    total = 0
+    for d, (slot, *_) in zip(jobs, plan):
+        variants = case.model.calls[d.tag]
+        profile, records = variants[0]
+        erased = erased_checks(profile, records)
+        total += erased
+        note = f"{erased} checks of zero weight in {len(records)} calls"
+        if slot == 1:
+            lower = [record for record in records if record.component == 1]
+            assert lower and all(not np.any(record.extrinsic) for record in lower), "lower extrinsics not 0"
+            note += f", all {len(lower)} lower calls with extrinsics of 0"
+        notes[d.tag] = note
+        case.echo(f"job {d.tag:#x}: the model's calls hold {note}")
+    assert total > 0, "no check of zero weight"
+    calls_seen_check(case, "zero-weight checks", jobs, notes)
+    return 600_000
+
+
+def case_noiseless_one_call(case):
+    """Noiseless chains: every call finds zero syndromes and changes no decision."""
+    profiles = (default_profile(), default_profile(msc=2, w=3, t_len=192, ih=3))
+    bring_up(case)
+    for slot, profile in enumerate(profiles):
+        case.load_profile(slot, profile)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    record_checks(case, 0, cpl_base, 4)
+    case.emit("ENGINE_LOG 1")
+
+    case.echo("noiseless chains with and without early termination, m_sc 1 and 2")
+    plan = [(0, 3, True), (0, 2, False), (1, 3, True), (1, 2, False)]
+    jobs, sources = [], []
+    for index, (slot, length, early) in enumerate(plan):
+        profile = profiles[slot]
+        payload = case.payload(profile, length)
+        llr = case.noiseless_llr(profile, payload)
+        jobs.append(case.decode_job(profile, slot, length, tag=0xCE400 + index, early=early, llr=llr,
+                                    skew=(13 * index) % 32))
+        sources.append(np.packbits(payload, axis=-1, bitorder="little").tobytes())
+    case.post(0, jobs)
+    case.settle()
+
+    # Every call of the model must see zero syndromes and decide no error
+    notes = {}
+    entries = []
+    for d, source, (slot, length, early) in zip(jobs, sources, plan):
+        profile, records = case.model.calls[d.tag][0]
+        for record in records:
+            result = run_call(profile, record.channel, record.apriori, record.known, record.parity)
+            assert not np.any(result.flags.syndrome), f"job {d.tag:#x}: a noiseless call has a syndrome of 1"
+            assert not np.any(result.flags.e_hat & result.flags.written), f"job {d.tag:#x}: a decision changed"
+        notes[d.tag] = f"{len(records)} calls, every syndrome 0 and no decision changed in the model"
+        case.echo(f"job {d.tag:#x}: {notes[d.tag]}")
+        case.emit(f"DUMP_MEM {d.out_addr:x} {len(source):x} source{d.tag:x}")
+        case.emit(f"DUMP_MEM {d.status_addr:x} {4 * length:x} source{d.tag:x}")
+        entries.append({"tag": d.tag, "out_addr": d.out_addr, "source": source.hex(), "status_addr": d.status_addr,
+                        "blocks": length, "early": early, "sweeps": 1 if early else profile.ih,
+                        "crc": profile.crc_len != 0})
+    calls_seen_check(case, "noiseless", jobs, notes)
+    case.checks.append({"type": "noiseless", "jobs": entries})
+    return 400_000
+
+
+def case_perm_once(case):
+    """Weight-one payloads: each information bit must reach each component encoder once."""
+    profile = regrouped_permutation(default_profile(crc_len=0), 37)
+    assert not jm.validate(profile)
+    bring_up(case)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(1, irq_count=0, irq=False)
+    record_checks(case, 1, cpl_base, 4)
+
+    # Positions in every group of 16 and in both sub-blocks
+    positions = sorted({(17 * i + 5 * (i // 16)) % profile.payload_bits for i in range(40)})
+    case.echo(f"encode {len(positions)} one-block payloads, each with a single 1")
+    jobs = []
+    for index, position in enumerate(positions):
+        bits = np.zeros((1, profile.payload_bits), np.uint8)
+        bits[0, position] = 1
+        sizes = jm.chain_sizes(profile, 1)
+        in_addr = case.alloc(sizes["encode_in"], 64, index % 32)
+        out_addr = case.alloc(sizes["encode_out"], 64, (index * 7) % 32)
+        case.load(in_addr, np.packbits(bits, axis=-1, bitorder="little").tobytes())
+        d = jm.Descriptor(op=jm.OP_ENCODE, profile=0, chain_length=1, tag=0xCE500 + index, in_addr=in_addr,
+                          out_addr=out_addr, in_len=sizes["encode_in"], out_len=sizes["encode_out"])
+        case.allow(out_addr, d.out_len)
+        jobs.append((d, position))
+    for start in range(0, len(jobs), 8):
+        case.post(1, [d for d, _ in jobs[start:start + 8]])
+        case.settle()
+        case.ack(1)
+
+    offsets = jm.transmission_offsets(profile, 1)
+    n_par = profile.geometry.n_par
+    entries = []
+    for d, position in jobs:
+        case.emit(f"DUMP_MEM {d.out_addr:x} {d.out_len:x} stream{d.tag:x}")
+        entries.append({"tag": d.tag, "position": position, "out_addr": d.out_addr, "out_len": d.out_len})
+    case.checks.append({"type": "perm_once", "t_len": profile.t_len, "n_par": n_par, "j": profile.j,
+                        "offsets": [int(o) for o in offsets], "jobs": entries})
+    return 400_000
+
+
 CASES = {
     "encode_default": case_encode_default,
     "decode_default": case_decode_default,
@@ -2284,6 +2525,11 @@ CASES = {
     "profile_corners": case_profile_corners,
     "queue_limits": case_queue_limits,
     "bus_error_running": case_bus_error_running,
+    "abort_job_change": case_abort_job_change,
+    "chain_ends_msc2": case_chain_ends_msc2,
+    "punctured_zero_weight": case_punctured_zero_weight,
+    "noiseless_one_call": case_noiseless_one_call,
+    "perm_once": case_perm_once,
 }
 
 

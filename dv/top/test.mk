@@ -13,7 +13,8 @@ TOP_CHECK := python3 dv/top/check_top_case.py
 TOP_CASES := encode_default decode_default two_queues noiseless commit_errors job_errors abort \
 	reset_traffic harq_punctured votes_no_change commit_race desc_error_inflight harq_retry \
 	harq_saturation power_waves profiles abort_window reset_activity window_start_stall et_verdict_abort \
-	profile_corners queue_limits bus_error_running overlap_copy overlap_stops overlap_reset
+	profile_corners queue_limits bus_error_running overlap_copy overlap_stops overlap_reset \
+	abort_job_change chain_ends_msc2 punctured_zero_weight noiseless_one_call perm_once
 TOP_RANDOM_STATES := 1 2
 
 # Cases that fail against the design run as tests of their own, top_<case>, so that
