@@ -340,8 +340,11 @@ compared with the model.
      - ``chain_ends_msc2``, also ``profiles`` and ``abort_window``
      - Chains of 1, 2, 3 and 5 blocks at T = 48 (the smallest block for
        m_sc = 2) and of 1, 2 and 4 blocks at T = 192, with early termination on
-       and off. Every call is compared with the model, and the calls of each job
-       at the engine are counted against the model's record.
+       and off. Chains of 2 and 5 blocks with w = 6 add windows that narrow at
+       the chain end. Every call is compared with the model, and the calls of each job
+       at the engine are counted against the model's record. Chains of 1, 2
+       and 5 blocks at T = 48 are also encoded and compared with the model
+       byte for byte.
      - ``check chain end, job ...``: calls compared and the window width of
        each target.
    * - Punctured parity that leaves a check with zero weight

@@ -2325,20 +2325,23 @@ def calls_seen_check(case, label, jobs, notes=None):
 
 
 def case_chain_ends_msc2(case):
-    """Short chains of m_sc 2 at the smallest window, whose windows all meet a chain end."""
+    """Short chains of m_sc 2 at the smallest window, whose windows all meet a chain end,
+    and at the widest window, which narrows there."""
     smallest = default_profile(msc=2, w=3, t_len=48, ih=3)
     wider = default_profile(msc=2, w=3, t_len=192, ih=2, crc_len=0)
+    widest = default_profile(msc=2, w=6, t_len=192, ih=2)
     bring_up(case)
-    for slot, profile in enumerate((smallest, wider)):
+    for slot, profile in enumerate((smallest, wider, widest)):
         assert not jm.validate(profile), jm.validate(profile)
         case.load_profile(slot, profile)
     cpl_base = case.setup_queue(0, irq_count=0, irq=False)
     record_checks(case, 0, cpl_base, 4)
     case.emit("ENGINE_LOG 1")
 
-    case.echo("chains of one to five blocks, m_sc 2, w 3, T 48 and T 192")
-    plan = [(0, 1, False), (0, 2, False), (0, 3, True), (0, 5, False), (1, 1, True), (1, 2, False), (1, 4, True)]
-    profiles = (smallest, wider)
+    case.echo("chains of one to five blocks, m_sc 2, w 3 at T 48 and T 192, and w 6 at T 192")
+    plan = [(0, 1, False), (0, 2, False), (0, 3, True), (0, 5, False), (1, 1, True), (1, 2, False), (1, 4, True),
+            (2, 2, False), (2, 5, True)]
+    profiles = (smallest, wider, widest)
     jobs, notes = [], {}
     for index, (slot, length, early) in enumerate(plan):
         profile = profiles[slot]
@@ -2349,6 +2352,13 @@ def case_chain_ends_msc2(case):
     case.post(0, jobs)
     case.settle()
     calls_seen_check(case, "chain end", jobs, notes)
+
+    case.echo("encode chains of one, two and five blocks at T 48")
+    encode_base = case.setup_queue(1, irq_count=0, irq=False)
+    record_checks(case, 1, encode_base, 4)
+    case.post(1, [case.encode_job(smallest, 0, length, tag=0xCE210 + length, skew=(5 * length) % 32)
+                  for length in (1, 2, 5)])
+    case.settle()
     return 600_000
 
 
