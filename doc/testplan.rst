@@ -322,11 +322,11 @@ Corner cases and properties
 
 The table gives the top-level case that reaches and checks each corner case and
 correctness property of the design, and each job change of :doc:`interface`
-(Requests that meet) that the overlapped slots brought. You run a case in the
-simulator with ``make test TESTS=top_<case>`` and in Verilator with
-``make test TESTS=top_verilator_<case>``. The last column names the lines of the
-case's log (``build/top/<case>/sim.log``) that show the case was reached and
-compared with the model.
+(Requests that meet) that the overlapped slots brought. The test column gives
+the name for ``make test TESTS=<name>``, which runs the case in the simulator,
+and ``top_verilator_<case>`` runs it in Verilator. The last column names the
+lines of the case's log (``build/top/<case>/sim.log``) that show the case was
+reached and compared with the model.
 
 .. list-table::
    :header-rows: 1
@@ -337,44 +337,46 @@ compared with the model.
      - Stimulus and check
      - Evidence in the log
    * - Chain ends with m_sc = 2 and the smallest window (w = 3)
-     - ``chain_ends_msc2``, also ``profiles`` and ``abort_window``
+     - ``top_chain_ends_msc2``, also ``top_profiles`` and
+       ``top_abort_window``
      - Chains of 1, 2, 3 and 5 blocks at T = 48 (the smallest block for
        m_sc = 2) and of 1, 2 and 4 blocks at T = 192, with early termination on
        and off. Chains of 2 and 5 blocks with w = 6 add windows that narrow at
-       the chain end. Every call is compared with the model, and the calls of each job
-       at the engine are counted against the model's record. Chains of 1, 2
-       and 5 blocks at T = 48 are also encoded and compared with the model
-       byte for byte.
+       the chain end. Every call is compared with the model, and the calls of
+       each job at the engine are counted against the model's record. Chains
+       of 1, 2 and 5 blocks at T = 48 are also encoded and compared with the
+       model byte for byte.
      - ``check chain end, job ...``: calls compared and the window width of
        each target.
    * - Punctured parity that leaves a check with zero weight
-     - ``punctured_zero_weight``
+     - ``top_punctured_zero_weight``
      - Parity kept at one step in eight, and a profile that keeps no parity of
        the lower component, whose extrinsics must all be 0. The generator counts
        the model's checks whose parity bit was erased, so that their min1 is 0.
      - ``the model's calls hold N checks of zero weight`` and
        ``check zero-weight checks, job ...``.
    * - Votes that sum to exactly zero decide 0
-     - ``profiles``
+     - ``top_profiles``
      - Eight profiles at the limits. The generator counts the written positions
        of the model's calls whose vote is 0, and the call monitor compares
        every decision of those calls.
      - ``the model's calls hold N written positions whose votes sum to zero``,
        and the call monitor line with every listed job whole.
    * - Two slots of one core with different profiles
-     - ``profiles``
+     - ``top_profiles``
      - Jobs posted in pairs of different profiles. The run fails unless a job
        starts beside a job of another profile on its core.
      - The call monitor line (``N started beside another profile``).
    * - Abort while a window holds unfinished target blocks
-     - ``abort_window``, also ``overlap_stops`` and ``et_verdict_abort``
+     - ``top_abort_window``, also ``top_overlap_stops`` and
+       ``top_et_verdict_abort``
      - Two chains of eight blocks, one of m_sc = 2 at w = 3, aborted about 1,800
        cycles after both start. The records, payloads and status words are
        judged against the model's bounds.
      - ``check stop of job ... inside a window``: the calls made when the stop
        arrived and the target whose window it met.
    * - A noiseless codeword gives zero syndromes and decodes unchanged
-     - ``noiseless_one_call``, also ``noiseless``
+     - ``top_noiseless_one_call``, also ``top_noiseless``
      - Noiseless chains of m_sc = 1 and 2. The generator confirms that every
        call of the model sees zero syndromes and changes no decision, so the
        first call already holds the codeword. The payloads are compared with
@@ -384,7 +386,7 @@ compared with the model.
        counts.
    * - The permutation is a bijection, so each information bit appears once in
        each component stream
-     - ``perm_once``, also ``commit_errors``
+     - ``top_perm_once``, also ``top_commit_errors``
      - Forty one-block encodes with CRC off, each of a payload with a single 1,
        on a permutation with its groups reordered. Each stream must hold one
        systematic 1 and exactly J ones in the parity of each component.
@@ -402,12 +404,12 @@ compared with the model.
      - ``check record order, queue ...``, ``completion records checked`` and
        ``bytes match``.
    * - Abort of the queue of one of the two jobs that share a slot
-     - ``overlap_stops``
+     - ``top_overlap_stops``
      - The old job's queue is aborted while the next job loads, and the next
        job's queue while the old job runs. The other job must run whole.
      - ``check job...: pass (status 4 ...)`` and the call monitor's whole jobs.
    * - Abort in the cycle in which a slot's older completion is taken
-     - ``abort_job_change``
+     - ``top_abort_job_change``
      - A slot holds an old job of six blocks and its next job of another
        queue. The old job's queue, or the next job's, is aborted in each cycle
        from 60 to 96 after the old job's last call, with the memory latency
@@ -417,12 +419,12 @@ compared with the model.
        the take, and ``check aborts of the ... job around the take``, which
        fails unless every offset from −14 to +8 cycles was written.
    * - Commit to a profile slot between the copies of two jobs of one job slot
-     - ``overlap_copy``
+     - ``top_overlap_copy``
      - A commit to the old job's profile slot before its next job copies it.
        Each job must match the outcome of the profile it copied.
      - ``check profile of job...``.
    * - Abort or bus error while a window takes its early-termination verdict
-     - ``et_verdict_abort`` for aborts
+     - ``top_et_verdict_abort`` for aborts
      - Aborts written 0 to 56 cycles after a sweep ends. A bus error during a
        verdict is tested only in the ``core`` test.
      - ``check aborts in a verdict, ...``.
