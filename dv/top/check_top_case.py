@@ -428,6 +428,9 @@ class Checker:
                 if stops:
                     problems.append(f"job {tag:#x} of a queue not aborted saw a stop at cycle {stops[0]} "
                                     f"({stops[0] - takes[0]:+d} from the take)")
+            later = [cycle for cycle, _, _, event, tag in self.observed.slots if event == "done" and tag == entry["new"]]
+            if not later or later[0] <= takes[0]:
+                problems.append("the next job did not complete after the older one")
             stops = [cycle for cycle, _, _, event, seen in self.observed.slots
                      if event == "stop" and seen == entry["aborted"]]
             where = (f"stop reached the slot {stops[0] - takes[0]:+d} from the take" if stops

@@ -2251,7 +2251,7 @@ def case_bus_error_running(case):
 
 
 # Cycles after the old job's last call at which the abort is written. With the memory
-# latency fixed at 20 cycles, the one-core top takes the completion 82 cycles after that
+# latency fixed at 20 cycles, the top takes the completion 82 cycles after that
 # call, and a stop reaches the slot 5 cycles after the abort write starts.
 CHANGE_ABORT_DELAYS = tuple(range(60, 97))
 
@@ -2290,6 +2290,7 @@ def case_abort_job_change(case):
             case.settle()
             for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
                 case.check(jm.queue_reg(aborted_queue, offset))
+            case.check(jm.REG_SLOT_BUSY)
             case.write(jm.queue_reg(aborted_queue, jm.Q_CTRL), jm.Q_CTRL_ENABLE)
             for q in range(3):
                 case.ack(q)
