@@ -867,6 +867,10 @@ Requests that meet
    * - Abort in the cycle in which the completion of a slot's older job is taken
      - The stop reaches only the jobs of the aborted queue, whichever of them was
        older before that cycle.
+   * - Abort that reaches a decode job after its last block and status word are
+       written, before its completion is taken
+     - Order free. The record reads ``OK`` or ``ABORTED``, and in both cases counts
+       every block written.
    * - Commit to a profile slot between the copies of two jobs of one job slot
      - Each job runs with the profile it copied. The older job keeps the old profile
        to its end.
