@@ -9,25 +9,26 @@ dma_wr_bounds
 
 [options]
 dma_rd_page: mode prove
-dma_rd_limit: mode bmc
-dma_rd_limit: depth 20
-dma_rd_match: mode bmc
-dma_rd_match: depth 10
-dma_wr_page: mode bmc
-dma_wr_page: depth 24
-dma_wr_limit: mode bmc
-dma_wr_limit: depth 28
+dma_rd_page: depth 2
+dma_rd_limit: mode prove
+dma_rd_limit: depth 2
+dma_rd_match: mode prove
+dma_rd_match: depth 2
+dma_wr_page: mode prove
+dma_wr_page: depth 2
+dma_wr_limit: mode prove
+dma_wr_limit: depth 2
 dma_wr_match: mode bmc
 dma_wr_match: depth 24
 dma_wr_bounds: mode bmc
 dma_wr_bounds: depth 24
 
 [engines]
-dma_rd_page: abc pdr
-dma_rd_limit: abc bmc3
-dma_rd_match: abc bmc3
-dma_wr_page: abc bmc3
-dma_wr_limit: abc bmc3
+dma_rd_page: smtbmc yices
+dma_rd_limit: smtbmc yices
+dma_rd_match: smtbmc yices
+dma_wr_page: smtbmc bitwuzla
+dma_wr_limit: smtbmc bitwuzla
 dma_wr_match: abc bmc3
 dma_wr_bounds: smtbmc bitwuzla
 

@@ -3,8 +3,8 @@
 FORMAL_DIR := build/formal
 FORMAL_TASKS := dma_rd_page dma_rd_limit dma_rd_match dma_wr_page dma_wr_limit dma_wr_match \
 	dma_wr_bounds job_once job_order job_bound
-FORMAL_JOBS ?= 7
-FORMAL_TIMEOUT ?= 1500
+FORMAL_JOBS ?= $(JOBS)
+FORMAL_TIMEOUT ?= 600
 FORMAL_KNOWN := formal/known_issues.txt
 # A proof listed as a known issue gets a shorter limit, so that it does not hold CI
 FORMAL_KNOWN_TIMEOUT ?= 600

@@ -1,5 +1,12 @@
 // DMA read engine proof harness
 
+`ifdef HNL_FV_PAGE
+`define HNL_FV_SPLIT
+`endif
+`ifdef HNL_FV_MATCH
+`define HNL_FV_SPLIT
+`endif
+
 module hnl_fv_dma_rd
   import hnl_pkg::*;
   import hnl_dma_pkg::*;
@@ -24,7 +31,11 @@ module hnl_fv_dma_rd
 );
 
   localparam int COUNT_W = 6;
+  localparam int OPEN_W = 10;
   localparam int END_W = AXI_ADDR_W + 1;
+  localparam int AR_DEPTH = 2;
+  localparam int AR_PTR_W = $clog2(AR_DEPTH);
+  localparam int META_PTR_W = $clog2(RD_META_DEPTH);
 
   logic rst_n;
   logic started_r = 1'b0;
@@ -60,6 +71,7 @@ module hnl_fv_dma_rd
 
   logic [NUM_RD_CLIENTS-1:0] req_fire;
   logic [NUM_RD_CLIENTS-1:0] last_fire;
+  logic [NUM_RD_CLIENTS-1:0] idle_clients;
 
   for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_view
     assign req_valid[c]  = i_req_valid[c];
@@ -67,6 +79,7 @@ module hnl_fv_dma_rd
     assign data_ready[c] = i_data_ready[c];
     assign req_fire[c]   = i_req_valid[c] && req_ready[c];
     assign last_fire[c]  = data_valid[c] && i_data_ready[c] && data[c].last;
+    assign idle_clients[c] = u_rd.g_client[c].u_client.o_idle;
   end
 
   hnl_dma_rd u_rd (
@@ -100,33 +113,43 @@ module hnl_fv_dma_rd
   // ---------------------------------------------------------------------------
 
   logic ar_fire;
+  logic r_fire;
   logic r_end;
   logic [NUM_RD_CLIENTS-1:0][COUNT_W-1:0] bus_open_r;
+  logic [NUM_RD_CLIENTS-1:0][OPEN_W-1:0] beats_open_r;
   logic [COUNT_W-1:0] bus_total_r;
   logic [NUM_RD_CLIENTS-1:0][COUNT_W-1:0] req_open_r;
 
   assign ar_fire = arvalid && i_arready;
-  assign r_end = i_rvalid && rready && i_rlast;
+  assign r_fire = i_rvalid && rready;
+  assign r_end = r_fire && i_rlast;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       bus_open_r <= '0;
+      beats_open_r <= '0;
       bus_total_r <= '0;
       req_open_r <= '0;
     end else begin
       for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
         bus_open_r[c] <= bus_open_r[c] + COUNT_W'(ar_fire && arid == AXI_ID_W'(c))
             - COUNT_W'(r_end && i_rid == AXI_ID_W'(c));
+        beats_open_r[c] <= beats_open_r[c]
+            + ((ar_fire && arid == AXI_ID_W'(c)) ? OPEN_W'(arlen) + 1'b1 : '0)
+            - OPEN_W'(r_fire && i_rid == AXI_ID_W'(c));
         req_open_r[c] <= req_open_r[c] + COUNT_W'(req_fire[c]) - COUNT_W'(last_fire[c]);
       end
       bus_total_r <= bus_total_r + COUNT_W'(ar_fire) - COUNT_W'(r_end);
     end
   end
 
-  // Memory sends read data only on an ID with a burst open
+  // Memory sends a beat only for an ID with beats still to come, and a last
+  // beat only for an ID with a burst open. Where the last beat falls inside
+  // the ID's beats is left free.
   a_env_read_issued :
   assume property (@(posedge i_clk) !rst_n || !i_rvalid
-      || (int'(i_rid) < NUM_RD_CLIENTS && bus_open_r[i_rid[RD_CLIENT_W-1:0]] != '0));
+      || (int'(i_rid) < NUM_RD_CLIENTS && beats_open_r[i_rid[RD_CLIENT_W-1:0]] != '0
+          && (!i_rlast || bus_open_r[i_rid[RD_CLIENT_W-1:0]] != '0)));
 
   // Clients ask for at least one byte, inside the 40-bit address space
   a_env_request_legal :
@@ -154,8 +177,7 @@ module hnl_fv_dma_rd
   logic [AXI_ADDR_W-1:0] first_r;
   logic [BEATS_W-1:0] beats_r;
   logic [BEATS_W-1:0] seen_r;
-  logic [COUNT_W-1:0] bursts_r;
-  logic [COUNT_W-1:0] ended_r;
+  logic [BEATS_W-1:0] got_r;
   logic tracked_ar;
   logic [END_W-1:0] pick_end;
   logic [END_W-1:0] ar_end;
@@ -165,20 +187,31 @@ module hnl_fv_dma_rd
   always_ff @(posedge i_clk) client <= client;
 
   assign pick = i_pick && !armed_r && req_fire[client] && req_open_r[client] == '0
-      && bus_open_r[client] == '0;
+      && bus_open_r[client] == '0 && beats_open_r[client] == '0 && client_idle();
   assign pick_end = {1'b0, i_req[client].addr} + {{(END_W - XFER_LEN_W) {1'b0}}, i_req[client].bytes};
   assign tracked_ar = armed_r && ar_fire && arid == AXI_ID_W'(client) && seen_r < beats_r;
   assign ar_end = {1'b0, araddr} + (({{(END_W - AXI_LEN_W) {1'b0}}, arlen} + 1'b1) << BEAT_LSB);
   assign span_end = {1'b0, first_r} + ({{(END_W - BEATS_W) {1'b0}}, beats_r} << BEAT_LSB);
 
+  function automatic logic client_idle();
+    for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+      if (int'(client) == c) begin
+        return idle_clients[c];
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Count the request's own beats as their bursts are sent and as they
+  // arrive. Beats of one ID arrive in burst order, so its beats are the
+  // first of its client after the pick.
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       armed_r <= 1'b0;
       first_r <= '0;
       beats_r <= '0;
       seen_r <= '0;
-      bursts_r <= '0;
-      ended_r <= '0;
+      got_r <= '0;
     end else begin
       if (pick) begin
         armed_r <= 1'b1;
@@ -186,17 +219,17 @@ module hnl_fv_dma_rd
         beats_r <= BEATS_W'((pick_end - {1'b0, i_req[client].addr[AXI_ADDR_W-1:BEAT_LSB],
             {BEAT_LSB{1'b0}}} + END_W'(BEAT_BYTES - 1)) >> BEAT_LSB);
         seen_r <= '0;
-        bursts_r <= '0;
-        ended_r <= '0;
-      end else if (armed_r && last_fire[client]) begin
-        armed_r <= 1'b0;
-      end
-      if (tracked_ar) begin
-        seen_r <= seen_r + BEATS_W'(int'(arlen) + 1);
-        bursts_r <= bursts_r + 1'b1;
-      end
-      if (armed_r && r_end && i_rid == AXI_ID_W'(client)) begin
-        ended_r <= ended_r + 1'b1;
+        got_r <= '0;
+      end else begin
+        if (armed_r && last_fire[client]) begin
+          armed_r <= 1'b0;
+        end
+        if (tracked_ar) begin
+          seen_r <= seen_r + BEATS_W'(int'(arlen) + 1);
+        end
+        if (armed_r && r_fire && i_rid == AXI_ID_W'(client) && got_r < beats_r) begin
+          got_r <= got_r + 1'b1;
+        end
       end
     end
   end
@@ -222,21 +255,250 @@ module hnl_fv_dma_rd
 `ifdef HNL_FV_MATCH
   // A client gets a last beat only for a request it made
   p_read_answer_open :
-  assert property (@(posedge i_clk) !rst_n || (last_fire & ~open_clients()) == '0);
+  assert property (@(posedge i_clk) !rst_n || !last_fire[client] || req_open_r[client] != '0);
 
-  // A followed read's bursts stay inside its beats, and its last beat waits for them
+  // A followed read's bursts stay inside its beats, and its last beat waits
+  // for all of its bursts and all of their data
   p_read_burst_inside :
   assert property (@(posedge i_clk) !rst_n || !tracked_ar
       || ({1'b0, araddr} >= {1'b0, first_r} && ar_end <= span_end));
   p_read_last_after_bursts :
   assert property (@(posedge i_clk) !rst_n || !(armed_r && last_fire[client])
-      || (seen_r == beats_r && ended_r >= bursts_r));
+      || (seen_r == beats_r && got_r == beats_r));
 `endif
 
-  function automatic logic [NUM_RD_CLIENTS-1:0] open_clients();
-    for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
-      open_clients[c] = req_open_r[c] != '0;
+  // ---------------------------------------------------------------------------
+  // Invariants
+  // ---------------------------------------------------------------------------
+
+  // View the address buffer as a list, oldest first
+  hnl_axi_addr_t [AR_DEPTH-1:0] ar_list;
+  logic [AR_DEPTH-1:0] ar_held;
+
+  for (genvar k = 0; k < AR_DEPTH; k++) begin : g_ar_list
+    assign ar_list[k] = u_rd.u_ar_fifo.entries_r[u_rd.u_ar_fifo.rd_ptr_r + AR_PTR_W'(k)];
+    assign ar_held[k] = k < int'(u_rd.u_ar_fifo.count_r);
+  end
+
+  // The address buffer's write pointer is its read pointer plus its count
+  a_inv_ar_fifo :
+  assert property (@(posedge i_clk) !rst_n || (int'(u_rd.u_ar_fifo.count_r) <= AR_DEPTH
+      && u_rd.u_ar_fifo.wr_ptr_r == AR_PTR_W'(u_rd.u_ar_fifo.rd_ptr_r + u_rd.u_ar_fifo.count_r)));
+
+  // Beats a client has waiting in the address buffer, in total and ahead of each entry
+  function automatic int ar_beats(int c, int upto);
+    int sum;
+    sum = 0;
+    for (int k = 0; k < AR_DEPTH; k++) begin
+      if (k < upto && ar_held[k] && int'(ar_list[k].id) == c) begin
+        sum += int'(ar_list[k].len) + 1;
+      end
     end
+    return sum;
   endfunction
+
+`ifdef HNL_FV_SPLIT
+  // A client's unsent bursts start on a beat, and there is one at least
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_split_client
+    a_inv_split_aligned :
+    assert property (@(posedge i_clk) !rst_n || !u_rd.g_client[c].u_client.split_valid_r
+        || (u_rd.g_client[c].u_client.split_addr_r[BEAT_LSB-1:0] == '0
+            && u_rd.g_client[c].u_client.split_left_r != '0));
+  end
+`endif
+
+`ifdef HNL_FV_PAGE
+  for (genvar k = 0; k < AR_DEPTH; k++) begin : g_page_ar
+    a_inv_ar_entry :
+    assert property (@(posedge i_clk) !rst_n || !ar_held[k]
+        || (ar_list[k].addr[BEAT_LSB-1:0] == '0 && int'(ar_list[k].len) < AXI_MAX_BEATS
+            && int'(ar_list[k].addr[11:0]) + (int'(ar_list[k].len) + 1) * BEAT_BYTES
+               <= PAGE_BYTES));
+  end
+`endif
+
+`ifdef HNL_FV_LIMIT
+  for (genvar k = 0; k < AR_DEPTH; k++) begin : g_limit_ar
+    a_inv_ar_id :
+    assert property (@(posedge i_clk) !rst_n || !ar_held[k] || int'(ar_list[k].id) < NUM_RD_CLIENTS);
+  end
+
+  // The engine counts the bus reads, the addresses not yet sent and a registered last beat
+  a_inv_outstanding :
+  assert property (@(posedge i_clk) !rst_n || int'(u_rd.outstanding_r) == int'(bus_total_r)
+      + int'(u_rd.u_ar_fifo.count_r) + int'(u_rd.r_valid_r && u_rd.r_last_r));
+  a_inv_outstanding_range :
+  assert property (@(posedge i_clk) !rst_n || int'(u_rd.outstanding_r) <= AXI_MAX_READS);
+  a_inv_bus_total :
+  assert property (@(posedge i_clk) !rst_n || int'(bus_total_r) == bus_sum());
+
+  function automatic int bus_sum();
+    int sum;
+    sum = 0;
+    for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+      sum += int'(bus_open_r[c]);
+    end
+    return sum;
+  endfunction
+`endif
+
+`ifdef HNL_FV_MATCH
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_match_client
+    localparam int BUFFER = rd_buffer_beats(c);
+    localparam int BUFFER_PTR_W = $clog2(BUFFER);
+
+    logic here;
+    hnl_realign_meta_t [RD_META_DEPTH-1:0] meta_list;
+    logic [RD_META_DEPTH-1:0] meta_held;
+    int meta_count;
+    int tail;
+    int occupancy;
+    int registered;
+    int waiting;
+
+    // View the descriptor FIFO as a list, oldest first
+    for (genvar k = 0; k < RD_META_DEPTH; k++) begin : g_meta_list
+      assign meta_list[k] = u_rd.g_client[c].u_client.u_meta_fifo.entries_r[
+          u_rd.g_client[c].u_client.u_meta_fifo.rd_ptr_r + META_PTR_W'(k)];
+      assign meta_held[k] = k < int'(u_rd.g_client[c].u_client.u_meta_fifo.count_r);
+    end
+
+    assign here = client == RD_CLIENT_W'(c);
+
+    always_comb begin
+      meta_count = int'(u_rd.g_client[c].u_client.u_meta_fifo.count_r);
+
+      // Requests whose beats are all in, with their last output still to go
+      tail = int'(u_rd.g_client[c].u_client.u_realign.rot_valid_r
+                  && u_rd.g_client[c].u_client.u_realign.rot_last_r)
+          + int'(u_rd.g_client[c].u_client.u_realign.flush_r)
+          + int'(u_rd.g_client[c].u_client.u_realign.out_valid_r
+                 && u_rd.g_client[c].u_client.u_realign.out_last_r);
+
+      occupancy = int'(u_rd.g_client[c].u_client.u_data_fifo.stored_r)
+          + int'(u_rd.g_client[c].u_client.u_data_fifo.read_valid_r)
+          + int'(u_rd.g_client[c].u_client.u_data_fifo.out_count_r);
+      registered = int'(u_rd.r_valid_r && u_rd.r_id_r == AXI_ID_W'(c));
+
+      // Beats granted and not yet taken by the realigner
+      waiting = occupancy + registered + int'(beats_open_r[c]) + ar_beats(c, AR_DEPTH);
+    end
+
+    // Every open request is in the descriptor FIFO, in the realigner, or has its last output pending
+    a_inv_requests :
+    assert property (@(posedge i_clk) !rst_n || !here || int'(req_open_r[c]) == meta_count
+        + int'(u_rd.g_client[c].u_client.u_realign.meta_valid_r) + tail);
+
+    // Credits and beats on their way add up to the buffer
+    a_inv_credit :
+    assert property (@(posedge i_clk) !rst_n || !here
+        || int'(u_rd.g_client[c].u_client.credit_r) + waiting == BUFFER);
+
+    // The data FIFO's output stage holds two beats at most
+    a_inv_data_fifo :
+    assert property (@(posedge i_clk) !rst_n || !here
+        || int'(u_rd.g_client[c].u_client.u_data_fifo.out_count_r)
+           + int'(u_rd.g_client[c].u_client.u_data_fifo.read_valid_r) <= 2);
+
+    // The descriptor FIFO's write pointer is its read pointer plus its count
+    a_inv_meta_fifo :
+    assert property (@(posedge i_clk) !rst_n || !here
+        || (int'(u_rd.g_client[c].u_client.u_meta_fifo.count_r) <= RD_META_DEPTH
+            && u_rd.g_client[c].u_client.u_meta_fifo.wr_ptr_r
+               == META_PTR_W'(u_rd.g_client[c].u_client.u_meta_fifo.rd_ptr_r
+                              + u_rd.g_client[c].u_client.u_meta_fifo.count_r)));
+
+    a_inv_input_count :
+    assert property (@(posedge i_clk) !rst_n || !here
+        || (u_rd.g_client[c].u_client.u_realign.meta_valid_r
+            ? u_rd.g_client[c].u_client.u_realign.in_count_r
+              < u_rd.g_client[c].u_client.u_realign.meta_r.in_beats
+            : u_rd.g_client[c].u_client.u_realign.in_count_r == '0));
+
+    // Every request has beats, and a last beat that is skipped is followed by a flush
+    for (genvar k = 0; k < RD_META_DEPTH; k++) begin : g_meta_check
+      a_inv_meta_entry :
+      assert property (@(posedge i_clk) !rst_n || !here || !meta_held[k] || meta_legal(meta_list[k]));
+    end
+
+    a_inv_meta_current :
+    assert property (@(posedge i_clk) !rst_n || !here || !u_rd.g_client[c].u_client.u_realign.meta_valid_r
+        || meta_legal(u_rd.g_client[c].u_client.u_realign.meta_r));
+
+    a_inv_rotated :
+    assert property (@(posedge i_clk) !rst_n || !here || !u_rd.g_client[c].u_client.u_realign.rot_valid_r
+        || (!u_rd.g_client[c].u_client.u_realign.rot_drop_r
+            && (!(u_rd.g_client[c].u_client.u_realign.rot_last_r
+                  && u_rd.g_client[c].u_client.u_realign.rot_first_r
+                  && u_rd.g_client[c].u_client.u_realign.rot_skip_r)
+                || u_rd.g_client[c].u_client.u_realign.rot_flush_r)));
+
+    // The followed request is its client's oldest: at the head of the
+    // descriptor FIFO, in the realigner, or done with its input
+    logic follow;
+    int ahead;
+
+    assign follow = armed_r && here;
+    assign ahead = int'(seen_r) + ar_beats(c, AR_DEPTH);
+
+    a_inv_follow_queued :
+    assert property (@(posedge i_clk) !rst_n || !(follow && tail == 0
+        && !u_rd.g_client[c].u_client.u_realign.meta_valid_r)
+        || (meta_count != 0 && meta_list[0].in_beats == beats_r
+            && int'(got_r) == least(int'(beats_r), occupancy + registered)));
+    a_inv_follow_current :
+    assert property (@(posedge i_clk) !rst_n || !(follow && tail == 0
+        && u_rd.g_client[c].u_client.u_realign.meta_valid_r)
+        || (u_rd.g_client[c].u_client.u_realign.meta_r.in_beats == beats_r
+            && int'(got_r) == least(int'(beats_r),
+                int'(u_rd.g_client[c].u_client.u_realign.in_count_r) + occupancy + registered)));
+    a_inv_follow_input_done :
+    assert property (@(posedge i_clk) !rst_n || !(follow && tail != 0) || got_r == beats_r);
+
+    // The request's beats still on the bus come first among its client's
+    a_inv_follow_bus :
+    assert property (@(posedge i_clk) !rst_n || !follow
+        || (got_r <= seen_r && seen_r <= beats_r && int'(beats_open_r[c]) >= int'(seen_r) - int'(got_r)
+            && (int'(beats_open_r[c]) == int'(seen_r) - int'(got_r) || seen_r == beats_r)));
+
+    // Until all of its bursts are granted, the request owns the client's split
+    a_inv_follow_split :
+    assert property (@(posedge i_clk) !rst_n || !follow || ahead >= int'(beats_r)
+        || (u_rd.g_client[c].u_client.split_valid_r
+            && int'(u_rd.g_client[c].u_client.split_left_r) == int'(beats_r) - ahead
+            && u_rd.g_client[c].u_client.split_addr_r >= first_r
+            && {1'b0, u_rd.g_client[c].u_client.split_addr_r}
+               + END_W'({u_rd.g_client[c].u_client.split_left_r, {BEAT_LSB{1'b0}}}) == span_end));
+
+    // Its bursts in the address buffer lie inside it, and come ahead of later requests' bursts
+    for (genvar k = 0; k < AR_DEPTH; k++) begin : g_follow_ar
+      int start;
+
+      assign start = int'(seen_r) + ar_beats(c, k);
+
+      a_inv_follow_ar :
+      assert property (@(posedge i_clk) !rst_n || !(follow && ar_held[k]
+          && int'(ar_list[k].id) == c && start < int'(beats_r))
+          || (start + int'(ar_list[k].len) + 1 <= int'(beats_r)
+              && ar_list[k].addr >= first_r
+              && {1'b0, ar_list[k].addr} + END_W'({ar_list[k].len, {BEAT_LSB{1'b0}}})
+                 + END_W'(BEAT_BYTES) <= span_end));
+    end
+  end
+
+  // The followed request's beats end inside the address space
+  a_inv_follow_span :
+  assert property (@(posedge i_clk) !rst_n || !armed_r
+      || (beats_r != '0 && (!span_end[AXI_ADDR_W] || span_end[AXI_ADDR_W-1:0] == '0)));
+
+  function automatic int least(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic logic meta_legal(hnl_realign_meta_t meta);
+    return meta.in_beats != '0 && !meta.drop
+        && (!(meta.skip_first && meta.in_beats == BEATS_W'(1)) || meta.flush);
+  endfunction
+`endif
 
 endmodule

@@ -1,5 +1,15 @@
 // DMA write engine proof harness
 
+`ifdef HNL_FV_PAGE
+`define HNL_FV_SPLIT
+`endif
+`ifdef HNL_FV_MATCH
+`define HNL_FV_SPLIT
+`endif
+`ifdef HNL_FV_BOUNDS
+`define HNL_FV_SPLIT
+`endif
+
 module hnl_fv_dma_wr
   import hnl_pkg::*;
   import hnl_dma_pkg::*;
@@ -324,6 +334,110 @@ module hnl_fv_dma_wr
   p_write_no_burst_refused :
   assert property (@(posedge i_clk) !rst_n
       || !(armed_r && !inside_r && aw_fire && awid == client_id && req_open_r[client] == 1));
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Invariants
+  // ---------------------------------------------------------------------------
+
+  localparam int AW_DEPTH = 2;
+  localparam int AW_PTR_W = $clog2(AW_DEPTH);
+
+  // View the address buffer as a list, oldest first
+  hnl_axi_addr_t [AW_DEPTH-1:0] aw_list;
+  logic [AW_DEPTH-1:0] aw_held;
+
+  for (genvar k = 0; k < AW_DEPTH; k++) begin : g_aw_list
+    assign aw_list[k] = u_wr.u_aw_fifo.entries_r[u_wr.u_aw_fifo.rd_ptr_r + AW_PTR_W'(k)];
+    assign aw_held[k] = k < int'(u_wr.u_aw_fifo.count_r);
+  end
+
+  // The address buffer's write pointer is its read pointer plus its count
+  a_inv_aw_fifo :
+  assert property (@(posedge i_clk) !rst_n || (int'(u_wr.u_aw_fifo.count_r) <= AW_DEPTH
+      && u_wr.u_aw_fifo.wr_ptr_r == AW_PTR_W'(u_wr.u_aw_fifo.rd_ptr_r + u_wr.u_aw_fifo.count_r)));
+
+`ifdef HNL_FV_SPLIT
+  localparam int SPLIT_PTR_W = $clog2(WR_META_DEPTH);
+
+  for (genvar c = 0; c < NUM_WR_ENGINE; c++) begin : g_split_client
+    hnl_wr_split_t [WR_META_DEPTH-1:0] split_list;
+    logic [WR_META_DEPTH-1:0] split_held;
+    int stages;
+
+    // View the checked requests as a list, oldest first
+    for (genvar k = 0; k < WR_META_DEPTH; k++) begin : g_split_list
+      assign split_list[k] = u_wr.g_client[c].u_client.u_split_meta_fifo.entries_r[
+          u_wr.g_client[c].u_client.u_split_meta_fifo.rd_ptr_r + SPLIT_PTR_W'(k)];
+      assign split_held[k] = k < int'(u_wr.g_client[c].u_client.u_split_meta_fifo.count_r);
+    end
+
+    a_inv_split_fifo :
+    assert property (@(posedge i_clk) !rst_n
+        || (int'(u_wr.g_client[c].u_client.u_split_meta_fifo.count_r) <= WR_META_DEPTH
+            && u_wr.g_client[c].u_client.u_split_meta_fifo.wr_ptr_r
+               == SPLIT_PTR_W'(u_wr.g_client[c].u_client.u_split_meta_fifo.rd_ptr_r
+                               + u_wr.g_client[c].u_client.u_split_meta_fifo.count_r)));
+
+    // Bounds checks of this client in the checker's pipeline
+    assign stages = int'(u_wr.u_bounds.c1_valid_r && u_wr.u_bounds.c1_client_r == 2'(c))
+        + int'(u_wr.u_bounds.c2_valid_r && u_wr.u_bounds.c2_client_r == 2'(c))
+        + int'(u_wr.u_bounds.c3_valid_r && u_wr.u_bounds.c3_client_r == 2'(c))
+        + int'(u_wr.u_bounds.c4_valid_r && u_wr.u_bounds.c4_client_r == 2'(c))
+        + int'(u_wr.u_bounds.result_valid_r && u_wr.u_bounds.result_client_r == 2'(c));
+
+    // A request under check is held, and is the only check of its client in the pipeline
+    a_inv_check :
+    assert property (@(posedge i_clk) !rst_n
+        || (stages == int'(u_wr.g_client[c].u_client.req_checking_r)
+            && (!u_wr.g_client[c].u_client.req_checking_r || u_wr.g_client[c].u_client.req_valid_r)));
+
+    // A held request has beats, as has every checked request, and its unsent bursts start on a beat
+    a_inv_request_beats :
+    assert property (@(posedge i_clk) !rst_n || !u_wr.g_client[c].u_client.req_valid_r
+        || u_wr.g_client[c].u_client.req_bus_beats_r != '0);
+
+    for (genvar k = 0; k < WR_META_DEPTH; k++) begin : g_split_check
+      a_inv_split_entry :
+      assert property (@(posedge i_clk) !rst_n || !split_held[k]
+          || (split_list[k].addr[BEAT_LSB-1:0] == '0 && split_list[k].beats != '0));
+    end
+
+    a_inv_split_aligned :
+    assert property (@(posedge i_clk) !rst_n || !u_wr.g_client[c].u_client.split_valid_r
+        || (u_wr.g_client[c].u_client.split_addr_r[BEAT_LSB-1:0] == '0
+            && u_wr.g_client[c].u_client.split_left_r != '0));
+  end
+`endif
+
+`ifdef HNL_FV_PAGE
+  for (genvar k = 0; k < AW_DEPTH; k++) begin : g_page_aw
+    a_inv_aw_entry :
+    assert property (@(posedge i_clk) !rst_n || !aw_held[k]
+        || (aw_list[k].addr[BEAT_LSB-1:0] == '0 && int'(aw_list[k].len) < AXI_MAX_BEATS
+            && int'(aw_list[k].addr[11:0]) + (int'(aw_list[k].len) + 1) * BEAT_BYTES
+               <= PAGE_BYTES));
+  end
+`endif
+
+`ifdef HNL_FV_LIMIT
+  // The engine counts the bus writes, the addresses not yet sent and a registered response
+  a_inv_outstanding :
+  assert property (@(posedge i_clk) !rst_n || int'(u_wr.outstanding_r) == int'(bus_total_r)
+      + int'(u_wr.u_aw_fifo.count_r) + int'(u_wr.b_valid_r));
+  a_inv_outstanding_range :
+  assert property (@(posedge i_clk) !rst_n || int'(u_wr.outstanding_r) <= AXI_MAX_WRITES);
+  a_inv_bus_total :
+  assert property (@(posedge i_clk) !rst_n || int'(bus_total_r) == bus_sum());
+
+  function automatic int bus_sum();
+    int sum;
+    sum = 0;
+    for (int id = 0; id < IDS; id++) begin
+      sum += int'(bus_open_r[id]);
+    end
+    return sum;
+  endfunction
 `endif
 
   function automatic logic [NUM_WR_ENGINE-1:0] open_clients();

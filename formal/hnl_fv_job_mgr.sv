@@ -4,8 +4,10 @@ module hnl_fv_job_mgr
   import hnl_pkg::*;
   import hnl_ctrl_pkg::*;
 #(
-    parameter int USED_SLOTS  = 2,
-    parameter int USED_QUEUES = 2
+    parameter  int NUM_CORES_P = 1,
+    parameter  int USED_QUEUES = 2,
+    localparam int CORE_SLOTS  = NUM_CORES_P * NUM_SLOTS,
+    localparam int UNITS       = CORE_SLOTS + 1
 ) (
     input logic i_clk,
 
@@ -26,14 +28,14 @@ module hnl_fv_job_mgr
     input hnl_dma_wresp_t i_cpl_wresp,
 
     // Units and cores
-    input logic            [SLOT_UNITS-1:0] i_slot_free,
-    input logic            [SLOT_UNITS-1:0] i_done_valid,
-    input hnl_job_result_t [SLOT_UNITS-1:0] i_done_result,
-    input logic                             i_enc_free,
-    input logic                             i_enc_done_valid,
-    input hnl_job_result_t                  i_enc_done_result,
-    input logic            [ NUM_CORES-1:0] i_core_awake,
-    input logic            [ NUM_CORES-1:0] i_core_waking,
+    input logic            [ CORE_SLOTS-1:0] i_slot_free,
+    input logic            [ CORE_SLOTS-1:0] i_done_valid,
+    input hnl_job_result_t [ CORE_SLOTS-1:0] i_done_result,
+    input logic                              i_enc_free,
+    input logic                              i_enc_done_valid,
+    input hnl_job_result_t                   i_enc_done_result,
+    input logic            [NUM_CORES_P-1:0] i_core_awake,
+    input logic            [NUM_CORES_P-1:0] i_core_waking,
 
     // Pick the jobs to follow
     input logic i_pick_first,
@@ -45,7 +47,6 @@ module hnl_fv_job_mgr
   logic rst_n;
   logic started_r = 1'b0;
   hnl_reg_req_t req;
-  logic [SLOT_UNITS-1:0] slot_free;
 
   // Reset in the first cycle only
   always_ff @(posedge i_clk) started_r <= 1'b1;
@@ -63,28 +64,28 @@ module hnl_fv_job_mgr
   logic            [      JOB_ID_W-1:0]          bounds_wr_job;
   hnl_wbuf_e                                     bounds_wr_buf;
   hnl_bounds_t                                   bounds_wr;
-  logic            [    SLOT_UNITS-1:0]          dispatch_valid;
+  logic            [    CORE_SLOTS-1:0]          dispatch_valid;
   hnl_job_t                                      dispatch_job;
-  logic            [    SLOT_UNITS-1:0]          done_ready;
-  hnl_stop_e       [    SLOT_UNITS-1:0]          slot_stop;
+  logic            [    CORE_SLOTS-1:0]          done_ready;
+  hnl_stop_e       [    CORE_SLOTS-1:0]          slot_stop;
   logic                                          enc_dispatch_valid;
   logic                                          enc_done_ready;
   hnl_stop_e                                     enc_stop;
-  logic            [     NUM_CORES-1:0]          wake;
+  logic            [   NUM_CORES_P-1:0]          wake;
   logic            [    NUM_QUEUES-1:0]          irq;
   logic                                          busy;
   logic                                          enc_busy;
-  logic            [    SLOT_UNITS-1:0]          slot_busy;
+  logic            [    CORE_SLOTS-1:0]          slot_busy;
 
-  // Keep the proof small: software reaches only the first queues, and only the
-  // first decoder slots ever report free, so the rest of the design folds away
+  // Keep the proof small: software reaches only the first queues
   always_comb begin
     req = i_req;
     req.addr[9:8] = i_req.addr[9:8] & 2'(USED_QUEUES - 1);
-    slot_free = i_slot_free & SLOT_UNITS'((1 << USED_SLOTS) - 1);
   end
 
-  hnl_job_mgr u_mgr (
+  hnl_job_mgr #(
+      .NUM_CORES_P(NUM_CORES_P)
+  ) u_mgr (
       .i_clk(i_clk),
       .i_rst_n(rst_n),
       .i_req_valid(i_req_valid),
@@ -109,7 +110,7 @@ module hnl_fv_job_mgr
       .o_bounds_wr_job(bounds_wr_job),
       .o_bounds_wr_buf(bounds_wr_buf),
       .o_bounds_wr(bounds_wr),
-      .i_slot_free(slot_free),
+      .i_slot_free(i_slot_free),
       .o_dispatch_valid(dispatch_valid),
       .o_dispatch_job(dispatch_job),
       .i_done_valid(i_done_valid),
@@ -138,13 +139,13 @@ module hnl_fv_job_mgr
   logic [COUNT_W-1:0] desc_open_r;
   logic beat_second_r;
   logic [COUNT_W-1:0] cpl_open_r;
-  logic [NUM_UNITS-1:0] unit_run_r;
-  logic [NUM_UNITS-1:0][JOB_ID_W-1:0] unit_job_r;
-  logic [NUM_UNITS-1:0] unit_dispatch;
-  logic [NUM_UNITS-1:0] unit_done_valid;
-  logic [NUM_UNITS-1:0] unit_done_fire;
-  hnl_job_result_t [NUM_UNITS-1:0] unit_result;
-  logic [NUM_UNITS-1:0] held_valid_r;
+  logic [UNITS-1:0] unit_run_r;
+  logic [UNITS-1:0][JOB_ID_W-1:0] unit_job_r;
+  logic [UNITS-1:0] unit_dispatch;
+  logic [UNITS-1:0] unit_done_valid;
+  logic [UNITS-1:0] unit_done_fire;
+  hnl_job_result_t [UNITS-1:0] unit_result;
+  logic [UNITS-1:0] held_valid_r;
   logic desc_beat;
 
   assign desc_beat = i_desc_rdata_valid && desc_rdata_ready;
@@ -153,8 +154,8 @@ module hnl_fv_job_mgr
   assign unit_done_fire = unit_done_valid & {enc_done_ready, done_ready};
 
   always_comb begin
-    unit_result[SLOT_UNITS-1:0] = i_done_result;
-    unit_result[ENC_UNIT] = i_enc_done_result;
+    unit_result[CORE_SLOTS-1:0] = i_done_result;
+    unit_result[CORE_SLOTS] = i_enc_done_result;
   end
 
   always_ff @(posedge i_clk) begin
@@ -173,7 +174,7 @@ module hnl_fv_job_mgr
       end
       cpl_open_r <= cpl_open_r + COUNT_W'(cpl_wdata_valid && i_cpl_wdata_ready)
           - COUNT_W'(i_cpl_wresp_valid);
-      for (int u = 0; u < NUM_UNITS; u++) begin
+      for (int u = 0; u < UNITS; u++) begin
         if (unit_dispatch[u]) begin
           unit_run_r[u] <= 1'b1;
           unit_job_r[u] <= dispatch_job.job_id;
@@ -206,7 +207,7 @@ module hnl_fv_job_mgr
   assume property (@(posedge i_clk) !rst_n || (held_valid_r & ~unit_done_valid) == '0);
 
   function automatic logic done_jobs_match();
-    for (int u = 0; u < NUM_UNITS; u++) begin
+    for (int u = 0; u < UNITS; u++) begin
       if (unit_done_valid[u] && unit_result[u].job_id != unit_job_r[u]) begin
         return 1'b0;
       end
@@ -214,16 +215,21 @@ module hnl_fv_job_mgr
     return 1'b1;
   endfunction
 
-
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
 
+  // Follow two entries chosen by the solver, each from its allocation. No
+  // reset and no initial value, so the choice is free and covers every entry.
+  logic [1:0][JOB_ID_W-1:0] follow_entry;
+
+  always_ff @(posedge i_clk) follow_entry <= follow_entry;
+
   hnl_fv_job_props u_props (
       .i_clk(i_clk),
       .i_rst_n(rst_n),
-      .i_pick_first(i_pick_first),
-      .i_pick_second(i_pick_second),
+      .i_pick_first(i_pick_first && u_mgr.alloc_entry == follow_entry[0]),
+      .i_pick_second(i_pick_second && u_mgr.alloc_entry == follow_entry[1]),
       .i_alloc_valid(u_mgr.alloc_valid),
       .i_alloc_entry(u_mgr.alloc_entry),
       .i_alloc_queue(u_mgr.alloc_queue),
@@ -241,5 +247,305 @@ module hnl_fv_job_mgr
       .i_wdata(cpl_wdata),
       .i_wreq(cpl_wreq)
   );
+
+  // ---------------------------------------------------------------------------
+  // Invariants
+  // ---------------------------------------------------------------------------
+
+  localparam int ORDER_PTR_W = $clog2(CPL_QUEUE_CAP);
+  localparam int RETURN_PTR_W = $clog2(FETCH_MAX);
+  localparam int STAGE_PTR_W = $clog2(STAGE_DEPTH);
+  localparam int OUT_PTR_W = $clog2(CPL_WR_MAX);
+
+  typedef struct packed {
+    logic [QUEUE_W-1:0] queue_id;
+    logic [JOB_ID_W-1:0] entry;
+    logic [RING_IDX_W-1:0] ring_idx;
+  } fetch_tag_t;
+
+  typedef struct packed {
+    logic [QUEUE_W-1:0]  queue_id;
+    logic [JOB_ID_W-1:0] entry;
+  } out_tag_t;
+
+  // View every FIFO that names entries as a list, oldest first
+  logic [NUM_QUEUES-1:0][CPL_QUEUE_CAP-1:0][JOB_ID_W-1:0] order_list;
+  logic [NUM_QUEUES-1:0][CPL_QUEUE_CAP-1:0] order_held;
+  fetch_tag_t [FETCH_MAX-1:0] return_list;
+  logic [FETCH_MAX-1:0] return_held;
+  logic [NUM_QUEUES-1:0][STAGE_DEPTH-1:0][JOB_ID_W-1:0] stage_list;
+  logic [NUM_QUEUES-1:0][STAGE_DEPTH-1:0] stage_held;
+  out_tag_t [CPL_WR_MAX-1:0] out_list;
+  logic [CPL_WR_MAX-1:0] out_held;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_lists
+    for (genvar k = 0; k < CPL_QUEUE_CAP; k++) begin : g_order
+      assign order_list[q][k] = u_mgr.g_order[q].u_order_fifo.entries_r[
+          next_index(u_mgr.g_order[q].u_order_fifo.rd_ptr_r, k)];
+      assign order_held[q][k] = k < int'(u_mgr.g_order[q].u_order_fifo.count_r);
+    end
+
+    for (genvar k = 0; k < STAGE_DEPTH; k++) begin : g_stage
+      hnl_job_t job;
+      assign job = u_mgr.u_fetch.g_stage[q].u_stage_fifo.entries_r[
+          u_mgr.u_fetch.g_stage[q].u_stage_fifo.rd_ptr_r + STAGE_PTR_W'(k)];
+      assign stage_list[q][k] = job.job_id;
+      assign stage_held[q][k] = k < int'(u_mgr.u_fetch.g_stage[q].u_stage_fifo.count_r);
+    end
+  end
+
+  for (genvar k = 0; k < FETCH_MAX; k++) begin : g_return_list
+    assign return_list[k] = u_mgr.u_fetch.u_return_fifo.entries_r[
+        u_mgr.u_fetch.u_return_fifo.rd_ptr_r + RETURN_PTR_W'(k)];
+    assign return_held[k] = k < int'(u_mgr.u_fetch.u_return_fifo.count_r);
+  end
+
+  for (genvar k = 0; k < CPL_WR_MAX; k++) begin : g_out_list
+    assign out_list[k] = u_mgr.u_cpl_writer.u_outstanding.entries_r[
+        u_mgr.u_cpl_writer.u_outstanding.rd_ptr_r + OUT_PTR_W'(k)];
+    assign out_held[k] = k < int'(u_mgr.u_cpl_writer.u_outstanding.count_r);
+  end
+
+  // The order FIFOs are not a power of two deep
+  function automatic logic [ORDER_PTR_W-1:0] next_index(logic [ORDER_PTR_W-1:0] ptr, int k);
+    logic [ORDER_PTR_W:0] sum;
+    sum = (ORDER_PTR_W + 1)'(ptr) + (ORDER_PTR_W + 1)'(k);
+    return ORDER_PTR_W'((sum >= (ORDER_PTR_W + 1)'(CPL_QUEUE_CAP))
+                        ? sum - (ORDER_PTR_W + 1)'(CPL_QUEUE_CAP) : sum);
+  endfunction
+
+  // FIFO pointers and counts agree
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_fifo_check
+    a_inv_order_fifo :
+    assert property (@(posedge i_clk) !rst_n
+        || (int'(u_mgr.g_order[q].u_order_fifo.count_r) <= CPL_QUEUE_CAP
+            && int'(u_mgr.g_order[q].u_order_fifo.rd_ptr_r) < CPL_QUEUE_CAP
+            && u_mgr.g_order[q].u_order_fifo.wr_ptr_r
+               == next_index(u_mgr.g_order[q].u_order_fifo.rd_ptr_r,
+                             int'(u_mgr.g_order[q].u_order_fifo.count_r))));
+    a_inv_stage_fifo :
+    assert property (@(posedge i_clk) !rst_n
+        || (int'(u_mgr.u_fetch.g_stage[q].u_stage_fifo.count_r) <= STAGE_DEPTH
+            && u_mgr.u_fetch.g_stage[q].u_stage_fifo.wr_ptr_r
+               == STAGE_PTR_W'(u_mgr.u_fetch.g_stage[q].u_stage_fifo.rd_ptr_r
+                               + u_mgr.u_fetch.g_stage[q].u_stage_fifo.count_r)));
+
+    // No queue overfills its order or staging FIFO: the fetch grant reads
+    // its room from a register, so the count may be at the limit while a
+    // request is still held
+    a_inv_order_room :
+    assert property (@(posedge i_clk) !rst_n
+        || (u_mgr.pending_cnt_r[q] == PENDING_W'(u_mgr.g_order[q].u_order_fifo.count_r)
+            && int'(u_mgr.held_cnt[q]) <= CPL_QUEUE_CAP
+            && (!u_mgr.u_fetch.room_r[q] || u_mgr.u_fetch.req_valid_r
+                || int'(u_mgr.held_cnt[q]) < CPL_QUEUE_CAP)));
+    a_inv_out_count :
+    assert property (@(posedge i_clk) !rst_n
+        || int'(u_mgr.u_cpl_writer.out_cnt_r[q]) == writes_of(q)
+           + int'(writer_reading() && u_mgr.u_cpl_writer.cur_queue_r == QUEUE_W'(q)));
+
+    a_inv_stage_room :
+    assert property (@(posedge i_clk) !rst_n
+        || (int'(u_mgr.u_fetch.staged_cnt_r[q]) == int'(u_mgr.u_fetch.g_stage[q].u_stage_fifo.count_r)
+            && int'(u_mgr.u_fetch.fetch_cnt_r[q]) == returns_of(q)
+            && int'(u_mgr.u_fetch.fetch_cnt_r[q]) + int'(u_mgr.u_fetch.staged_cnt_r[q]) <= STAGE_DEPTH
+            && (!u_mgr.u_fetch.room_r[q] || u_mgr.u_fetch.req_valid_r
+                || int'(u_mgr.u_fetch.fetch_cnt_r[q]) + int'(u_mgr.u_fetch.staged_cnt_r[q])
+                   < STAGE_DEPTH)));
+  end
+
+  a_inv_return_fifo :
+  assert property (@(posedge i_clk) !rst_n
+      || (int'(u_mgr.u_fetch.u_return_fifo.count_r) <= FETCH_MAX
+          && u_mgr.u_fetch.u_return_fifo.wr_ptr_r
+             == RETURN_PTR_W'(u_mgr.u_fetch.u_return_fifo.rd_ptr_r
+                              + u_mgr.u_fetch.u_return_fifo.count_r)));
+
+  // Every fetch is a request still held or a read the DMA took, and both
+  // sides agree on which descriptor beat comes next
+  a_inv_desc :
+  assert property (@(posedge i_clk) !rst_n
+      || (int'(u_mgr.u_fetch.u_return_fifo.count_r)
+          == int'(u_mgr.u_fetch.req_valid_r) + int'(desc_open_r)
+          && beat_second_r == u_mgr.u_fetch.beat_second_r
+          && (!beat_second_r || desc_open_r != '0)));
+
+  // The writer counts a record from its issue to its response, and the
+  // DMA has taken the data of every record it may answer
+  a_inv_out_fifo :
+  assert property (@(posedge i_clk) !rst_n
+      || (int'(u_mgr.u_cpl_writer.out_total_r) <= CPL_WR_MAX
+          && u_mgr.u_cpl_writer.u_outstanding.wr_ptr_r
+             == OUT_PTR_W'(u_mgr.u_cpl_writer.u_outstanding.rd_ptr_r
+                           + u_mgr.u_cpl_writer.u_outstanding.count_r)
+          && int'(u_mgr.u_cpl_writer.out_total_r)
+             == int'(u_mgr.u_cpl_writer.u_outstanding.count_r) + int'(writer_reading())
+          && int'(u_mgr.u_cpl_writer.u_outstanding.count_r)
+             == int'(cpl_open_r) + int'(u_mgr.u_cpl_writer.state_r == CPLW_DATA)));
+
+  function automatic logic writer_reading();
+    return u_mgr.u_cpl_writer.state_r == CPLW_READ || u_mgr.u_cpl_writer.state_r == CPLW_REQ;
+  endfunction
+
+  function automatic int writes_of(int q);
+    int count;
+    count = 0;
+    for (int k = 0; k < CPL_WR_MAX; k++) begin
+      if (out_held[k] && int'(out_list[k].queue_id) == q) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int returns_of(int q);
+    int count;
+    count = 0;
+    for (int k = 0; k < FETCH_MAX; k++) begin
+      if (return_held[k] && int'(return_list[k].queue_id) == q) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Where each followed entry is, by its state, whether or not a job on it is followed
+  for (genvar f = 0; f < 2; f++) begin : g_follow
+    logic armed;
+    logic [JOB_ID_W-1:0] entry;
+    logic [QUEUE_W-1:0] queue_id;
+    logic [RING_IDX_W-1:0] ring_idx;
+    logic written;
+    hnl_entry_state_e state;
+    int in_return;
+    int in_stage;
+    int in_order;
+    int in_units;
+    int in_out;
+    int order_pos;
+    int out_pos;
+    logic in_writer;
+
+    if (f == 0) begin : g_first
+      assign armed = u_props.first_r.armed;
+      assign written = u_props.first_r.written;
+      assign ring_idx = u_props.first_r.ring_idx;
+    end else begin : g_second
+      assign armed = u_props.second_r.armed;
+      assign written = u_props.second_r.written;
+      assign ring_idx = u_props.second_r.ring_idx;
+    end
+
+    assign entry = follow_entry[f];
+    assign queue_id = u_mgr.ent_queue_r[entry];
+    assign state = u_mgr.ent_state_r[entry];
+    assign in_writer = u_mgr.u_cpl_writer.state_r != CPLW_IDLE
+        && u_mgr.u_cpl_writer.cur_entry_r == entry;
+
+    always_comb begin
+      in_return = 0;
+      for (int k = 0; k < FETCH_MAX; k++) begin
+        if (return_held[k] && return_list[k].entry == entry) begin
+          in_return += (return_list[k].queue_id == queue_id) ? 1 : 2;
+        end
+      end
+      in_stage = 0;
+      in_order = 0;
+      order_pos = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int k = 0; k < STAGE_DEPTH; k++) begin
+          if (stage_held[q][k] && stage_list[q][k] == entry) begin
+            in_stage += (q == int'(queue_id)) ? 1 : 2;
+          end
+        end
+        for (int k = CPL_QUEUE_CAP - 1; k >= 0; k--) begin
+          if (order_held[q][k] && order_list[q][k] == entry) begin
+            in_order += (q == int'(queue_id)) ? 1 : 2;
+            order_pos = k;
+          end
+        end
+      end
+      in_units = int'(u_mgr.done_store_r && u_mgr.done_job_r == entry);
+      for (int u = 0; u < UNITS; u++) begin
+        if (u_mgr.unit_busy_r[u] && u_mgr.unit_job_r[u] == entry) begin
+          in_units++;
+        end
+      end
+      in_out = 0;
+      out_pos = 0;
+      for (int k = CPL_WR_MAX - 1; k >= 0; k--) begin
+        if (out_held[k] && out_list[k].entry == entry) begin
+          in_out++;
+          out_pos = k;
+        end
+      end
+    end
+
+    // Every structure that names the entry agrees with its state: fetched,
+    // staged, running, in its queue's order until it is issued, then in the
+    // writer and among the writes waiting for their response
+    a_inv_fetching :
+    assert property (@(posedge i_clk) !rst_n || in_return == int'(state == ENT_FETCH));
+    a_inv_staged :
+    assert property (@(posedge i_clk) !rst_n || in_stage == int'(state == ENT_STAGED));
+    a_inv_running :
+    assert property (@(posedge i_clk) !rst_n || in_units == int'(state == ENT_RUN));
+    a_inv_ordered :
+    assert property (@(posedge i_clk) !rst_n
+        || in_order == int'(state != ENT_FREE && state != ENT_WRITE));
+    a_inv_writing :
+    assert property (@(posedge i_clk) !rst_n
+        || (int'(in_writer && u_mgr.u_cpl_writer.state_r != CPLW_DATA) + in_out
+            == int'(state == ENT_WRITE)
+            && (!(in_writer && u_mgr.u_cpl_writer.state_r == CPLW_DATA)
+                || (in_out == 1 && out_pos == int'(u_mgr.u_cpl_writer.u_outstanding.count_r) - 1))));
+    a_inv_discard :
+    assert property (@(posedge i_clk) !rst_n || !u_mgr.ent_discard_r[entry]
+        || state == ENT_DONE || state == ENT_FREE);
+
+    // The record being built names the entry's queue and ring index
+    a_inv_record :
+    assert property (@(posedge i_clk) !rst_n || !in_writer
+        || (u_mgr.u_cpl_writer.cur_queue_r == queue_id
+            && (u_mgr.u_cpl_writer.state_r == CPLW_READ
+                || u_mgr.u_cpl_writer.beat_r[CPL_STATUS*8+CPL_STATUS_RING_IDX_LSB+:RING_IDX_W]
+                   == u_mgr.ent_ring_idx_r[entry])));
+
+    // A followed job owns its entry until the entry is free, and its record
+    // counts as written once the writer has sent the data
+    a_inv_followed :
+    assert property (@(posedge i_clk) !rst_n || !armed
+        || (state != ENT_FREE && u_mgr.ent_ring_idx_r[entry] == ring_idx
+            && written == (state == ENT_WRITE && !in_writer)));
+  end
+
+  // The followed jobs are the ones on the followed entries, and a discarded
+  // fetch of the first is excused from its record
+  a_inv_first :
+  assert property (@(posedge i_clk) !rst_n || !u_props.first_r.armed
+      || (u_props.first_r.entry == follow_entry[0]
+          && u_props.first_r.queue_id == g_follow[0].queue_id
+          && (!u_mgr.ent_discard_r[follow_entry[0]] || u_props.first_r.excused)));
+  a_inv_second :
+  assert property (@(posedge i_clk) !rst_n || !u_props.second_r.armed
+      || (u_props.second_r.entry == follow_entry[1]
+          && u_props.second_r.queue_id == g_follow[1].queue_id));
+
+  // The second job is behind the first in their queue's order
+  a_inv_order :
+  assert property (@(posedge i_clk) !rst_n || !(u_props.first_r.armed && u_props.second_r.armed)
+      || (u_props.second_r.queue_id == u_props.first_r.queue_id
+          && follow_entry[1] != follow_entry[0]
+          && (g_follow[0].in_order == 0
+              || (g_follow[1].in_order == 1 && g_follow[0].order_pos < g_follow[1].order_pos))));
+
+  function automatic logic return_queue_ok(logic [JOB_ID_W-1:0] entry, logic [QUEUE_W-1:0] queue_id);
+    for (int k = 0; k < FETCH_MAX; k++) begin
+      if (return_held[k] && return_list[k].entry == entry && return_list[k].queue_id != queue_id) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
 endmodule

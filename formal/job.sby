@@ -4,16 +4,16 @@ job_order
 job_bound
 
 [options]
-job_once: mode bmc
-job_once: depth 18
-job_order: mode bmc
-job_order: depth 20
+job_once: mode prove
+job_once: depth 2
+job_order: mode prove
+job_order: depth 2
 job_bound: mode bmc
 job_bound: depth 24
 
 [engines]
-job_once: abc bmc3
-job_order: abc bmc3
+job_once: smtbmc bitwuzla
+job_order: smtbmc bitwuzla
 job_bound: abc bmc3
 
 [script]
@@ -24,15 +24,17 @@ job_once: prep -top hnl_fv_job_mgr
 job_order: prep -top hnl_fv_job_mgr
 job_bound: prep -top hnl_fv_cpl_writer
 
-# Data that no property reads and that steers nothing is left free: the job
-# counts and tags, which only fill records, the descriptor's first beat, which
-# the environment could send with any value anyway, and the interrupt timers
+# Data that no property reads is left free: the job counts and tags, which
+# only fill records, the descriptor's first beat, which the environment could
+# send with any value anyway, and the queues' ring pointers, addresses,
+# descriptor stops and interrupt state, which only hold back or discard a fetch
+# or hold back a record
 job_once: cutpoint hnl_fv_job_mgr/t:$mem_v2 hnl_fv_job_mgr/*u_counts* %i
 job_order: cutpoint hnl_fv_job_mgr/t:$mem_v2 hnl_fv_job_mgr/*u_counts* %i
 job_once: cutpoint hnl_fv_job_mgr/w:u_mgr.ent_tag_r hnl_fv_job_mgr/w:u_mgr.u_fetch.beat0_r
 job_order: cutpoint hnl_fv_job_mgr/w:u_mgr.ent_tag_r hnl_fv_job_mgr/w:u_mgr.u_fetch.beat0_r
-job_once: cutpoint hnl_fv_job_mgr/w:u_mgr.u_queue_regs.irq_timer_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.irq_timeout_r
-job_order: cutpoint hnl_fv_job_mgr/w:u_mgr.u_queue_regs.irq_timer_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.irq_timeout_r
+job_once: cutpoint hnl_fv_job_mgr/w:u_mgr.u_queue_regs.desc_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.cpl_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.*_ptr_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.irq_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.*_value_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.abort_*_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.dropped_r
+job_order: cutpoint hnl_fv_job_mgr/w:u_mgr.u_queue_regs.desc_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.cpl_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.*_ptr_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.irq_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.*_value_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.abort_*_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.dropped_r
 
 [files]
 ../build/formal/job.f
