@@ -2,10 +2,13 @@
 dma_rd_page
 dma_rd_limit
 dma_rd_match
+dma_rd_inside
 dma_wr_page
 dma_wr_limit
 dma_wr_match
+dma_wr_match_cover
 dma_wr_bounds
+dma_wr_strobe
 
 [options]
 dma_rd_page: mode prove
@@ -14,44 +17,61 @@ dma_rd_limit: mode prove
 dma_rd_limit: depth 2
 dma_rd_match: mode prove
 dma_rd_match: depth 2
+dma_rd_inside: mode prove
+dma_rd_inside: depth 2
 dma_wr_page: mode prove
 dma_wr_page: depth 2
 dma_wr_limit: mode prove
 dma_wr_limit: depth 2
 dma_wr_match: mode bmc
 dma_wr_match: depth 24
-dma_wr_bounds: mode bmc
-dma_wr_bounds: depth 24
+dma_wr_match_cover: mode cover
+dma_wr_match_cover: depth 24
+dma_wr_bounds: mode prove
+dma_wr_bounds: depth 2
+dma_wr_strobe: mode prove
+dma_wr_strobe: depth 2
 
 [engines]
 dma_rd_page: smtbmc yices
 dma_rd_limit: smtbmc yices
-dma_rd_match: smtbmc yices
+dma_rd_match: smtbmc bitwuzla
+dma_rd_inside: smtbmc bitwuzla
 dma_wr_page: smtbmc bitwuzla
 dma_wr_limit: smtbmc bitwuzla
 dma_wr_match: abc bmc3
+dma_wr_match_cover: smtbmc bitwuzla
 dma_wr_bounds: smtbmc bitwuzla
+dma_wr_strobe: smtbmc bitwuzla
 
 [script]
 dma_rd_page: read_slang -D HNL_FV_PAGE -f dma.f hnl_fv_dma_rd.sv --top hnl_fv_dma_rd
 dma_rd_limit: read_slang -D HNL_FV_LIMIT -f dma.f hnl_fv_dma_rd.sv --top hnl_fv_dma_rd
 dma_rd_match: read_slang -D HNL_FV_MATCH -f dma.f hnl_fv_dma_rd.sv --top hnl_fv_dma_rd
+dma_rd_inside: read_slang -D HNL_FV_INSIDE -f dma.f hnl_fv_dma_rd.sv --top hnl_fv_dma_rd
 dma_wr_page: read_slang -D HNL_FV_PAGE -f dma.f hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_wr_limit: read_slang -D HNL_FV_LIMIT -f dma.f hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_wr_match: read_slang -D HNL_FV_MATCH -f dma.f hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
+dma_wr_match_cover: read_slang -D HNL_FV_MATCH_COVER -f dma.f hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_wr_bounds: read_slang -D HNL_FV_BOUNDS -f dma.f hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
+dma_wr_strobe: read_slang -D HNL_FV_STROBE -f dma.f hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_rd_page: prep -top hnl_fv_dma_rd
 dma_rd_limit: prep -top hnl_fv_dma_rd
 dma_rd_match: prep -top hnl_fv_dma_rd
+dma_rd_inside: prep -top hnl_fv_dma_rd
 dma_wr_page: prep -top hnl_fv_dma_wr
 dma_wr_limit: prep -top hnl_fv_dma_wr
 dma_wr_match: prep -top hnl_fv_dma_wr
+dma_wr_match_cover: prep -top hnl_fv_dma_wr
 dma_wr_bounds: prep -top hnl_fv_dma_wr
+dma_wr_strobe: prep -top hnl_fv_dma_wr
 
 # The bounds table only matters to the bounds proof: elsewhere its read data is left free
+dma_wr_strobe: cutpoint hnl_fv_dma_wr/t:$mem_v2 hnl_fv_dma_wr/*u_table* %i
 dma_wr_page: cutpoint hnl_fv_dma_wr/t:$mem_v2 hnl_fv_dma_wr/*u_table* %i
 dma_wr_limit: cutpoint hnl_fv_dma_wr/t:$mem_v2 hnl_fv_dma_wr/*u_table* %i
 dma_wr_match: cutpoint hnl_fv_dma_wr/t:$mem_v2 hnl_fv_dma_wr/*u_table* %i
+dma_wr_match_cover: cutpoint hnl_fv_dma_wr/t:$mem_v2 hnl_fv_dma_wr/*u_table* %i
 
 [files]
 ../build/formal/dma.f

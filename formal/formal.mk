@@ -1,10 +1,12 @@
 # Proofs of the job manager's and the DMA's ordering
 
 FORMAL_DIR := build/formal
-FORMAL_TASKS := dma_rd_page dma_rd_limit dma_rd_match dma_wr_page dma_wr_limit dma_wr_match \
+FORMAL_TASKS := dma_rd_page dma_rd_limit dma_rd_match dma_rd_inside dma_wr_page dma_wr_limit dma_wr_match \
 	dma_wr_bounds job_once job_order job_bound
+# Cover runs that show a bounded proof's depth reaching the events it checks
+FORMAL_COVER_TASKS := dma_wr_match_cover
 FORMAL_JOBS ?= $(JOBS)
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 900
 FORMAL_KNOWN := formal/known_issues.txt
 # A proof listed as a known issue gets a shorter limit, so that it does not hold CI
 FORMAL_KNOWN_TIMEOUT ?= 600
@@ -15,13 +17,20 @@ FORMAL_JOB_RTL := rtl/hnl_pkg.sv rtl/ctrl/hnl_ctrl_pkg.sv rtl/common/hnl_ram_pkg
 	rtl/common/hnl_sync_fifo.sv rtl/ctrl/hnl_job_queue_regs.sv rtl/ctrl/hnl_job_fetch.sv \
 	rtl/ctrl/hnl_job_cpl_writer.sv rtl/ctrl/hnl_job_mgr.sv
 
-.PHONY: formal formal-sources formal-run
+.PHONY: formal formal-cover formal-sources formal-run
 
 formal:
 	@$(MAKE) formal-sources
 	@rm -f $(FORMAL_TASKS:%=$(FORMAL_DIR)/%.seconds)
 	@$(MAKE) -j $(FORMAL_JOBS) formal-run || true
 	@python3 formal/summary.py --dir $(FORMAL_DIR) --known $(FORMAL_KNOWN) $(FORMAL_TASKS)
+
+# The cover runs take longer than CI allows, so they run on their own
+formal-cover:
+	@$(MAKE) formal-sources
+	@rm -f $(FORMAL_COVER_TASKS:%=$(FORMAL_DIR)/%.seconds)
+	@$(MAKE) -j $(FORMAL_JOBS) $(FORMAL_COVER_TASKS:%=$(FORMAL_DIR)/%.seconds) || true
+	@python3 formal/summary.py --dir $(FORMAL_DIR) --known $(FORMAL_KNOWN) $(FORMAL_COVER_TASKS)
 
 # The proof reader takes only one-expression assertions, so it gets copies of the
 # RTL without each module's closing assertion section

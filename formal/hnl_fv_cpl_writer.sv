@@ -158,4 +158,27 @@ module hnl_fv_cpl_writer
   p_record_bound :
   assert property (@(posedge i_clk) !rst_n || int'(wait_r) <= BOUND);
 
+  // ---------------------------------------------------------------------------
+  // Invariants
+  // ---------------------------------------------------------------------------
+
+  // The writer counts a record from its issue to its response, and the DMA
+  // answers each record in the cycle after its data
+  a_inv_writer :
+  assert property (@(posedge i_clk) !rst_n
+      || (int'(u_writer.out_total_r) <= CPL_WR_MAX
+          && int'(u_writer.out_total_r) == int'(u_writer.u_outstanding.count_r)
+             + int'(u_writer.state_r == CPLW_READ || u_writer.state_r == CPLW_REQ)
+          && int'(u_writer.u_outstanding.count_r)
+             == int'(open_r) + int'(u_writer.state_r == CPLW_DATA)));
+
+  // The followed queue's registered ring room is that of its view a cycle
+  // ago, and a waiting head was ready a cycle ago
+  a_inv_room :
+  assert property (@(posedge i_clk) !rst_n
+      || ((!ready_r || u_writer.ring_room_r[queue_id]
+               == (RING_ROOM_W'(view_r.wr_ptr - view_r.cpl_tail)
+                   < (RING_ROOM_W'(1) << view_r.cpl_size)))
+          && (wait_r == '0 || ready_r)));
+
 endmodule

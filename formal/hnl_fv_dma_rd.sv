@@ -6,6 +6,9 @@
 `ifdef HNL_FV_MATCH
 `define HNL_FV_SPLIT
 `endif
+`ifdef HNL_FV_INSIDE
+`define HNL_FV_SPLIT
+`endif
 
 module hnl_fv_dma_rd
   import hnl_pkg::*;
@@ -167,8 +170,17 @@ module hnl_fv_dma_rd
     return 1'b1;
   endfunction
 
+  // View the address buffer as a list, oldest first
+  hnl_axi_addr_t [AR_DEPTH-1:0] ar_list;
+  logic [AR_DEPTH-1:0] ar_held;
+
+  for (genvar k = 0; k < AR_DEPTH; k++) begin : g_ar_list
+    assign ar_list[k] = u_rd.u_ar_fifo.entries_r[u_rd.u_ar_fifo.rd_ptr_r + AR_PTR_W'(k)];
+    assign ar_held[k] = k < int'(u_rd.u_ar_fifo.count_r);
+  end
+
   // ---------------------------------------------------------------------------
-  // Followed request: one client, picked while it has nothing open
+  // Followed request: one client, picked while it is idle
   // ---------------------------------------------------------------------------
 
   logic [RD_CLIENT_W-1:0] client;
@@ -186,21 +198,16 @@ module hnl_fv_dma_rd
   // No reset and no initial value, so the solver picks the client once
   always_ff @(posedge i_clk) client <= client;
 
+  // An idle client has nothing open, nothing on the bus and no burst in the
+  // address buffer. The last three follow from the first, and are named here
+  // so that the proof of the bursts need not show it.
   assign pick = i_pick && !armed_r && req_fire[client] && req_open_r[client] == '0
-      && bus_open_r[client] == '0 && beats_open_r[client] == '0 && client_idle();
+      && bus_open_r[client] == '0 && beats_open_r[client] == '0 && idle_clients[client]
+      && ar_beats(int'(client), AR_DEPTH) == 0;
   assign pick_end = {1'b0, i_req[client].addr} + {{(END_W - XFER_LEN_W) {1'b0}}, i_req[client].bytes};
   assign tracked_ar = armed_r && ar_fire && arid == AXI_ID_W'(client) && seen_r < beats_r;
   assign ar_end = {1'b0, araddr} + (({{(END_W - AXI_LEN_W) {1'b0}}, arlen} + 1'b1) << BEAT_LSB);
   assign span_end = {1'b0, first_r} + ({{(END_W - BEATS_W) {1'b0}}, beats_r} << BEAT_LSB);
-
-  function automatic logic client_idle();
-    for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
-      if (int'(client) == c) begin
-        return idle_clients[c];
-      end
-    end
-    return 1'b0;
-  endfunction
 
   // Count the request's own beats as their bursts are sent and as they
   // arrive. Beats of one ID arrive in burst order, so its beats are the
@@ -225,7 +232,7 @@ module hnl_fv_dma_rd
           armed_r <= 1'b0;
         end
         if (tracked_ar) begin
-          seen_r <= seen_r + BEATS_W'(int'(arlen) + 1);
+          seen_r <= BEATS_W'(least(int'(seen_r) + int'(arlen) + 1, int'(beats_r)));
         end
         if (armed_r && r_fire && i_rid == AXI_ID_W'(client) && got_r < beats_r) begin
           got_r <= got_r + 1'b1;
@@ -233,6 +240,10 @@ module hnl_fv_dma_rd
       end
     end
   end
+
+  function automatic int least(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Properties
@@ -257,28 +268,23 @@ module hnl_fv_dma_rd
   p_read_answer_open :
   assert property (@(posedge i_clk) !rst_n || !last_fire[client] || req_open_r[client] != '0);
 
-  // A followed read's bursts stay inside its beats, and its last beat waits
-  // for all of its bursts and all of their data
-  p_read_burst_inside :
-  assert property (@(posedge i_clk) !rst_n || !tracked_ar
-      || ({1'b0, araddr} >= {1'b0, first_r} && ar_end <= span_end));
+  // A followed read's last beat waits for bursts over all of its beats and
+  // for all of their data
   p_read_last_after_bursts :
   assert property (@(posedge i_clk) !rst_n || !(armed_r && last_fire[client])
       || (seen_r == beats_r && got_r == beats_r));
 `endif
 
+`ifdef HNL_FV_INSIDE
+  // A followed read's bursts stay inside its beats
+  p_read_burst_inside :
+  assert property (@(posedge i_clk) !rst_n || !tracked_ar
+      || ({1'b0, araddr} >= {1'b0, first_r} && ar_end <= span_end));
+`endif
+
   // ---------------------------------------------------------------------------
   // Invariants
   // ---------------------------------------------------------------------------
-
-  // View the address buffer as a list, oldest first
-  hnl_axi_addr_t [AR_DEPTH-1:0] ar_list;
-  logic [AR_DEPTH-1:0] ar_held;
-
-  for (genvar k = 0; k < AR_DEPTH; k++) begin : g_ar_list
-    assign ar_list[k] = u_rd.u_ar_fifo.entries_r[u_rd.u_ar_fifo.rd_ptr_r + AR_PTR_W'(k)];
-    assign ar_held[k] = k < int'(u_rd.u_ar_fifo.count_r);
-  end
 
   // The address buffer's write pointer is its read pointer plus its count
   a_inv_ar_fifo :
@@ -436,10 +442,8 @@ module hnl_fv_dma_rd
     // The followed request is its client's oldest: at the head of the
     // descriptor FIFO, in the realigner, or done with its input
     logic follow;
-    int ahead;
 
     assign follow = armed_r && here;
-    assign ahead = int'(seen_r) + ar_beats(c, AR_DEPTH);
 
     a_inv_follow_queued :
     assert property (@(posedge i_clk) !rst_n || !(follow && tail == 0
@@ -460,6 +464,22 @@ module hnl_fv_dma_rd
     assert property (@(posedge i_clk) !rst_n || !follow
         || (got_r <= seen_r && seen_r <= beats_r && int'(beats_open_r[c]) >= int'(seen_r) - int'(got_r)
             && (int'(beats_open_r[c]) == int'(seen_r) - int'(got_r) || seen_r == beats_r)));
+  end
+
+
+  function automatic logic meta_legal(hnl_realign_meta_t meta);
+    return meta.in_beats != '0 && !meta.drop
+        && (!(meta.skip_first && meta.in_beats == BEATS_W'(1)) || meta.flush);
+  endfunction
+`endif
+
+`ifdef HNL_FV_INSIDE
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_inside_client
+    logic follow;
+    int ahead;
+
+    assign follow = armed_r && client == RD_CLIENT_W'(c);
+    assign ahead = int'(seen_r) + ar_beats(c, AR_DEPTH);
 
     // Until all of its bursts are granted, the request owns the client's split
     a_inv_follow_split :
@@ -486,19 +506,13 @@ module hnl_fv_dma_rd
     end
   end
 
+  a_inv_follow_seen :
+  assert property (@(posedge i_clk) !rst_n || !armed_r || seen_r <= beats_r);
+
   // The followed request's beats end inside the address space
   a_inv_follow_span :
   assert property (@(posedge i_clk) !rst_n || !armed_r
       || (beats_r != '0 && (!span_end[AXI_ADDR_W] || span_end[AXI_ADDR_W-1:0] == '0)));
-
-  function automatic int least(int a, int b);
-    return (a < b) ? a : b;
-  endfunction
-
-  function automatic logic meta_legal(hnl_realign_meta_t meta);
-    return meta.in_beats != '0 && !meta.drop
-        && (!(meta.skip_first && meta.in_beats == BEATS_W'(1)) || meta.flush);
-  endfunction
 `endif
 
 endmodule

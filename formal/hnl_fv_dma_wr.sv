@@ -3,9 +3,6 @@
 `ifdef HNL_FV_PAGE
 `define HNL_FV_SPLIT
 `endif
-`ifdef HNL_FV_MATCH
-`define HNL_FV_SPLIT
-`endif
 `ifdef HNL_FV_BOUNDS
 `define HNL_FV_SPLIT
 `endif
@@ -216,8 +213,13 @@ module hnl_fv_dma_wr
   end
 
   logic pick;
+  logic disarm;
   logic armed_r;
   logic inside_r;
+  logic checked_r;
+  logic [AXI_ADDR_W-1:0] addr_r;
+  logic [XFER_LEN_W-1:0] bytes_r;
+  logic [BEATS_W-1:0] granted_r;
   logic [AXI_ADDR_W-1:0] first_r;
   logic [BEATS_W-1:0] beats_r;
   logic [BEATS_W-1:0] seen_r;
@@ -233,7 +235,7 @@ module hnl_fv_dma_wr
   logic [END_W-1:0] span_end;
 
   assign pick = i_pick && !armed_r && req_fire[client] && req_open_r[client] == '0
-      && bus_open_r[client_id] == '0 && !bounds_hit
+      && bus_open_r[client_id] == '0 && !bounds_hit && u_wr.client_idle[client]
       && i_req[client].job_id == job && i_req[client].buffer == buffer;
   assign pick_end = {1'b0, i_req[client].addr} + {{(END_W - XFER_LEN_W) {1'b0}}, i_req[client].bytes};
   assign shadow_limit = {1'b0, shadow_base_r} + {{(END_W - 32) {1'b0}}, shadow_bytes_r};
@@ -247,6 +249,10 @@ module hnl_fv_dma_wr
   assign follow = 1'b1;
 `endif
 
+`ifndef HNL_FV_STROBE
+  assign disarm = answer[client];
+`endif
+
   assign tracked_aw = armed_r && aw_fire && awid == client_id && follow && seen_r < beats_r;
   assign tracked_b = armed_r && b_fire && i_bid == client_id && answered_r < bursts_r;
 
@@ -254,6 +260,10 @@ module hnl_fv_dma_wr
     if (!rst_n) begin
       armed_r <= 1'b0;
       inside_r <= 1'b0;
+      checked_r <= 1'b0;
+      addr_r <= '0;
+      bytes_r <= '0;
+      granted_r <= '0;
       first_r <= '0;
       beats_r <= '0;
       seen_r <= '0;
@@ -265,6 +275,10 @@ module hnl_fv_dma_wr
         armed_r <= 1'b1;
         inside_r <= shadow_valid_r && i_req[client].addr >= shadow_base_r
             && pick_end <= shadow_limit;
+        checked_r <= 1'b0;
+        addr_r <= i_req[client].addr;
+        bytes_r <= i_req[client].bytes;
+        granted_r <= '0;
         first_r <= {i_req[client].addr[AXI_ADDR_W-1:BEAT_LSB], {BEAT_LSB{1'b0}}};
         beats_r <= BEATS_W'((pick_end - {1'b0, i_req[client].addr[AXI_ADDR_W-1:BEAT_LSB],
             {BEAT_LSB{1'b0}}} + END_W'(BEAT_BYTES - 1)) >> BEAT_LSB);
@@ -272,8 +286,14 @@ module hnl_fv_dma_wr
         bursts_r <= '0;
         answered_r <= '0;
         error_r <= 1'b0;
-      end else if (armed_r && answer[client]) begin
+      end else if (armed_r && disarm) begin
         armed_r <= 1'b0;
+      end
+      if (armed_r && u_wr.result_valid[client]) begin
+        checked_r <= 1'b1;
+      end
+      if (armed_r && inside_r && u_wr.burst_grant[client] && granted_r < beats_r) begin
+        granted_r <= granted_r + BEATS_W'(u_wr.burst_beats[client]);
       end
       if (tracked_aw) begin
         seen_r <= seen_r + BEATS_W'(int'(awlen) + 1);
@@ -320,6 +340,18 @@ module hnl_fv_dma_wr
   p_write_answer_error :
   assert property (@(posedge i_clk) !rst_n || !(armed_r && answer[client])
       || resp[client].out_of_bounds || resp[client].error == error_r);
+`endif
+
+`ifdef HNL_FV_MATCH_COVER
+  // Answers of a followed write, to see that the match proof's depth reaches them
+  c_answer_bursts :
+  cover property (@(posedge i_clk) rst_n && armed_r && answer[client]
+      && !resp[client].out_of_bounds && bursts_r >= 2);
+  c_answer_error :
+  cover property (@(posedge i_clk) rst_n && armed_r && answer[client]
+      && !resp[client].out_of_bounds && resp[client].error);
+  c_answer_refused :
+  cover property (@(posedge i_clk) rst_n && armed_r && answer[client] && resp[client].out_of_bounds);
 `endif
 
 `ifdef HNL_FV_BOUNDS
@@ -437,6 +469,562 @@ module hnl_fv_dma_wr
       sum += int'(bus_open_r[id]);
     end
     return sum;
+  endfunction
+`endif
+
+`ifdef HNL_FV_BOUNDS
+  localparam int PENDING_PTR_W = $clog2(WR_RESP_DEPTH);
+  localparam int LOW_W = 20;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] base;
+    logic [END_W-1:0] limit;
+  } entry_t;
+
+  logic [BOUNDS_IDX_W-1:0] index;
+  logic write_first;
+  logic write_second;
+  entry_t shadow_entry;
+  entry_t table_word;
+  logic [END_W-1:0] request_end;
+  logic [END_W-1:0] follow_ahead;
+
+  assign index = {job, buffer};
+  assign write_first = u_wr.u_bounds.w1_valid_r && u_wr.u_bounds.w1_index_r == index;
+  assign write_second = u_wr.u_bounds.w2_valid_r && u_wr.u_bounds.w2_index_r == index;
+  assign shadow_entry = '{base: shadow_base_r, limit: shadow_limit};
+  assign table_word = u_wr.u_bounds.u_table.g_registers.memory_r[index];
+  assign request_end = {1'b0, addr_r} + END_W'(bytes_r);
+
+  // The followed entry holds what was last written to it, or is still on its way into the table
+  a_inv_table_unwritten :
+  assert property (@(posedge i_clk) !rst_n || shadow_valid_r
+      || (!u_wr.u_bounds.entry_valid_r[index] && !write_first && !write_second));
+  a_inv_table_first :
+  assert property (@(posedge i_clk) !rst_n || !(shadow_valid_r && write_first)
+      || (u_wr.u_bounds.w1_bounds_r.base == shadow_base_r
+          && u_wr.u_bounds.w1_bounds_r.bytes == shadow_bytes_r));
+  a_inv_table_second :
+  assert property (@(posedge i_clk) !rst_n || !(shadow_valid_r && write_second && !write_first)
+      || (u_wr.u_bounds.w2_base_r == shadow_base_r
+          && u_wr.u_bounds.w2_bytes_high_r == shadow_bytes_r[31:LOW_W]
+          && u_wr.u_bounds.w2_limit_low_r
+             == (LOW_W + 1)'(shadow_base_r[LOW_W-1:0]) + (LOW_W + 1)'(shadow_bytes_r[LOW_W-1:0])));
+  a_inv_table_word :
+  assert property (@(posedge i_clk) !rst_n || !(shadow_valid_r && !write_first && !write_second)
+      || (u_wr.u_bounds.entry_valid_r[index] && table_word == shadow_entry));
+
+  // The followed request's own figures, and the verdict it must get
+  a_inv_follow_request :
+  assert property (@(posedge i_clk) !rst_n || !armed_r
+      || (bytes_r != '0 && (!request_end[AXI_ADDR_W] || request_end[AXI_ADDR_W-1:0] == '0)
+          && first_r == {addr_r[AXI_ADDR_W-1:BEAT_LSB], {BEAT_LSB{1'b0}}}
+          && span_end == ((request_end + END_W'(BEAT_BYTES - 1)) & ~END_W'(BEAT_BYTES - 1))
+          && inside_r == (shadow_valid_r && addr_r >= shadow_base_r && request_end <= shadow_limit)
+          && granted_r <= beats_r && seen_r <= granted_r
+          && (checked_r || granted_r == '0) && (inside_r || (granted_r == '0 && seen_r == '0))));
+
+  for (genvar c = 0; c < NUM_WR_ENGINE; c++) begin : g_bounds_client
+    logic here;
+    logic follow_here;
+    hnl_wr_pending_t [WR_RESP_DEPTH-1:0] pending_list;
+    logic [WR_RESP_DEPTH-1:0] pending_held;
+    int pending_count;
+    int aw_count;
+
+    assign here = client == WR_CLIENT_W'(c);
+    assign follow_here = armed_r && here;
+    assign pending_count = int'(u_wr.g_client[c].u_client.u_pending_fifo.count_r);
+
+    // View the expected responses as a list, oldest first
+    for (genvar k = 0; k < WR_RESP_DEPTH; k++) begin : g_pending_list
+      assign pending_list[k] = u_wr.g_client[c].u_client.u_pending_fifo.entries_r[
+          u_wr.g_client[c].u_client.u_pending_fifo.rd_ptr_r + PENDING_PTR_W'(k)];
+      assign pending_held[k] = k < pending_count;
+    end
+
+    a_inv_pending_fifo :
+    assert property (@(posedge i_clk) !rst_n || !here
+        || (pending_count <= WR_RESP_DEPTH
+            && u_wr.g_client[c].u_client.u_pending_fifo.wr_ptr_r
+               == PENDING_PTR_W'(u_wr.g_client[c].u_client.u_pending_fifo.rd_ptr_r
+                                 + u_wr.g_client[c].u_client.u_pending_fifo.count_r)));
+
+    // Every burst of the client on its way to a response still has its
+    // expected response queued. A response queue that overflows only makes
+    // the left side smaller, so this holds with one.
+    a_inv_bursts_expected :
+    assert property (@(posedge i_clk) !rst_n || !here
+        || aw_beats_count(client_id) + int'(bus_open_r[client_id])
+           + int'(u_wr.b_valid_r && u_wr.b_id_r == client_id)
+           + int'(u_wr.g_client[c].u_client.u_b_fifo.count_r)
+           <= nonoob_count(pending_list, pending_held));
+
+    // Until its verdict, the followed request is its client's only one, held for the check
+    a_inv_follow_held :
+    assert property (@(posedge i_clk) !rst_n || !follow_here || checked_r
+        || (u_wr.g_client[c].u_client.req_valid_r
+            && u_wr.g_client[c].u_client.req_r.addr == addr_r
+            && u_wr.g_client[c].u_client.req_r.bytes == bytes_r
+            && u_wr.g_client[c].u_client.req_r.job_id == job
+            && u_wr.g_client[c].u_client.req_r.buffer == buffer
+            && u_wr.g_client[c].u_client.req_bus_beats_r == beats_r
+            && int'(u_wr.g_client[c].u_client.u_split_meta_fifo.count_r) == 0 && !u_wr.g_client[c].u_client.split_valid_r
+            && pending_count == 0 && !u_wr.g_client[c].u_client.resp_valid_r));
+
+    // Its check in the checker's pipeline, stage by stage
+    a_inv_follow_stage1 :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && !checked_r && u_wr.u_bounds.c1_valid_r
+        && u_wr.u_bounds.c1_client_r == 2'(c))
+        || (u_wr.u_bounds.c1_addr_r == addr_r && u_wr.u_bounds.c1_bytes_r == bytes_r
+            && u_wr.u_bounds.c1_index_r == index && !u_wr.u_bounds.c1_empty_r
+            && !write_first && !write_second
+            && (!shadow_valid_r || u_wr.u_bounds.u_table.g_registers.rd_data_r == shadow_entry)));
+    a_inv_follow_stage2 :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && !checked_r && u_wr.u_bounds.c2_valid_r
+        && u_wr.u_bounds.c2_client_r == 2'(c))
+        || (u_wr.u_bounds.c2_addr_r == addr_r
+            && u_wr.u_bounds.c2_bytes_high_r == bytes_r[XFER_LEN_W-1:LOW_W]
+            && u_wr.u_bounds.c2_end_low_r
+               == (LOW_W + 1)'(addr_r[LOW_W-1:0]) + (LOW_W + 1)'(bytes_r[LOW_W-1:0])
+            && u_wr.u_bounds.c2_refuse_r == !shadow_valid_r
+            && (!shadow_valid_r || u_wr.u_bounds.c2_entry_r == shadow_entry)));
+    a_inv_follow_stage3 :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && !checked_r && u_wr.u_bounds.c3_valid_r
+        && u_wr.u_bounds.c3_client_r == 2'(c))
+        || (u_wr.u_bounds.c3_end_r == request_end
+            && u_wr.u_bounds.c3_refuse_r == !shadow_valid_r
+            && (!shadow_valid_r || (u_wr.u_bounds.c3_limit_r == shadow_limit
+                && u_wr.u_bounds.c3_below_base_r == (addr_r < shadow_base_r)))));
+    a_inv_follow_stage4 :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && !checked_r && u_wr.u_bounds.c4_valid_r
+        && u_wr.u_bounds.c4_client_r == 2'(c))
+        || u_wr.u_bounds.c4_outside_r == !inside_r);
+    a_inv_follow_result :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && !checked_r && u_wr.u_bounds.result_valid_r
+        && u_wr.u_bounds.result_client_r == 2'(c))
+        || u_wr.u_bounds.result_oob_r == !inside_r);
+
+    // After its verdict it is the oldest checked request until all of its
+    // bursts are granted, or until it is retired when refused
+    a_inv_follow_split :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && checked_r
+        && (inside_r ? granted_r < beats_r
+                     : pending_count == 0 && !u_wr.g_client[c].u_client.resp_valid_r))
+        || (u_wr.g_client[c].u_client.split_valid_r
+            ? (u_wr.g_client[c].u_client.split_oob_r == !inside_r
+               && int'(u_wr.g_client[c].u_client.split_left_r) == int'(beats_r) - int'(granted_r)
+               && {1'b0, u_wr.g_client[c].u_client.split_addr_r}
+                  == {1'b0, first_r} + END_W'({granted_r, {BEAT_LSB{1'b0}}}))
+            : (int'(u_wr.g_client[c].u_client.u_split_meta_fifo.count_r) != 0 && granted_r == '0
+               && g_split_client[c].split_list[0].oob == !inside_r
+               && g_split_client[c].split_list[0].addr == first_r
+               && g_split_client[c].split_list[0].beats == beats_r)));
+
+    // Its expected responses come first, with its verdict, and the last of
+    // them only once all of its bursts are granted
+    for (genvar k = 0; k < WR_RESP_DEPTH; k++) begin : g_follow_pending
+      a_inv_follow_pending :
+      assert property (@(posedge i_clk) !rst_n || !(follow_here && pending_held[k]
+          && !u_wr.g_client[c].u_client.resp_valid_r
+          && lasts_before(pending_list, pending_held, k) == 0)
+          || (pending_list[k].oob == !inside_r
+              && (!pending_list[k].last || !inside_r || granted_r == beats_r)
+              && (inside_r || k == 0 && pending_list[k].last)));
+    end
+    a_inv_follow_last :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && inside_r && granted_r == beats_r
+        && !u_wr.g_client[c].u_client.resp_valid_r)
+        || lasts_before(pending_list, pending_held, WR_RESP_DEPTH) != 0);
+    a_inv_follow_answer :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here
+        && u_wr.g_client[c].u_client.resp_valid_r)
+        || u_wr.g_client[c].u_client.resp_r.out_of_bounds == !inside_r);
+
+    // Its bursts in the address buffer lie inside it and come first;
+    // a refused request has none while it is its client's only one
+    assign aw_count = aw_beats(client_id, AW_DEPTH);
+
+    // A refused request has a single expected response, and only the request being
+    // split can have its last burst still to come
+    for (genvar k = 0; k < WR_RESP_DEPTH; k++) begin : g_pending_check
+      a_inv_pending_entry :
+      assert property (@(posedge i_clk) !rst_n || !here || !pending_held[k]
+          || ((!pending_list[k].oob || pending_list[k].last)
+              && (k != pending_count - 1 || pending_list[k].last
+                  || (u_wr.g_client[c].u_client.split_valid_r
+                      && !u_wr.g_client[c].u_client.split_oob_r))));
+    end
+
+    // Every open request of the client is held, checked, being split, waiting for the
+    // response of its last burst or being answered
+    a_inv_requests :
+    assert property (@(posedge i_clk) !rst_n || !here
+        || (int'(req_open_r[c]) == int'(u_wr.g_client[c].u_client.req_valid_r)
+            + int'(u_wr.g_client[c].u_client.u_split_meta_fifo.count_r)
+            + int'(u_wr.g_client[c].u_client.split_valid_r)
+            + lasts_before(pending_list, pending_held, WR_RESP_DEPTH)
+            + int'(u_wr.g_client[c].u_client.resp_valid_r)
+            && (!u_wr.g_client[c].u_client.req_checking_r
+                || int'(u_wr.g_client[c].u_client.u_split_meta_fifo.count_r) < WR_META_DEPTH)));
+
+    a_inv_follow_open :
+    assert property (@(posedge i_clk) !rst_n || !follow_here || req_open_r[c] != '0);
+    a_inv_follow_granted :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && inside_r)
+        || (granted_r < beats_r ? int'(seen_r) + aw_count == int'(granted_r)
+                                : int'(seen_r) + aw_count >= int'(beats_r)));
+    a_inv_follow_refused :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && !inside_r && req_open_r[c] == 1)
+        || (aw_count == 0 && bus_open_r[client_id] == '0
+            && !(u_wr.g_client[c].u_client.split_valid_r && !u_wr.g_client[c].u_client.split_oob_r)
+            && (!checked_r || (!u_wr.g_client[c].u_client.req_valid_r
+                && int'(u_wr.g_client[c].u_client.u_split_meta_fifo.count_r)
+                   + int'(u_wr.g_client[c].u_client.split_valid_r) + int'(pending_count != 0)
+                   + int'(u_wr.g_client[c].u_client.resp_valid_r) == 1))));
+
+    for (genvar k = 0; k < AW_DEPTH; k++) begin : g_follow_aw
+      int start;
+
+      assign start = int'(seen_r) + aw_beats(client_id, k);
+
+      a_inv_follow_aw :
+      assert property (@(posedge i_clk) !rst_n || !(follow_here && inside_r && aw_held[k]
+          && aw_list[k].id == client_id && start < int'(beats_r))
+          || (start + int'(aw_list[k].len) + 1 <= int'(beats_r)
+              && {1'b0, aw_list[k].addr} == {1'b0, first_r} + END_W'(start << BEAT_LSB)));
+    end
+  end
+
+  function automatic int nonoob_count(hnl_wr_pending_t [WR_RESP_DEPTH-1:0] list,
+                                      logic [WR_RESP_DEPTH-1:0] held);
+    int count;
+    count = 0;
+    for (int k = 0; k < WR_RESP_DEPTH; k++) begin
+      if (held[k] && !list[k].oob) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int lasts_before(hnl_wr_pending_t [WR_RESP_DEPTH-1:0] list,
+                                      logic [WR_RESP_DEPTH-1:0] held, int upto);
+    int count;
+    count = 0;
+    for (int k = 0; k < WR_RESP_DEPTH; k++) begin
+      if (k < upto && held[k] && list[k].last) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+`endif
+
+  // Bursts an ID has waiting in the address buffer
+  function automatic int aw_beats_count(logic [AXI_ID_W-1:0] id);
+    int count;
+    count = 0;
+    for (int k = 0; k < AW_DEPTH; k++) begin
+      if (aw_held[k] && aw_list[k].id == id) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Beats an ID has waiting in the address buffer, in total and ahead of an entry
+  function automatic int aw_beats(logic [AXI_ID_W-1:0] id, int upto);
+    int sum;
+    sum = 0;
+    for (int k = 0; k < AW_DEPTH; k++) begin
+      if (k < upto && aw_held[k] && aw_list[k].id == id) begin
+        sum += int'(aw_list[k].len) + 1;
+      end
+    end
+    return sum;
+  endfunction
+
+`ifdef HNL_FV_STROBE
+  // ---------------------------------------------------------------------------
+  // Byte strobes of the followed request's first and last beats
+  // ---------------------------------------------------------------------------
+
+  localparam int LANES = BEAT_BYTES;
+  localparam int W_PTR_W = 1;
+
+  logic w_fire;
+  logic accepted_r;
+  logic [BEATS_W-1:0] popped_r;
+  logic first_w_r;
+  logic first_pos_r;
+  logic last_w_r;
+  logic last_pos_r;
+  logic follow_pop;
+  logic [LANE_IDX_W-1:0] head_lane;
+  logic [BEAT_BYTE_W-1:0] tail_lane;
+  logic [END_W-1:0] end_addr;
+  logic [BEATS_W-1:0] client_beats;
+  logic [AXI_STRB_W-1:0] below_head;
+  logic [AXI_STRB_W-1:0] from_tail;
+  logic entry_pos;
+
+  assign w_fire = wvalid && i_wready;
+  assign end_addr = {1'b0, addr_r} + END_W'(bytes_r);
+  assign head_lane = addr_r[LANE_IDX_W-1:0];
+  assign tail_lane = (end_addr[LANE_IDX_W-1:0] == '0) ? BEAT_BYTE_W'(BEAT_BYTES)
+                                                      : BEAT_BYTE_W'(end_addr[LANE_IDX_W-1:0]);
+  assign client_beats = BEATS_W'((END_W'(bytes_r) + END_W'(BEAT_BYTES - 1)) >> BEAT_LSB);
+  assign follow_pop = armed_r && accepted_r && u_wr.w_pop[client] && popped_r < beats_r;
+  assign entry_pos = 1'(int'(u_wr.u_w_fifo.count_r) - int'(w_fire));
+
+  // Follow an accepted request until its last beat has left, which may be after its answer
+  assign disarm = (answer[client] && !accepted_r) || (w_fire && last_w_r && !last_pos_r);
+
+  // Lanes a first beat must not write, and lanes a last beat must not write
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      below_head[lane] = lane < int'(head_lane);
+      from_tail[lane] = lane >= int'(tail_lane);
+    end
+  end
+
+  // Count the client's beats taken for the W channel since the pick, and
+  // follow the request's first and last beat through the W buffer
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      accepted_r <= 1'b0;
+      popped_r <= '0;
+      first_w_r <= 1'b0;
+      first_pos_r <= 1'b0;
+      last_w_r <= 1'b0;
+      last_pos_r <= 1'b0;
+    end else if (pick) begin
+      accepted_r <= 1'b0;
+      popped_r <= '0;
+      first_w_r <= 1'b0;
+      last_w_r <= 1'b0;
+    end else begin
+      if (armed_r && !checked_r && u_wr.result_valid[client]) begin
+        accepted_r <= !u_wr.result_oob[client];
+      end
+      if (follow_pop) begin
+        popped_r <= popped_r + 1'b1;
+      end
+      if (follow_pop && popped_r == '0) begin
+        first_w_r <= 1'b1;
+        first_pos_r <= entry_pos;
+      end else if (first_w_r && w_fire) begin
+        first_w_r <= first_pos_r;
+        first_pos_r <= 1'b0;
+      end
+      if (follow_pop && popped_r == beats_r - 1'b1) begin
+        last_w_r <= 1'b1;
+        last_pos_r <= entry_pos;
+      end else if (last_w_r && w_fire) begin
+        last_w_r <= last_pos_r;
+        last_pos_r <= 1'b0;
+      end
+    end
+  end
+
+  // A followed request's first beat writes no lane below its first byte, and
+  // its last beat no lane from its end on
+  p_write_first_strobes :
+  assert property (@(posedge i_clk) !rst_n || !(w_fire && first_w_r && !first_pos_r)
+      || (wstrb & below_head) == '0);
+  p_write_last_strobes :
+  assert property (@(posedge i_clk) !rst_n || !(w_fire && last_w_r && !last_pos_r)
+      || (wstrb & from_tail) == '0);
+
+  // Invariants: the W buffer
+  hnl_axi_w_t [1:0] w_list;
+  logic [1:0] w_held;
+
+  for (genvar k = 0; k < 2; k++) begin : g_w_list
+    assign w_list[k] = u_wr.u_w_fifo.entries_r[u_wr.u_w_fifo.rd_ptr_r + W_PTR_W'(k)];
+    assign w_held[k] = k < int'(u_wr.u_w_fifo.count_r);
+  end
+
+  a_inv_w_fifo :
+  assert property (@(posedge i_clk) !rst_n || (int'(u_wr.u_w_fifo.count_r) <= 2
+      && u_wr.u_w_fifo.wr_ptr_r == W_PTR_W'(u_wr.u_w_fifo.rd_ptr_r + u_wr.u_w_fifo.count_r)));
+  a_inv_w_first :
+  assert property (@(posedge i_clk) !rst_n || !first_w_r
+      || (armed_r && accepted_r && popped_r != '0 && w_held[first_pos_r]
+          && (w_list[first_pos_r].strb & below_head) == '0));
+  a_inv_w_last :
+  assert property (@(posedge i_clk) !rst_n || !last_w_r
+      || (armed_r && accepted_r && popped_r == beats_r && w_held[last_pos_r]
+          && (w_list[last_pos_r].strb & from_tail) == '0));
+  a_inv_w_order :
+  assert property (@(posedge i_clk) !rst_n || !(first_w_r && last_w_r) || first_pos_r <= last_pos_r);
+
+  // The followed request, accepted or not, and its beats
+  a_inv_strobe_follow :
+  assert property (@(posedge i_clk) !rst_n || !armed_r
+      || (bytes_r != '0 && (!end_addr[AXI_ADDR_W] || end_addr[AXI_ADDR_W-1:0] == '0)
+          && first_r == {addr_r[AXI_ADDR_W-1:BEAT_LSB], {BEAT_LSB{1'b0}}}
+          && span_end == ((end_addr + END_W'(BEAT_BYTES - 1)) & ~END_W'(BEAT_BYTES - 1))
+          && popped_r <= beats_r && (checked_r || (!accepted_r && popped_r == '0))
+          && (accepted_r || popped_r == '0) && (popped_r == beats_r || !last_w_r)
+          && (popped_r != '0 || !first_w_r)));
+
+  for (genvar c = 0; c < NUM_WR_ENGINE; c++) begin : g_strobe_client
+    localparam int DEPTH = wr_buffer_beats(c);
+    localparam int PTR_W = $clog2(DEPTH);
+    localparam int META_PTR_W = $clog2(WR_META_DEPTH);
+
+    logic here;
+    logic follow_here;
+    int out_count;
+    int read_valid;
+    int stored;
+    int occupancy;
+    int emitted;
+    int taken;
+    hnl_realign_meta_t meta_head;
+    hnl_realign_meta_t want_meta;
+
+    assign here = client == WR_CLIENT_W'(c);
+    assign follow_here = armed_r && here && accepted_r;
+    assign out_count = int'(u_wr.g_client[c].u_client.u_beat_fifo.out_count_r);
+    assign read_valid = int'(u_wr.g_client[c].u_client.u_beat_fifo.read_valid_r);
+    assign stored = int'(u_wr.g_client[c].u_client.u_beat_fifo.stored_r);
+    assign occupancy = out_count + read_valid + stored;
+
+    // Beats of the request pushed into the beat buffer, and also in the
+    // realigner's output register
+    assign emitted = int'(popped_r) + occupancy
+        + int'(u_wr.g_client[c].u_client.u_realign.out_valid_r);
+    assign taken = u_wr.g_client[c].u_client.u_realign.flush_r ? int'(client_beats)
+        : emitted + int'(u_wr.g_client[c].u_client.u_realign.rot_valid_r);
+    assign meta_head = u_wr.g_client[c].u_client.u_data_meta_fifo.entries_r[
+        u_wr.g_client[c].u_client.u_data_meta_fifo.rd_ptr_r];
+
+    always_comb begin
+      want_meta = '0;
+      want_meta.rot = LANE_IDX_W'(0) - head_lane;
+      want_meta.flush = beats_r != client_beats;
+      want_meta.in_beats = client_beats;
+      want_meta.head = head_lane;
+      want_meta.tail = tail_lane;
+    end
+
+    // The beat buffer's counts and pointers agree
+    a_inv_beat_fifo :
+    assert property (@(posedge i_clk) !rst_n || !here
+        || (stored <= DEPTH && out_count + read_valid <= 2
+            && u_wr.g_client[c].u_client.u_beat_fifo.wr_ptr_r
+               == PTR_W'(u_wr.g_client[c].u_client.u_beat_fifo.rd_ptr_r
+                         + u_wr.g_client[c].u_client.u_beat_fifo.stored_r)));
+
+    // Every beat of the request in the beat buffer has its strobes: in the
+    // output stage, in the read register and in the RAM
+    for (genvar k = 0; k < 2; k++) begin : g_out_stage
+      a_inv_beat_out :
+      assert property (@(posedge i_clk) !rst_n || !(follow_here && k < out_count)
+          || beat_ok(u_wr.g_client[c].u_client.u_beat_fifo.out_data_r[k], int'(popped_r) + k));
+    end
+
+    a_inv_beat_read :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && read_valid != 0)
+        || beat_ok(u_wr.g_client[c].u_client.u_beat_fifo.u_ram.g_registers.rd_data_r,
+                   int'(popped_r) + out_count));
+
+    for (genvar i = 0; i < DEPTH; i++) begin : g_ram
+      int slot;
+      hnl_wr_beat_t word;
+
+      assign slot = int'(PTR_W'(PTR_W'(i) - u_wr.g_client[c].u_client.u_beat_fifo.rd_ptr_r));
+      assign word = u_wr.g_client[c].u_client.u_beat_fifo.u_ram.g_registers.memory_r[i];
+
+      a_inv_beat_ram :
+      assert property (@(posedge i_clk) !rst_n || !(follow_here && slot < stored)
+          || beat_ok(word, int'(popped_r) + out_count + read_valid + slot));
+    end
+
+    // Until every beat of the request is out of the realigner, the realigner
+    // works on it alone: its output register, its rotated beat, its flush
+    // and its descriptor all describe the request's own next beats
+    a_inv_realign_started :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && emitted < int'(beats_r))
+        || u_wr.g_client[c].u_client.u_realign.started_r == (emitted > 0));
+    a_inv_realign_out :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here
+        && u_wr.g_client[c].u_client.u_realign.out_valid_r
+        && int'(popped_r) + occupancy < int'(beats_r))
+        || (u_wr.g_client[c].u_client.u_realign.out_first_r == (int'(popped_r) + occupancy == 0)
+            && u_wr.g_client[c].u_client.u_realign.out_last_r
+               == (int'(popped_r) + occupancy == int'(beats_r) - 1)
+            && u_wr.g_client[c].u_client.u_realign.out_head_r == head_lane
+            && u_wr.g_client[c].u_client.u_realign.out_tail_r == tail_lane));
+    a_inv_realign_flush :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && emitted < int'(beats_r)
+        && u_wr.g_client[c].u_client.u_realign.flush_r)
+        || (emitted == int'(beats_r) - 1 && beats_r != client_beats
+            && u_wr.g_client[c].u_client.u_realign.flush_head_r == head_lane
+            && u_wr.g_client[c].u_client.u_realign.flush_tail_r == tail_lane));
+    a_inv_realign_rot :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && emitted < int'(beats_r)
+        && u_wr.g_client[c].u_client.u_realign.rot_valid_r
+        && !u_wr.g_client[c].u_client.u_realign.flush_r)
+        || (emitted < int'(client_beats)
+            && u_wr.g_client[c].u_client.u_realign.rot_first_r == (emitted == 0)
+            && u_wr.g_client[c].u_client.u_realign.rot_last_r == (emitted == int'(client_beats) - 1)
+            && u_wr.g_client[c].u_client.u_realign.rot_flush_r == (beats_r != client_beats)
+            && !u_wr.g_client[c].u_client.u_realign.rot_drop_r
+            && !u_wr.g_client[c].u_client.u_realign.rot_skip_r
+            && u_wr.g_client[c].u_client.u_realign.rot_head_r == head_lane
+            && u_wr.g_client[c].u_client.u_realign.rot_tail_r == tail_lane));
+    a_inv_realign_meta :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && taken < int'(client_beats))
+        || (u_wr.g_client[c].u_client.u_realign.meta_valid_r
+            ? (u_wr.g_client[c].u_client.u_realign.meta_r == want_meta
+               && int'(u_wr.g_client[c].u_client.u_realign.in_count_r) == taken)
+            : (taken == 0 && u_wr.g_client[c].u_client.u_data_meta_fifo.count_r != '0
+               && meta_head == want_meta)));
+    a_inv_realign_idle :
+    assert property (@(posedge i_clk) !rst_n || !(armed_r && here && !checked_r)
+        || (u_wr.g_client[c].u_client.u_data_meta_fifo.count_r == '0
+            && !u_wr.g_client[c].u_client.u_realign.meta_valid_r
+            && !u_wr.g_client[c].u_client.u_realign.rot_valid_r
+            && !u_wr.g_client[c].u_client.u_realign.flush_r
+            && !u_wr.g_client[c].u_client.u_realign.out_valid_r
+            && !u_wr.g_client[c].u_client.u_realign.started_r && occupancy == 0));
+    // A check result comes only for the request under check, and the
+    // realigner is between a request's first and last output only while it
+    // still holds some of that request
+    a_inv_strobe_check :
+    assert property (@(posedge i_clk) !rst_n || !here
+        || (checks_of(c) == int'(u_wr.g_client[c].u_client.req_checking_r)
+            && (!u_wr.g_client[c].u_client.req_checking_r || u_wr.g_client[c].u_client.req_valid_r)
+            && (!u_wr.g_client[c].u_client.u_realign.started_r
+                || u_wr.g_client[c].u_client.u_realign.meta_valid_r
+                || u_wr.g_client[c].u_client.u_realign.rot_valid_r
+                || u_wr.g_client[c].u_client.u_realign.flush_r)));
+
+    a_inv_data_meta_fifo :
+    assert property (@(posedge i_clk) !rst_n || !here
+        || (int'(u_wr.g_client[c].u_client.u_data_meta_fifo.count_r) <= WR_META_DEPTH
+            && u_wr.g_client[c].u_client.u_data_meta_fifo.wr_ptr_r
+               == META_PTR_W'(u_wr.g_client[c].u_client.u_data_meta_fifo.rd_ptr_r
+                              + u_wr.g_client[c].u_client.u_data_meta_fifo.count_r)));
+  end
+
+  // Checks of a client in the checker's pipeline
+  function automatic int checks_of(int c);
+    return int'(u_wr.u_bounds.c1_valid_r && int'(u_wr.u_bounds.c1_client_r) == c)
+        + int'(u_wr.u_bounds.c2_valid_r && int'(u_wr.u_bounds.c2_client_r) == c)
+        + int'(u_wr.u_bounds.c3_valid_r && int'(u_wr.u_bounds.c3_client_r) == c)
+        + int'(u_wr.u_bounds.c4_valid_r && int'(u_wr.u_bounds.c4_client_r) == c)
+        + int'(u_wr.u_bounds.result_valid_r && int'(u_wr.u_bounds.result_client_r) == c);
+  endfunction
+
+  // A beat of the request at its place in the stream has its strobes
+  function automatic logic beat_ok(hnl_wr_beat_t beat, int index);
+    return (index != 0 || (beat.strb & below_head) == '0)
+        && (index != int'(beats_r) - 1 || (beat.strb & from_tail) == '0);
   endfunction
 `endif
 

@@ -8,13 +8,13 @@ job_once: mode prove
 job_once: depth 2
 job_order: mode prove
 job_order: depth 2
-job_bound: mode bmc
-job_bound: depth 24
+job_bound: mode prove
+job_bound: depth 20
 
 [engines]
 job_once: smtbmc bitwuzla
 job_order: smtbmc bitwuzla
-job_bound: abc bmc3
+job_bound: smtbmc yices
 
 [script]
 job_once: read_slang -D HNL_FV_JOB_ONCE -f job.f hnl_fv_job_props.sv hnl_fv_job_mgr.sv --top hnl_fv_job_mgr

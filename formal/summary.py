@@ -64,11 +64,14 @@ def main():
             mode, depth, engine = None, None, None
         seconds = seconds_file.read_text().strip() if seconds_file.exists() else "?"
 
-        # A bounded check passes only up to its depth, and only prove mode is unbounded
+        # A bounded check passes only up to its depth, only prove mode is
+        # unbounded, and a cover run passes when it reached every cover statement
         if mode == "prove":
             reach = "unbounded"
         elif mode == "bmc" and depth is not None:
             reach = f"bounded, depth {depth}"
+        elif mode == "cover" and depth is not None:
+            reach = f"cover, depth {depth}"
         else:
             reach = "mode unknown"
             status = "ERROR" if status == "PASS" else status
