@@ -1002,7 +1002,10 @@ module hnl_fv_dma_wr
             && (!u_wr.g_client[c].u_client.u_realign.started_r
                 || u_wr.g_client[c].u_client.u_realign.meta_valid_r
                 || u_wr.g_client[c].u_client.u_realign.rot_valid_r
-                || u_wr.g_client[c].u_client.u_realign.flush_r)));
+                || u_wr.g_client[c].u_client.u_realign.flush_r)
+            && (!u_wr.g_client[c].u_client.u_realign.rot_valid_r
+                || u_wr.g_client[c].u_client.u_realign.rot_last_r
+                || u_wr.g_client[c].u_client.u_realign.meta_valid_r)));
 
     a_inv_data_meta_fifo :
     assert property (@(posedge i_clk) !rst_n || !here
