@@ -231,7 +231,8 @@ share a word with a live buffer.
      - core
      - 2 slots × 64 rows × 16 entries × 10 bits
      - 1R1W
-     - profile copy writes a slot while it is idle, lower calls read
+     - profile copy writes a half (T ≤ 512) or the whole region of a slot, never the
+       rows that the slot's window reads, lower calls read
    * - Write addresses
      - core
      - 32 tags of 180 bits (16 permutation entries and the store bases of a group)
@@ -241,7 +242,8 @@ share a word with a live buffer.
      - slot
      - 16 banks × 320 rows × 1 bit, registers
      - registers
-     - front end initialises, lower calls read and write, output drains
+     - front end initialises, lower calls read and write, CRC checker reads
+       two blocks at once, output drains
    * - Code memory
      - core
      - member and check history rings of eight rows for m ≤ 63, registers
@@ -269,18 +271,62 @@ the target's sub-block is watched, and with 1 every sub-block that the call writ
 flag per slot, cleared at the start of each sweep, records a change of a watched
 decision, and the verdict reads it.
 
-The CRC checker reads the target's rows from the decision store at each verdict. With
-the CRC-next bit set and a target that passes, it then reads block t+1's T/16 rows from
-that block's own buffer and runs the same check on them. A verdict waits for the last
-write of the sweep's last call, and each CRC pass then takes T/16 + 3 cycles. With the
-default profile a verdict costs about 28 cycles with the target alone and 56 cycles
-with both blocks, on top of the drain of the engine pipeline. The slot issues no call
-meanwhile. With both slots busy the other slot keeps the engine running at the rate of
-one slot, whose calls never overlap, and with one slot busy the engine waits. Reading
-both blocks in the same T/16 cycles would halve the second cost, but it needs a second
-read port on the decision store and a second checker, and it is not built. The
-throughput target is measured with early termination off, and the throughput with
-early termination on has not been measured.
+Each slot has its own CRC checker, which holds two CRC states that share one row
+counter, so it can check the target and block t+1 in the same T/16 cycles. At each
+verdict it reads row r of the target on the decision store's first check port and,
+when the CRC-next bit is set and block t+1 lies in the chain, row r of block t+1 on a
+second check port in the same cycle. Each state folds its row a cycle later. The pass
+starts in the cycle after the last write of the sweep's last call, and both results
+are ready together T/16 + 3 cycles after the start. With the default profile a
+verdict therefore costs 28 cycles on top of the drain of the engine pipeline, whether
+it checks one block or two. The serial passes took 56 cycles when the target passed.
+Because the two slots have separate checkers, their verdicts never wait for each
+other, even when the slots hold different profiles. The slot issues no call during a
+verdict. With both slots busy the other slot keeps the engine running at the rate of
+one slot, whose calls never overlap, and with one slot busy the engine waits.
+
+The verdict stops on the CRC rule only when the target passes and, if block t+1 is
+checked, block t+1 passes too. The target still decides first. A failing target
+stops nothing, and block t+1's result is then dropped. Because the rule is unchanged,
+every window stops, reports its stop reason and counts its calls exactly as the model
+does, and only the verdict's cycles change. Nothing writes the two blocks' decisions
+during a verdict. The slot's calls have ended, the other slot has its own decision
+store, and the loader writes only block t−1's buffer, which w ≥ m_sc+1 ≥ 2 keeps
+apart from block t+1's. Both ports therefore read the rows that the serial passes
+read.
+
+With w = m_sc+1 (m_sc = 1 with w = 2, or m_sc = 2 with w = 3) window t never visits
+the column that holds the last sub-block of block t+1. The positions Pi(p) of that
+sub-block still hold the channel decisions h in every window, and the second port
+reads them as they stand.
+
+In the last window of a chain (t = L−1) block t+1 is absent. The second state is
+not started, its port stays idle, and the verdict checks the target alone in the
+same T/16 + 3 cycles. With the CRC-next bit at 0 the second state is never started,
+and with C = 0 no verdict reads the decision store, so a verdict costs only the
+drain. An abort or bus error that arrives during a verdict does not cut it short
+(R23 in :doc:`design_review`). Both states finish, the window stops or goes on as the
+verdict says, a window that stops or whose I_H-th sweep has ended is written out,
+and the job stops before its next call.
+
+The second check port is a second registered 320-to-1 row selector on every bank of
+the decision store. That is about 5,100 two-input multiplexers (16 banks × 319) and
+16 flops for each slot, or 10,200 and 32 for each core. The second CRC state adds 73
+flops to each slot's checker (32 for the register, 32 for the received bits and 9 for
+its row address), another copy of the 16-bit row fold and another 32-bit compare.
+For a core that is 146 flops, two folds and two compares. The row counter, the row
+kind, the polynomial and its lookahead stay shared, and one done pulse ends both
+passes. Every path of the second state is a copy of a path of the first, so the
+checker's timing does not change. Synthesis of ``hnl_core`` gives 182 more flops,
+7,413 more cells and 1,027 µm² more area (1.7 %) than the serial checker, with no
+negative slack (``make synth SYNTH_TOPS=hnl_core``).
+
+A verdict whose target passes outside the last window took two serial passes and
+is now T/16 + 3 cycles shorter. The slot is idle for one CRC pass plus the drain in
+every verdict with C ≠ 0, and the engine's idle cycles per verdict fall by up to
+T/16 + 3 with it. The throughput target is measured with early termination off. The
+throughput with early termination on, and the engine's idle cycles in each verdict,
+are reported by ``make test-et-throughput``.
 
 Macro budget
 ~~~~~~~~~~~~
@@ -288,9 +334,10 @@ Macro budget
 The RAM wrappers map an array of more than 4,096 bits to the PDK's macros and keep
 smaller arrays in registers. A macro's read data is valid only in the cycle after the
 read, because the macros do not hold their output. Every user takes the word in that
-cycle, except the front end's slot contexts, whose wrapper keeps the last word read in
-a hold register. The simulation models drive X on the read port after any cycle
-without a read, so a later use fails a test.
+cycle. A user whose pipeline can stall after a read reads the word again in every
+cycle that it holds, as the front end's setup stage does with a slot context. The
+simulation models and the register views of the wrappers drive X on the read port
+after any cycle without a read, so a later use fails a test.
 
 A wrapper tiles its array with the macro shape of least footprint, counting for every
 macro the 10 µm halo that the layout keeps around it. The halo makes each extra macro
@@ -359,6 +406,247 @@ The decision store (5,120 bits a slot) is also past the threshold but stays in
 registers, because R11 moved it there. A lower call reads and writes decisions of one
 word in the same cycle, which a 1R1W macro does not guarantee.
 
+Memories outside the cores
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The memories of the shared units follow the same rules. Shapes are given as depth ×
+width in bits for the full-size top. ``make synth`` reads this table as well, and a
+build of the full-size top, of the one-core top or of one of the units named here
+fails when a memory holds another number of macros, when a macro belongs to no row
+or to more than one, or when a memory in registers has no flop under its instance.
+An instance may stand for several, where ``[*]`` matches any index and ``*`` any part
+of a name.
+
+.. _macro-budget-outside:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 12 14 6 30
+
+   * - Memory
+     - Instance
+     - Shape
+     - Macro
+     - Count
+     - Reason
+   * - Slot contexts
+     - u_front_end.u_context.u_contexts
+     - 16 × 247
+     - registers
+     - 0
+     - Each keep mask is stored repeated over 32 positions, and the setup stage
+       extends it to 48, so the sixteen contexts take 3,952 bits. They took seven
+       half-empty 32 × 46 register files at 294 bits a context.
+   * - Load records
+     - u_front_end.u_records
+     - 8 × 176
+     - registers
+     - 0
+     - Loads whose reads are issued, waiting for the datapath.
+   * - Read error flags
+     - u_front_end.u_*_reader.u_errors
+     - 2 × (16 × 1)
+     - registers
+     - 0
+     - One flag for each read request of the input and HARQ streams.
+   * - Load completions
+     - u_front_end.u_done.u_*
+     - 4 × 7, 5 × 1
+     - registers
+     - 0
+     - Finished loads waiting for their error flags and HARQ write responses.
+   * - Descriptor read buffer
+     - u_dma.u_rd.g_client[0].u_client.u_data_fifo
+     - 8 × 257
+     - registers
+     - 0
+     - One eight-beat burst of descriptors.
+   * - Input read buffer
+     - u_dma.u_rd.g_client[1].u_client.u_data_fifo
+     - 128 × 257
+     - fakeregfile_128x64
+     - 4
+     - Eight bursts of 16 beats cover the memory latency at the front end's
+       rate. The 256 data bits fill four macros, and the error bit is kept in
+       registers beside them.
+   * - HARQ read buffer
+     - u_dma.u_rd.g_client[2].u_client.u_data_fifo
+     - 128 × 257
+     - fakeregfile_128x64
+     - 4
+     - As the input read buffer.
+   * - Encoder input read buffer
+     - u_dma.u_rd.g_client[3].u_client.u_data_fifo
+     - 32 × 257
+     - fakeregfile_64x64
+     - 4
+     - Two bursts keep the encoder fed. Four 64 × 64 macros are the least
+       footprint for the 256 data bits, although half of their rows stay
+       empty. At 64 beats the read engine's bounded proof ``dma_rd_limit``
+       ran about a third slower in a paired run, close to its time limit.
+   * - Read request records
+     - u_dma.u_rd.g_client[*].u_client.u_meta_fifo
+     - 4 × (8 × 39)
+     - registers
+     - 0
+     - Realignment of each request in flight.
+   * - Read address queue
+     - u_dma.u_rd.u_ar_fifo
+     - 2 × 52
+     - registers
+     - 0
+     - Output stage of the AR channel.
+   * - Completion write buffer
+     - u_dma.u_wr.g_client[0].u_client.u_beat_fifo
+     - 8 × 267
+     - registers
+     - 0
+     - One eight-beat burst of completion records.
+   * - HARQ write buffer
+     - u_dma.u_wr.g_client[1].u_client.u_beat_fifo
+     - 64 × 267
+     - fakeregfile_64x64
+     - 4
+     - A beat a cycle in and out needs 1R1W. Each beat keeps the first and end
+       byte of its one run of strobes (11 bits) in place of 32 strobes, so the
+       256 data bits fill four macros and the run is kept in registers. Seven
+       32 × 46 register files held 32 beats with their strobes.
+   * - Encoder output write buffer
+     - u_dma.u_wr.g_client[2].u_client.u_beat_fifo
+     - 64 × 267
+     - fakeregfile_64x64
+     - 4
+     - As the HARQ write buffer.
+   * - Block output write buffer
+     - u_dma.u_wr.g_client[3].u_client.u_beat_fifo
+     - 8 × 267
+     - registers
+     - 0
+     - One eight-beat burst of block output.
+   * - Write request records
+     - u_dma.u_wr.g_client[*].u_client.u_*_meta_fifo
+     - 4 × (4 × 39, 4 × 61)
+     - registers
+     - 0
+     - Realignment and burst split of each checked request.
+   * - Write responses expected
+     - u_dma.u_wr.g_client[*].u_client.u_pending_fifo
+     - 4 × (16 × 2)
+     - registers
+     - 0
+     - One entry for each burst or refused request.
+   * - Write responses received
+     - u_dma.u_wr.g_client[*].u_client.u_b_fifo
+     - 4 × (8 × 1)
+     - registers
+     - 0
+     - Bus responses of each client, in order.
+   * - Bounds table
+     - u_dma.u_wr.u_bounds.u_table
+     - 128 × 81
+     - fakeregfile_128x64
+     - 2
+     - One entry for each job and write buffer. The job manager writes an entry
+       while checks read others, and the 81 bits take two columns.
+   * - Write channel queues
+     - u_dma.u_wr.u_*_fifo
+     - 2 × 52, 8 × 7, 2 × 289
+     - registers
+     - 0
+     - Output stages of the AW and W channels and the order of bursts.
+   * - Block output order
+     - u_dma.u_block_mux.u_*_order
+     - 2 × (16 × 3)
+     - registers
+     - 0
+     - Core of each block write, for its data and its response.
+   * - Block output requests
+     - u_dma.u_block_mux.u_req_fifo
+     - 2 × 71
+     - registers
+     - 0
+     - Output stage of the cores' block write requests.
+   * - Encoder permutation
+     - u_encoder.u_source.u_perm
+     - 64 × 160
+     - fakeram7_64x256
+     - 1
+     - The profile copy writes it before the job reads it, so one port serves.
+       One 64 × 256 macro takes less footprint than three 64 × 64 register
+       files.
+   * - Encoder block store
+     - u_encoder.u_store.rows_r
+     - 4 × 64 × 16
+     - registers
+     - 0
+     - The lower stream reads sixteen rows a cycle through the permutation,
+       which no macro can do.
+   * - Encoder parity words
+     - u_encoder.u_parity.g_component[*].g_half[*].u_half.words_r
+     - 4 × (17 × 64)
+     - registers
+     - 0
+     - Kept parity bits of one column, two halves for each component, so one
+       column's tail can be written while the next column starts.
+   * - Encoder write increments
+     - u_encoder.u_emit.incr_r
+     - 16 × 2
+     - registers
+     - 0
+     - One entry for each output write in flight.
+   * - Shadow permutation
+     - u_profile_store.u_shadow_perm
+     - 64 × 160
+     - fakeregfile_64x64
+     - 3
+     - Register writes change one entry of a group through the bit mask, which
+       the one-port macros lack.
+   * - Committed permutations
+     - u_profile_store.u_profile_perm
+     - 512 × 160
+     - fakeregfile_128x64
+     - 12
+     - Eight profiles of 64 groups. A commit writes one profile while copies
+       read another.
+   * - Completion counts
+     - u_job_mgr.u_counts
+     - 32 × 128
+     - registers
+     - 0
+     - Block, CRC pass, call and memory access counts of each completion
+       buffer entry, written when its job is done (4,096 bits).
+   * - Descriptor stages
+     - u_job_mgr.u_fetch.g_stage[*].u_stage_fifo
+     - 4 × (2 × 407)
+     - registers
+     - 0
+     - Fetched descriptors of each queue, waiting for dispatch.
+   * - Fetch returns
+     - u_job_mgr.u_fetch.u_return_fifo
+     - 4 × 23
+     - registers
+     - 0
+     - Descriptor reads in flight.
+   * - Completion order
+     - u_job_mgr.g_order[*].u_order_fifo
+     - 4 × (20 × 5)
+     - registers
+     - 0
+     - Jobs of each queue in the order that their completions are written.
+   * - Completion writes
+     - u_job_mgr.u_cpl_writer.u_outstanding
+     - 4 × 7
+     - registers
+     - 0
+     - Completion record writes in flight.
+   * - Total
+     -
+     -
+     -
+     - 38
+     - The macros were 51 before the front end's contexts went to registers
+       and the DMA write buffers to 64 × 64 register files.
+
 Jobs and memory traffic
 -----------------------
 
@@ -376,6 +664,219 @@ that never cross a 4 KB boundary, realigns unaligned buffers, keeps at most 16 r
 and 8 writes outstanding, and issues a read only when its client has room for the
 whole burst.
 
+Job changes
+~~~~~~~~~~~
+
+A job change is the time a slot spends between the last call of one job and the
+first call of the next. The table gives its steps as measured in the turnover run
+(``make test-turnover``: eight cores, 48 jobs of 50 blocks on 16 slots, 200-cycle
+memory latency with 30 % random ready stalls). Each figure is the mean over the 32
+changes of the run, in cycles from the old job's last call on the slot, with the
+range in parentheses. The slot probes of the top-level testbench record the steps,
+and the first read is the first AR burst that overlaps the new job's input buffer.
+The run before the overlap printed each step from the step before it, and its
+column gives the sums of those means.
+
+.. list-table:: Steps of a job change
+   :header-rows: 1
+   :widths: 52 20 28
+
+   * - Step
+     - Before the overlap
+     - With the overlap
+   * - Old job's window ends (its last call written, last block handed over)
+     - 50
+     - 51 (46 to 71)
+   * - Old job's last block written, completion offered and taken
+     - 363
+     - 365 (307 to 492)
+   * - Next job dispatched to the slot
+     - 368
+     - −3,077 (−3,139 to −2,880)
+   * - Profile copy granted
+     - 372
+     - −3,075 (−3,137 to −2,878)
+   * - Permutation copied
+     - 399
+     - −3,048 (−3,110 to −2,851)
+   * - Buffer lengths checked
+     - 419
+     - −3,028 (−3,090 to −2,831)
+   * - Context taken by the front end
+     - 420
+     - −3,027 (−3,089 to −2,830)
+   * - First load request taken, after its clear
+     - 531
+     - −2,007 (−2,054 to −1,945)
+   * - First read of the job's input on the bus
+     - 646
+     - −1,981 (−2,045 to −1,834)
+   * - First transmission in the stores
+     - 974
+     - −1,672 (−1,770 to −1,480)
+   * - Next job promoted to the window
+     - (with the context)
+     - 53 (48 to 73)
+   * - First call of the new job
+     - 981
+     - 58 (52 to 101)
+
+The cost of a change shows best in the blocks of the slot. From the old job's last
+block status to the new job's first, the turnover run measured 2,268 cycles before the
+overlap and 1,572 with it, where a block takes 1,306 and 1,293 cycles of a slot in
+the steady state of the same runs. A change therefore cost a slot about 960 cycles
+before and costs about 280 now, the wait of the new job's first sweep for its third
+transmission. The run of 64 jobs of 12 blocks (``make test-turnover-short``)
+measured 2,207 cycles against 1,328 before and 1,565 against 1,282 with the
+overlap, about 880 and 280 cycles a change.
+
+Before the overlap, nothing of the new job starts until the old job's completion
+has been taken, so the slot waits for the old job's last output write and then for
+the new job's whole setup and first load. The slot's steady call interval is about
+54 cycles, so a change costs the slot about 930 cycles, and the other slot of the
+core runs alone in that time at the rate of one slot.
+
+The slot now works on two jobs at once. It is split into three stages, and each
+holds at most one job:
+
+- The setup stage copies the profile, checks the buffer lengths, hands the context
+  to the front end and runs the loader until every load of the job has ended.
+- The window stage runs the window scheduler and the CRC check.
+- The retire stage waits until the job's blocks are written and its loads have
+  ended, and then offers the completion.
+
+A job enters the setup stage at dispatch. It is promoted into the window stage once
+its setup has reached the loader and the window stage is empty. It leaves the setup
+stage only when it has been promoted and its last load has ended, so a short job
+whose loads end early stays there. When its window ends, it moves to the retire
+stage, and it leaves the slot when the job manager takes its completion. A job that
+fails its setup (empty profile, length error, stop before the first load) passes
+through the window and retire stages without a call, so that jobs always leave a
+slot in the order they entered it. A slot holds at most two jobs.
+
+Each stage keeps its own copy of what it reads of the job. The setup stage holds the
+descriptor and the profile head that the length check, the front-end context and the
+loader read. At promotion the window stage takes its own copy of the head, the chain
+length, the early-termination flag, the job number and the output and status
+addresses, which the window scheduler, the calls, the CRC check and the block
+handover read. A commit between the copies of two jobs of one slot therefore never
+reaches the older job. Each finished block carries its job number and addresses into
+the output unit, and the DMA checks its writes against the bounds that the job
+manager registered for that job number at dispatch, so the older job's last writes
+keep their own buffers while the newer job runs.
+
+Dispatch
+  A slot reports that it can take a job when its setup stage is empty and it holds
+  fewer than two jobs. A running job empties the setup stage when its last
+  transmission has loaded, which is w − m_sc + 1 windows before its end for a chain
+  that runs to the end. The job manager keeps up to two jobs per slot, oldest first.
+  It dispatches to empty slots of awake cores first, then to slots whose one job has
+  ended its window and waits only for its output, then to other slots that can take
+  a job, the lowest slot in each tier. It wakes a sleeping core only when no awake
+  core has a slot of any tier, so light traffic still stays on the fewest cores.
+  Completions of a slot come in the order of its dispatches, whatever their queues,
+  and the job manager retires the oldest job of the slot when it takes one.
+
+  Each slot receives a stop level for its older job and one for its newer job. The
+  job manager forms both in every cycle from its registered list of the slot's jobs
+  and the queues' abort and drop states. Its list and the slot's records shift at the
+  same clock edge, the one at which the older job's completion is taken, so a level
+  never reaches the other job. The job manager checks the job number of every
+  completion against the head of its list.
+
+  The completion buffer limits how many jobs can wait. One queue holds at most 20
+  records, so with every job on one queue only four slots of 16 get a next job, and
+  the others change jobs as before. The turnover runs spread their jobs over four
+  queues.
+
+Profile and permutation copy
+  The permutation region of a slot (64 rows) is split into two halves of 32 rows.
+  A job whose profile has at most 32 groups (T ≤ 512) uses one half, and a larger
+  profile uses the whole region. When a job is copied while the window stage holds
+  a job that uses one half, the copy goes to the other half. Its request then
+  carries a limit, and the profile store grants it only for an empty profile or one
+  of at most 32 groups, so a larger profile waits until the window stage is empty
+  and then takes the whole region. While the window stage holds a job that uses
+  the whole region, the request waits. A request that the store cannot grant is not
+  picked, so it neither holds the arbiter of its profile slot nor counts as a copy in
+  progress, and commits and other copies go ahead of it. The head and the
+  permutation are still copied in one grant, so a commit never falls between them.
+  Calls carry the half of their job into the permutation read address.
+
+Loads
+  Blocks of the new job go to the ring entries that the old job no longer reads.
+  When the two jobs have the same store geometry (the same w, m_sc, T and N), the
+  loader continues its ring indices from the old job, as if the new job's
+  transmissions followed the old job's. Let c be the number of transmissions that
+  the old job loaded, t_old its window target and d_old the number of its blocks
+  that the output has drained. Transmission n of the new job may load when n <
+  t_old + w + 1 − c while the old job's window runs, and the decision store lets a
+  transmission with a block load when n < d_old + w + 1 − c while the old job has
+  blocks that are not yet drained. A block counts as not yet drained while the old
+  window runs, or once it has been handed to the output unit and not drained, so an
+  old job that stopped limits nothing once its window has ended and its handed
+  blocks are drained. Otherwise the usual rules apply (n < t + w + 1 and n < d + w + 1
+  with the new job's own target and drain count). The limits are registered, take
+  a few cycles to follow the window and the output, and only rise while a job loads.
+  They read zero in the first cycles of a job, until they are reckoned from its own
+  c, and they keep their value when the job's own window leaves the slot early,
+  since none of its entries are read after that. For the default profile, transmission 0 loads when
+  the old window reaches block L−2 and transmission 1 at block L−1, so the first two
+  columns of the new job are in the stores before the old job ends. Transmission 2
+  needs the old job's last parity buffer and the decision buffer of block L−1, so it
+  loads once the old window has ended and block L−1 has been drained. With m_sc = 2
+  and w = 3, only transmission 0 loads during the old window. A new job of another
+  geometry waits until the old window has ended and its blocks are drained, and
+  starts again at ring entry 0.
+
+Window
+  The window scheduler of the promoted job starts at the ring entries where its
+  loader started. The job hands its first block to the output unit only after the
+  retire stage is empty. Its first window takes at least 24 calls, so the wait
+  costs nothing unless the old job's output write is held far longer than the
+  memory latency, and it keeps the output unit's reports (drained, written, write
+  error) with one job at a time.
+
+Access counts
+  Every access of a job belongs either to its loads (store rows written by the
+  front end, buffer clears, parity writes and the permutation copy) or to its calls
+  (store reads, extrinsic write-back, parity reads and permutation reads). The core
+  counts the two sides in two counters per slot. The load side restarts at
+  dispatch and the call side at promotion. Each counter's value is kept with its
+  job when the next job restarts it, and the completion adds the two parts with
+  saturation, so the counts stay exactly those of the specification.
+
+Power
+  A slot is busy while any stage holds a job, and the core's busy flag, its wake
+  and its sleep follow that as before. An awake core whose slots each hold one job
+  and whose loads have ended can take the next jobs, so a sleeping core is not
+  woken for them.
+
+Abort and bus errors
+  Each job keeps its own stop and error flags. An abort of the old job stops its
+  window at the next call boundary while the new job's loads go on into the free
+  entries. An abort of the new job stops its loader, lets its outstanding loads
+  end, and completes it with ``ABORTED`` after the old job, with the accesses its
+  copy and loads made. A bus error on a load is reported with that load's end and
+  marks the job in the setup stage, and a bus error on an output write marks the
+  job that owns the output, which is the oldest one.
+
+Reset
+  A reset empties every stage and both records of every slot, as before.
+
+With the default profile and the turnover run's memory, the new job's setup and its
+first two transmissions are hidden behind the old job's last windows, and its first
+call follows the old window's end within a few cycles. Its first sweep then makes the
+four calls of columns 0 and 1 and waits for transmission 2, which is requested once
+block L−1 has been drained (about 50 + 25 cycles after the old job's last call) and
+takes about 554 cycles to reach the stores. The fifth call of the new job therefore
+comes about 637 cycles after the old job's last call, against 5 × 54 = 270 cycles in
+the steady state, so a change is expected to cost the slot about 370 cycles, against
+about 930 before. This holds for a forward first sweep. With the chosen
+early-termination profile, whose first sweep runs in reverse, the first call already
+needs transmission 2, and a change costs about 580 cycles. With m_sc = 2 and w = 3
+the new job makes two calls before it waits, about 450 cycles.
+
 Power
 -----
 
@@ -387,6 +888,87 @@ free slot, so light traffic stays on the fewest cores. Reset forces the gates on
 that the synchronous reset reaches every flop. Assertions bound into every core of the
 top-level testbench check these rules in every cycle, and the case ``power_waves``
 reads ``CORE_AWAKE`` across waves of jobs (``make test TESTS=top``).
+
+Inside an awake core and in the rest of the subsystem, a register loads only when it
+has something to load, so that synthesis can turn its enable into a clock gate. Data
+pipeline registers load behind their valid, counters load on a nonzero step, and values
+that are formed from job constants load once per job, block or request. The table lists
+the registers that were changed to load this way. Narrow control registers that change
+in most busy cycles (valid flags, state, small counters and the row tag beside the engine
+pipeline) load every cycle.
+
+.. list-table:: Registers that load only on new data
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Registers
+     - Load only when
+     - Loaded before
+   * - ``hnl_core_count``: ``count_r``, ``increment_r`` of each slot
+     - the increment is not zero, or the slot is dispatched
+     - every cycle, adding a zero increment while idle
+   * - ``hnl_core_crc_check``, ``hnl_core_output``: ``lookahead_r``
+     - once per block, after the polynomial is taken
+     - every cycle, from an unchanged polynomial
+   * - ``hnl_engine_outbox``: ``tags_r``, ``fill_r``
+     - a unit is appended or a beat leaves
+     - every cycle, their own value while idle
+   * - ``hnl_fe_reader`` (input and HARQ): ``buffer_r``, 48 bytes
+     - a beat is taken or bytes are consumed
+     - every cycle
+   * - ``hnl_fe_packer``: ``buffer_r``, 48 bytes
+     - bytes are appended or a beat leaves
+     - every cycle
+   * - ``hnl_fe_setup``: every stage register (request, slot context, products, offsets,
+       addresses and DMA requests)
+     - the stage before it holds a valid load
+     - whenever the pipeline advanced, which it does in every idle cycle
+   * - ``hnl_enc_emit``, ``hnl_enc_loader``: ``addr_sum_r``
+     - the cycle after a column's carry or a read request is known
+     - every cycle, from unchanged operands
+   * - ``hnl_job_fetch``: ``next_addr_r`` of each queue
+     - the queue has room to fetch
+     - every cycle, for all four queues
+   * - ``hnl_job_cpl_writer``: ``ring_addr_r`` of each queue
+     - the writer is idle and the queue has a record in order
+     - every cycle, for all four queues
+   * - ``hnl_power_ctrl``: ``count_r`` of an awake core
+     - it steps, or it is cleared from a value other than zero
+     - every cycle while the core was busy, clearing a zero count
+
+Bytes above the count of the front end's byte buffers are zero after every load, so a
+buffer that neither takes nor gives bytes keeps its value without a load. The copies of
+the call's scale in the engine's vote stage (``scale_r``) load once per call, but they
+are kept apart from each other for timing, and a kept register holds its value through a
+multiplexer rather than a clock gate.
+
+Synthesis counts the flops with an enable in its summary. In the one-core top
+(``make synth SYNTH_TOPS=hnl_scpcc_top_1core``) they rose from 92,037 of 94,887 flops to
+94,118 of 95,347. With ``SYNTH_CLOCK_GATING=1`` synthesis also turns the enables into
+clock gates and counts the register bits behind the gates that it added, as a check. It
+leaves a small set of bits that share an enable without a gate, where the gate would cost
+more than it saves. The layout flow and the equivalence check take netlists without clock
+gates.
+
+.. list-table:: Register bits behind added clock gates (``make synth SYNTH_TOPS=<build> SYNTH_CLOCK_GATING=1``)
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Build
+     - Before these changes
+     - After
+   * - ``hnl_core``
+     - 22,318 of 32,837 (1,470 gates)
+     - 22,432 of 32,874 (1,479 gates)
+   * - ``hnl_front_end``
+     - 5,942 of 6,973 (407 gates)
+     - 6,264 of 7,009 (446 gates)
+   * - ``hnl_encoder``
+     - 12,043 of 13,179 (786 gates)
+     - 13,020 of 13,508 (849 gates)
+   * - ``hnl_job_mgr``
+     - 12,681 of 13,235 (1,022 gates)
+     - 13,039 of 13,263 (1,053 gates)
 
 Budgets
 -------
@@ -415,5 +997,7 @@ Budgets
      - about 2 KB, within 16 bursts of up to 16 beats
    * - Macros per core
      - 58, memory by memory in the macro budget above
+   * - Macros outside the cores
+     - 38, memory by memory in the table of memories outside the cores
    * - Code memory tap selects
      - about 1,100 two-input multiplexers per tap, up to 48 taps

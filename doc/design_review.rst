@@ -6,7 +6,9 @@ They worked concrete cases through the plan and reported faults they could show.
 second reading of the plan against the requirements added cases R11 to R16, and R17
 was found in the RTL when the macro models stopped holding their read data. R18 was
 found by a top-level encode test and R19 by a top-level HARQ run. A review of the
-reworked early-termination rule added R20 to R26. Each row gives the failing case,
+reworked early-termination rule added R20 to R26. A review of the verdict that checks
+the target and block t+1 in one pass added R27 to R29, and a review of the overlapped
+job change added R30 to R39. Each row gives the failing case,
 its severity, the fix now in the design, and the test or run that covers it. A test
 that is not written yet says so.
 
@@ -155,11 +157,11 @@ that is not written yet says so.
        not do.
      - Data corruption in silicon only
      - The FIFO takes every word into a two-entry output queue in the cycle after its
-       read. The context memory's wrapper holds the last word read. The macro models
-       and the wrappers' register views drive X after a cycle without a read.
+       read. The setup stage reads the slot context again in every cycle that it
+       holds a load. The macro models and the wrappers' register views drive X after
+       a cycle without a read.
      - ``make test TESTS='dma fe'`` (each failed in a run started before the fix);
-       ``make test TESTS='ram_sim ram_sim_macros'`` (X after an idle cycle, and the
-       held port)
+       ``make test TESTS='ram_sim ram_sim_macros'`` (X after an idle cycle)
    * - R18
      - When the whole bytes of an encoder write request filled its last beat exactly
        (64 bytes in the middle of a 160-byte stream for k = 4, J = 6, T = 256, CRC-32,
@@ -207,8 +209,9 @@ that is not written yet says so.
      - Data corruption
      - Removed with R20, because window t never writes block t−1. The drain may run
        in any order against window t's calls.
-     - Core cases with random write-ready in ``make test-core``. A top-level case with
-       write-ready held low at each window start is not written.
+     - Core cases with random write-ready in ``make test-core``; top-level case
+       ``window_start_stall``, write-ready held low for 600 cycles from every window
+       start with early termination off and on (``make test TESTS=top``)
    * - R22
      - The text placed the h-only positions of block t+1 at its last sub-block
        [S_msc, T) when w = m_sc+1, but lower calls write positions Pi(p).
@@ -221,16 +224,28 @@ that is not written yet says so.
      - Ambiguous status and block count
      - A verdict in progress completes. A window that it stops, or whose I_H-th sweep
        has ended, is written out, and the job stops before its next call.
-     - Core scenario "abort during a verdict" (abort in a random cycle of either CRC
-       pass, checking blocks written and calls) in ``make test-core``. A top-level case
-       is not written.
+     - Core scenario "stops during the verdicts" in ``make test-core``. An abort or a
+       bus error arrives in every cycle from the first sweep's last write until a call
+       could follow the verdict, at block L−2 with both CRC states running and at block
+       L−1 with the target alone, for T = 32 with C = 24 and T = 400 with C = 16. The
+       blocks written, their status words and the calls are checked. Top-level case
+       ``et_verdict_abort`` (queue aborts written 0 to 56 cycles after the sweep's last
+       call on 24 jobs, ``make test TESTS=top``). At the top level a bus error during a
+       verdict is not tested.
    * - R24
      - With CRC next the verdict reads two blocks one after the other and costs about
        twice the stated T/16 cycles, during which the slot issues no call.
      - Throughput with early termination on
-     - The architecture guide states the cost. The variant that reads both blocks in
-       the same cycles is not built.
-     - Not measured. ``make test-throughput`` runs with early termination off.
+     - Each slot's CRC checker holds a second CRC state and reads block t+1 on a second
+       check port of the decision store in the same cycles as the target, so a verdict
+       costs T/16 + 3 cycles for one block or two. The architecture guide gives the
+       cost in flops and area, and the core still meets the clock
+       (``make synth SYNTH_TOPS=hnl_core``).
+     - ``make test-core`` times every verdict at T/16 + 3 cycles from the cycle after
+       the sweep's last write. ``make test-et-throughput``: 2.819 Gb/s of T bits, 12.48
+       calls a block and the engine busy 69.4 % of the steady interval. Verdicts that
+       go on after reading both blocks idle the engine 27.4 cycles on average and 48 at
+       most, against 39.8 and 76 with serial passes.
    * - R25
      - The first-sweep-reverse bit also changed jobs with early termination off, whose
        accuracy was measured with forward first sweeps only.
@@ -246,3 +261,144 @@ that is not written yet says so.
      - Documents disagree
      - R8 now describes the profile bits and the chosen profile.
      - None (a document fix)
+   * - R27
+     - After the verdict was designed to read both blocks in one pass, R24 still said
+       that variant was not built and R23's coverage still spoke of two CRC passes. No
+       row held the review of the change.
+     - Documents disagree
+     - R23 and R24 describe the single pass, and R27 to R29 hold the review.
+     - The reworked R23 scenario, which stops in every cycle of a verdict
+       (``make test-core``)
+   * - R28
+     - The design did not say whether the CRC checker is per slot or per core. With one
+       checker per core, a slot whose sweep ends during the other slot's pass waits up
+       to T/16 + 3 more cycles, and slots with different profiles would share one row
+       kind and polynomial.
+     - Ambiguity, throughput with early termination on
+     - Each slot has its own checker with both states. Per core the second states add
+       146 flops, two row folds and two 32-bit compares.
+     - Core scenario with T = 1,024 and CRC-32 on one slot beside T = 400 with CRC-16
+       on the other, which fails unless their passes overlap, and the verdict timing
+       check of every scenario (``make test-core``). ``make test-et-throughput`` gives
+       the largest slot gap of each kind of verdict.
+   * - R29
+     - The text placed the channel decisions h in block t+1's last sub-block only at
+       m_sc = 2 and among the chain-end cases, although every window has them when
+       w = m_sc+1, also with m_sc = 1 and w = 2. It also said every verdict costs a CRC
+       pass, which is false with C = 0.
+     - Documents disagree
+     - The text names w = m_sc+1 for both values of m_sc in every window, and gives the
+       pass cost for C ≠ 0 only.
+     - Model test ``test_next_block_crc_reads_h_at_last_subblock`` at m_sc = 1 and 2
+       (``make test-model``). Core cases ``ring_b`` (m_sc = 1, w = 2) and ``ring_a``
+       (m_sc = 2, w = 3) compare every window's stop reason and calls with the model
+       (``make test-core``). No case is chosen so that block t+1 passes only because
+       of the h positions.
+   * - R30
+     - With one profile head per slot, a next job's copy replaces the head of the job
+       still running its last windows. A commit that changes the taps, offsets or CRC
+       polynomial of the shared profile slot (but not w, m_sc, T or N) between the
+       two copies makes the old job's last windows run with the new head, and it
+       still completes OK.
+     - Data corruption
+     - The setup stage and the window stage each keep their own head and descriptor
+       fields, and the window stage takes its copy at promotion.
+     - Top-level case ``overlap_copy`` (a commit that changes the permutation, the
+       min-sum offset and scale and the CRC polynomial while the old job runs its
+       last windows; every call of both jobs against the model, and each job matched
+       to the profile it copied) and ``commit_race``, in which six jobs joined running
+       slots while the commit raced their copies (``make test TESTS=top``)
+   * - R31
+     - The guide did not say where the old job's output and status addresses and
+       write bounds are kept once the next job starts. With one set per slot, the
+       old job's last writes fall outside the registered bounds or into the next
+       job's buffers.
+     - Writes outside a job's buffers, or lost blocks
+     - Bounds are registered per job number at dispatch, each finished block carries
+       its job number and addresses into the output unit, and the window stage keeps
+       the running job's pointers. The guide says so.
+     - Top-level cases ``overlap_copy`` and ``overlap_stops`` (disjoint buffers of both
+       jobs, writes outside them fail the memory model; the first phase of
+       ``overlap_copy`` holds the memory at 200 cycles of latency and 60 % ready stalls
+       around the old job's end)
+   * - R32
+     - The stops of a slot's two jobs are addressed by position, and the positions
+       shift when the older job's completion is taken. A stop formed before the take
+       and used after it would reach the other job.
+     - Ordering
+     - None needed in the design as built. Both stops are levels formed in every
+       cycle from the job manager's registered list, and that list and the slot's
+       records shift at the same edge. The job manager checks the job number of
+       every completion against the head of its list (``a_done_job_id``). The guide
+       and the specification state the rule.
+     - Top-level case ``overlap_stops`` (abort of the old job's queue while the next
+       job loads, and of the next job's queue while the old job runs) and
+       ``make test TESTS=ctrl`` (an abort of jobs that wait behind running ones). An
+       abort in exactly the cycle of a completion take is not placed by any test.
+   * - R33
+     - The specification still said that a sleeping core is woken only when no awake
+       core has a free slot, and gave no order among slots that hold one job, no
+       completion order across queues in one slot and no rows for aborts and commits
+       that meet two jobs of one slot.
+     - Documents disagree
+     - The specification gives the three dispatch tiers, the per-slot completion
+       order and three new rows of requests that meet.
+     - Top-level cases ``overlap_copy`` and ``overlap_stops`` (a third job joins a
+       running slot of core 0 and no other core wakes); cover point
+       ``c_core_next_job``
+   * - R34
+     - A job bound to the lowest slot that can take a next job can wait about 3,400
+       cycles behind three windows of the old job while another slot's only job is
+       already retiring.
+     - Throughput and latency
+     - Dispatch prefers a slot whose one job has made its last call over other slots
+       that hold one job. Among running jobs the lowest slot is still chosen, not the
+       one with the fewest windows left.
+     - Assertion ``a_retiring_slot_first`` of the job manager in every ctrl and
+       top-level run. The case with staggered job lengths is not written.
+   * - R35
+     - One queue may hold 20 of the 32 completion-buffer entries, so with every job on
+       one queue only four of 16 slots get a next job.
+     - Throughput
+     - Not changed: the buffer and the caps are part of R13. The guide states the
+       limit, and the turnover runs spread their jobs over four queues.
+     - Not measured. A turnover run with one queue is not written.
+   * - R36
+     - Transmission 2 of the next job waits for the drain of the old job's last block,
+       not only for the end of its window, and the expected cost left the drain out
+       and counted the normal call interval as a loss. With a reverse first sweep
+       nothing of the first load is hidden.
+     - Documents disagree
+     - The guide gives the recounted cost for a forward first sweep, a reverse first
+       sweep and m_sc = 2 with w = 3.
+     - ``make test-turnover`` (the measured steps in the guide). A turnover run with
+       the chosen early-termination profile is not written.
+   * - R37
+     - "Blocks not yet drained" had no meaning for an old job that stopped and will
+       never hand over its last blocks, so the decision-store rule of the next job
+       could wait until the old job left, or for ever.
+     - Hang or delay
+     - A block counts while the old window runs, or once it is handed over and not
+       drained. A stopped job limits nothing once its window has ended and its
+       handed blocks are drained.
+     - Top-level case ``overlap_stops`` (abort of the old job while the next job
+       loads). A core test with an abort and a bus error of the old job in window
+       L−2 is not written.
+   * - R38
+     - The stage text let a short next job whose loads end before the old window ends
+       leave every stage, so a third job could be accepted. It also gave w instead of
+       w − m_sc + 1 windows and said that every copy writes a half.
+     - Ambiguity
+     - A job leaves the setup stage only once it is promoted and its loads have ended.
+       The window count and the memory row are corrected.
+     - Assertion ``a_two_jobs_at_most`` of the slot in every core and top-level run;
+       ``overlap_copy`` runs a next job of one block behind a job of six
+   * - R39
+     - It was not stated whether a copy request that the profile store refuses under
+       its half limit holds the arbiter of its profile slot, which would hold commits
+       and other copies for up to about 3,500 cycles.
+     - Ambiguity
+     - None needed. A request that cannot be granted is not picked, so it is no copy
+       in progress. The guide says so.
+     - ``make test TESTS=ctrl`` (a half copy of a 64-group profile waits while another
+       client copies the same profile and a commit to it ends)

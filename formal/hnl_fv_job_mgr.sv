@@ -29,6 +29,7 @@ module hnl_fv_job_mgr
 
     // Units and cores
     input logic            [ CORE_SLOTS-1:0] i_slot_free,
+    input logic            [ CORE_SLOTS-1:0] i_slot_retiring,
     input logic            [ CORE_SLOTS-1:0] i_done_valid,
     input hnl_job_result_t [ CORE_SLOTS-1:0] i_done_result,
     input logic                              i_enc_free,
@@ -68,6 +69,7 @@ module hnl_fv_job_mgr
   hnl_job_t                                      dispatch_job;
   logic            [    CORE_SLOTS-1:0]          done_ready;
   hnl_stop_e       [    CORE_SLOTS-1:0]          slot_stop;
+  hnl_stop_e       [    CORE_SLOTS-1:0]          slot_stop_next;
   logic                                          enc_dispatch_valid;
   logic                                          enc_done_ready;
   hnl_stop_e                                     enc_stop;
@@ -111,12 +113,14 @@ module hnl_fv_job_mgr
       .o_bounds_wr_buf(bounds_wr_buf),
       .o_bounds_wr(bounds_wr),
       .i_slot_free(i_slot_free),
+      .i_slot_retiring(i_slot_retiring),
       .o_dispatch_valid(dispatch_valid),
       .o_dispatch_job(dispatch_job),
       .i_done_valid(i_done_valid),
       .i_done_result(i_done_result),
       .o_done_ready(done_ready),
       .o_slot_stop(slot_stop),
+      .o_slot_stop_next(slot_stop_next),
       .i_enc_free(i_enc_free),
       .o_enc_dispatch_valid(enc_dispatch_valid),
       .i_enc_done_valid(i_enc_done_valid),
@@ -141,6 +145,8 @@ module hnl_fv_job_mgr
   logic [COUNT_W-1:0] cpl_open_r;
   logic [UNITS-1:0] unit_run_r;
   logic [UNITS-1:0][JOB_ID_W-1:0] unit_job_r;
+  logic [UNITS-1:0] unit_next_r;
+  logic [UNITS-1:0][JOB_ID_W-1:0] unit_job_next_r;
   logic [UNITS-1:0] unit_dispatch;
   logic [UNITS-1:0] unit_done_valid;
   logic [UNITS-1:0] unit_done_fire;
@@ -165,6 +171,8 @@ module hnl_fv_job_mgr
       cpl_open_r <= '0;
       unit_run_r <= '0;
       unit_job_r <= '0;
+      unit_next_r <= '0;
+      unit_job_next_r <= '0;
       held_valid_r <= '0;
     end else begin
       desc_open_r <= desc_open_r + COUNT_W'(desc_req_valid && i_desc_req_ready)
@@ -174,12 +182,24 @@ module hnl_fv_job_mgr
       end
       cpl_open_r <= cpl_open_r + COUNT_W'(cpl_wdata_valid && i_cpl_wdata_ready)
           - COUNT_W'(i_cpl_wresp_valid);
+      // A slot holds up to two jobs and reports them done oldest first
       for (int u = 0; u < UNITS; u++) begin
+        if (unit_done_fire[u]) begin
+          if (unit_next_r[u]) begin
+            unit_job_r[u]  <= unit_job_next_r[u];
+            unit_next_r[u] <= 1'b0;
+          end else begin
+            unit_run_r[u] <= 1'b0;
+          end
+        end
         if (unit_dispatch[u]) begin
-          unit_run_r[u] <= 1'b1;
-          unit_job_r[u] <= dispatch_job.job_id;
-        end else if (unit_done_fire[u]) begin
-          unit_run_r[u] <= 1'b0;
+          if (unit_run_r[u] && !unit_done_fire[u]) begin
+            unit_next_r[u] <= 1'b1;
+            unit_job_next_r[u] <= dispatch_job.job_id;
+          end else begin
+            unit_run_r[u] <= 1'b1;
+            unit_job_r[u] <= dispatch_job.job_id;
+          end
         end
       end
       held_valid_r <= unit_done_valid & ~unit_done_fire;
@@ -197,7 +217,8 @@ module hnl_fv_job_mgr
   a_env_cpl_taken :
   assume property (@(posedge i_clk) !rst_n || !i_cpl_wresp_valid || cpl_open_r != '0);
 
-  // A unit reports done once for the job it was given, and holds the report until it is taken.
+  // A unit reports done once for each job it was given, oldest first, and holds the report
+  // until it is taken.
   // Only the job id of a held report is checked, because no property reads the rest.
   a_env_done_running :
   assume property (@(posedge i_clk) !rst_n || (unit_done_valid & ~unit_run_r) == '0);
@@ -323,6 +344,17 @@ module hnl_fv_job_mgr
             && u_mgr.g_order[q].u_order_fifo.wr_ptr_r
                == next_index(u_mgr.g_order[q].u_order_fifo.rd_ptr_r,
                              int'(u_mgr.g_order[q].u_order_fifo.count_r))));
+    // The order FIFO's head and flags are registers that follow its count
+    a_inv_order_head :
+    assert property (@(posedge i_clk) !rst_n
+        || (u_mgr.g_order[q].u_order_fifo.g_head.valid_r
+            == (u_mgr.g_order[q].u_order_fifo.count_r != '0)
+            && u_mgr.g_order[q].u_order_fifo.g_head.ready_r
+               == (int'(u_mgr.g_order[q].u_order_fifo.count_r) != CPL_QUEUE_CAP)
+            && (!u_mgr.g_order[q].u_order_fifo.g_head.valid_r
+                || u_mgr.g_order[q].u_order_fifo.g_head.head_r
+                   == u_mgr.g_order[q].u_order_fifo.entries_r[
+                       u_mgr.g_order[q].u_order_fifo.rd_ptr_r])));
     a_inv_stage_fifo :
     assert property (@(posedge i_clk) !rst_n
         || (int'(u_mgr.u_fetch.g_stage[q].u_stage_fifo.count_r) <= STAGE_DEPTH
@@ -353,6 +385,11 @@ module hnl_fv_job_mgr
                 || int'(u_mgr.u_fetch.fetch_cnt_r[q]) + int'(u_mgr.u_fetch.staged_cnt_r[q])
                    < STAGE_DEPTH)));
   end
+
+  // A slot holds a next job only behind a first one
+  a_inv_slot_next :
+  assert property (@(posedge i_clk) !rst_n
+      || (u_mgr.unit_next_r & ~u_mgr.unit_busy_r[CORE_SLOTS-1:0]) == '0);
 
   a_inv_return_fifo :
   assert property (@(posedge i_clk) !rst_n
@@ -468,6 +505,11 @@ module hnl_fv_job_mgr
       in_units = int'(u_mgr.done_store_r && u_mgr.done_job_r == entry);
       for (int u = 0; u < UNITS; u++) begin
         if (u_mgr.unit_busy_r[u] && u_mgr.unit_job_r[u] == entry) begin
+          in_units++;
+        end
+      end
+      for (int s = 0; s < CORE_SLOTS; s++) begin
+        if (u_mgr.unit_next_r[s] && u_mgr.unit_job_next_r[s] == entry) begin
           in_units++;
         end
       end

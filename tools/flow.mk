@@ -1,8 +1,13 @@
 # Simulation, elaboration and synthesis commands
 
-# Simulator
+# Simulator. Each run holds one job slot of make, so it simulates and builds on
+# one thread: by default Poppy starts a thread for each processor it may use,
+# which on the turnover case cost two thirds more processor time and was no
+# faster. A run ends at its 50th error, as the top-level Verilator runs do,
+# because a fault that stops progress can otherwise fill the log with the same
+# assertion for millions of cycles. The run fails either way.
 SIM := poppy sim
-SIM_FLAGS := --timescale 1ns/1ps
+SIM_FLAGS := --timescale 1ns/1ps --threads 1 --build-threads 1 --stop-after-errors 50
 
 # Netlists run with the cell models untimed
 SIM_NETLIST_FLAGS := -nospecify
@@ -46,11 +51,16 @@ SYNTH_LIBS := \
 # Summary checks of each run, set by the caller
 SYNTH_SUMMARY_FLAGS ?=
 
+# Clock gates on register enables, for a power check only: set to 1. A run that
+# writes stages for the layout and the equivalence check never gates.
+SYNTH_CLOCK_GATING ?= 0
+
 # The synthesis log goes to the output folder, and the run passes only if its
 # record ends in pass and the summary finds every section and no miss.
 # $(call synth_run,TOP,FILELIST,OUTPUT_DIR[,STAGES_DIR])
-synth_run = mkdir -p $(3) && rm -f $(3)/run.json $(3)/report.txt && \
-	{ $(SYNTH) --run-record $(3)/run.json tools/synth.tcl $(1) $(2) $(3) syn/constraints.sdc \
+synth_run = mkdir -p $(3) && rm -f $(3)/run.json $(3)/report.txt $(3)/registers.txt && \
+	{ SYNTH_CLOCK_GATING=$(if $(4),0,$(SYNTH_CLOCK_GATING)) \
+		$(SYNTH) --run-record $(3)/run.json tools/synth.tcl $(1) $(2) $(3) syn/constraints.sdc \
 		$(JOBS) $(or $(4),-) $(SYNTH_LIBS) > $(3)/synth.log 2>&1 || true; } && \
 	python3 tools/synth_report.py --top $(1) --output-dir $(3) $(SYNTH_SUMMARY_FLAGS)
 

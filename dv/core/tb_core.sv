@@ -19,7 +19,9 @@ module tb_core;
   logic [NUM_SLOTS-1:0] dispatch_valid;
   hnl_job_t dispatch_job;
   logic [NUM_SLOTS-1:0] slot_free;
+  logic [NUM_SLOTS-1:0] slot_retiring;
   hnl_stop_e [NUM_SLOTS-1:0] slot_stop;
+  hnl_stop_e [NUM_SLOTS-1:0] slot_stop_next;
   logic [NUM_SLOTS-1:0] done_valid;
   hnl_job_result_t [NUM_SLOTS-1:0] done;
   logic [NUM_SLOTS-1:0] done_ready;
@@ -68,7 +70,9 @@ module tb_core;
       .i_dispatch_valid(dispatch_valid),
       .i_dispatch_job(dispatch_job),
       .o_slot_free(slot_free),
+      .o_slot_retiring(slot_retiring),
       .i_slot_stop(slot_stop),
+      .i_slot_stop_next(slot_stop_next),
       .o_done_valid(done_valid),
       .o_done(done),
       .i_done_ready(done_ready),
@@ -118,6 +122,7 @@ module tb_core;
   int call_words[NUM_SLOTS][$];
   int call_component[NUM_SLOTS][$];
   int call_target[NUM_SLOTS][$];
+  int call_sweep[NUM_SLOTS][$];
   longint status_expected[NUM_SLOTS][$];
   int payload_expected[NUM_SLOTS][$];
   bit profile_empty[NUM_SLOTS];
@@ -146,18 +151,33 @@ module tb_core;
   int error_block[NUM_SLOTS];
   int load_error_transmission[NUM_SLOTS];
   bit done_seen[NUM_SLOTS];
+
+  // A slot takes a next job before its last one completes, but this testbench keeps one
+  // job a slot, so a job starts only after the slot's last job has completed
+  bit job_held[NUM_SLOTS];
+  assign slot_stop_next = '{default: STOP_NONE};
   hnl_job_status_e expect_status[NUM_SLOTS];
   int stop_after_calls[NUM_SLOTS];
-  int abort_check_cycle[NUM_SLOTS];
-  int check_cycles[NUM_SLOTS];
+  hnl_stop_e stop_reason[NUM_SLOTS];
+  int abort_window[NUM_SLOTS];
+  int abort_offset[NUM_SLOTS];
+  hnl_stop_e abort_kind[NUM_SLOTS];
+  int abort_last_call[NUM_SLOTS];
+  longint abort_write_cycle[NUM_SLOTS];
   bit abort_placed[NUM_SLOTS];
   int abort_target[NUM_SLOTS];
   int abort_sweep[NUM_SLOTS];
-  bit abort_next[NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] check_running;
+  int call_writes[NUM_SLOTS];
+  int overlap_cycles;
   int window_target[NUM_SLOTS];
   int window_sweep[NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] next_checking;
+  logic [NUM_SLOTS-1:0] crc_start;
+  logic [NUM_SLOTS-1:0] crc_done;
+  logic [NUM_SLOTS-1:0] crc_next_read;
+  bit verdict_open[NUM_SLOTS];
+  longint verdict_start[NUM_SLOTS];
+  int verdicts_target[NUM_SLOTS];
+  int verdicts_both[NUM_SLOTS];
   int job_seq;
   bit dispatch_lock;
 
@@ -273,6 +293,7 @@ module tb_core;
 
     call_component[slot].delete();
     call_target[slot].delete();
+    call_sweep[slot].delete();
     fd = $fopen({folder, "calls.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %scalls.txt", folder);
     while ($fscanf(
@@ -287,6 +308,7 @@ module tb_core;
     ) == 6) begin
       call_component[slot].push_back(info_component);
       call_target[slot].push_back(info_target);
+      call_sweep[slot].push_back(info_sweep);
     end
     $fclose(fd);
     $display("[%0d] slot %0d: case %s, L=%0d T=%0d, %0d calls expected", cycle, slot, name,
@@ -295,12 +317,73 @@ module tb_core;
 
   // Probe the verdicts of each slot
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_probe
-    assign check_running[slot] = dut.g_slot[slot].u_slot.u_check.busy_r
-        || dut.g_slot[slot].u_slot.u_check.data_valid_r || dut.g_slot[slot].u_slot.u_check.finish_r;
     assign window_target[slot] = int'(dut.g_slot[slot].u_slot.u_window.target_r);
     assign window_sweep[slot] = int'(dut.g_slot[slot].u_slot.u_window.sweep_r);
-    assign next_checking[slot] = dut.g_slot[slot].u_slot.u_window.next_checked_r;
+    assign crc_start[slot] = dut.g_slot[slot].u_slot.check_start;
+    assign crc_done[slot] = dut.g_slot[slot].u_slot.check_done;
+    assign crc_next_read[slot] = dut.g_slot[slot].u_slot.check_next;
   end
+
+  // Time every verdict: one CRC pass of T/16 + 3 cycles that starts in the cycle after
+  // the sweep's last write, reading block t+1 beside the target whenever the profile has
+  // CRC next and block t+1 lies in the chain
+  longint last_write_cycle[NUM_SLOTS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (verdict_open[slot]) verdict_open[slot] = 1'b0;
+    end else begin
+      if (verdict_open[0] && verdict_open[1]) overlap_cycles++;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (dut.call_done[slot]) last_write_cycle[slot] = cycle;
+        if (crc_done[slot]) begin
+          if (!verdict_open[slot]) begin
+            $error("slot %0d: CRC result without a verdict", slot);
+            errors++;
+          end else if (cycle - verdict_start[slot] != longint'(groups[slot] + 3)) begin
+            $error("slot %0d: verdict of block %0d took %0d cycles, expected T/16 + 3 = %0d", slot,
+                   window_target[slot], cycle - verdict_start[slot], groups[slot] + 3);
+            errors++;
+          end
+          verdict_open[slot] = 1'b0;
+        end
+        if (crc_start[slot]) begin
+          automatic bit both = profile[slot].fields.crc_next
+              && (window_target[slot] + 1 < chain_len[slot]);
+          if (verdict_open[slot]) begin
+            $error("slot %0d: second CRC pass in the verdict of block %0d", slot,
+                   window_target[slot]);
+            errors++;
+          end
+          if (cycle - last_write_cycle[slot] != 1) begin
+            $error("slot %0d: verdict of block %0d starts %0d cycles after the last write", slot,
+                   window_target[slot], cycle - last_write_cycle[slot]);
+            errors++;
+          end
+          if (crc_next_read[slot] != both) begin
+            $error("slot %0d: verdict of block %0d reads block t+1 %0d, expected %0d", slot,
+                   window_target[slot], crc_next_read[slot], both);
+            errors++;
+          end
+          verdict_open[slot] = 1'b1;
+          verdict_start[slot] = cycle;
+          if (both) verdicts_both[slot]++;
+          else verdicts_target[slot]++;
+        end
+      end
+    end
+  end
+
+  task automatic report_verdicts();
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      $display("slot %0d verdicts: %0d on the target alone, %0d on both blocks at once", slot,
+               verdicts_target[slot], verdicts_both[slot]);
+      if (verdicts_both[slot] == 0) begin
+        $error("slot %0d: no verdict read both blocks", slot);
+        errors++;
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Clock, reset and watchdog
@@ -709,30 +792,37 @@ module tb_core;
         if (done_valid[slot] && done_ready[slot]) begin
           check_done(slot, done[slot]);
           done_seen[slot] = 1'b1;
+          job_held[slot]  = 1'b0;
           stop_nxt[slot]  = STOP_NONE;
         end
         ready_nxt[slot] = chance(50);
         if (stop_after_calls[slot] > 0 && calls_seen[slot] >= stop_after_calls[slot]
             && !done_seen[slot]) begin
-          stop_nxt[slot] = STOP_ABORT;
+          stop_nxt[slot] = stop_reason[slot];
         end
 
-        // Abort in a chosen cycle of the job's CRC passes
-        if (abort_check_cycle[slot] > 0 && !done_seen[slot] && !abort_placed[slot]
-            && check_running[slot]) begin
-          check_cycles[slot]++;
-          if (check_cycles[slot] >= abort_check_cycle[slot]) begin
+        // Stop a chosen number of cycles after the last write of the first sweep of the
+        // chosen window, so that the stop meets its verdict
+        if (dut.call_done[slot]) begin
+          if (abort_window[slot] >= 0 && abort_write_cycle[slot] < 0
+              && call_writes[slot] == abort_last_call[slot]) begin
+            abort_write_cycle[slot] = cycle;
+          end
+          call_writes[slot]++;
+        end
+        if (abort_window[slot] >= 0 && !done_seen[slot] && !abort_placed[slot]) begin
+          if (abort_write_cycle[slot] >= 0
+              && cycle - abort_write_cycle[slot] == longint'(abort_offset[slot])) begin
             abort_placed[slot] = 1'b1;
             abort_target[slot] = window_target[slot];
             abort_sweep[slot]  = window_sweep[slot];
-            abort_next[slot]   = next_checking[slot];
-            $display("[%0d] slot %0d: abort in the %s CRC pass of block %0d, sweep %0d", cycle,
-                     slot, next_checking[slot] ? "next block's" : "target's", window_target[slot],
+            $display("[%0d] slot %0d: %s %0d cycles after the last write of block %0d, sweep %0d",
+                     cycle, slot, abort_kind[slot].name(), abort_offset[slot], window_target[slot],
                      window_sweep[slot]);
           end
         end
-        if (abort_check_cycle[slot] > 0 && abort_placed[slot] && !done_seen[slot]) begin
-          stop_nxt[slot] = STOP_ABORT;
+        if (abort_window[slot] >= 0 && abort_placed[slot] && !done_seen[slot]) begin
+          stop_nxt[slot] = abort_kind[slot];
         end
       end
       done_ready <= ready_nxt;
@@ -769,16 +859,16 @@ module tb_core;
           errors++;
         end
       end
-      JOB_ABORTED: begin
-        if (blocks >= chain_len[slot] || blocks_status[slot] != blocks) begin
+      JOB_ABORTED, JOB_BUS_ERROR: begin
+        if (abort_window[slot] >= 0) begin
+          check_verdict_abort(slot, blocks);
+        end else if (expect_status[slot] == JOB_BUS_ERROR) begin
+          if (blocks >= chain_len[slot]) begin
+            $error("slot %0d: bus error after the last block", slot);
+            errors++;
+          end
+        end else if (blocks >= chain_len[slot] || blocks_status[slot] != blocks) begin
           $error("slot %0d: abort left %0d of %0d blocks written", slot, blocks, chain_len[slot]);
-          errors++;
-        end
-        if (abort_check_cycle[slot] > 0) check_verdict_abort(slot, blocks);
-      end
-      JOB_BUS_ERROR: begin
-        if (blocks >= chain_len[slot]) begin
-          $error("slot %0d: bus error after the last block", slot);
           errors++;
         end
       end
@@ -818,9 +908,14 @@ module tb_core;
     int expected_calls;
     target = abort_target[slot];
     if (!abort_placed[slot]) begin
-      $error("slot %0d: abort in a CRC pass never placed", slot);
+      $error("slot %0d: stop during a verdict never placed", slot);
       errors++;
       return;
+    end
+    if (target != abort_window[slot] || abort_sweep[slot] != 1) begin
+      $error("slot %0d: stop placed in block %0d sweep %0d, chosen block %0d sweep 1", slot,
+             target, abort_sweep[slot], abort_window[slot]);
+      errors++;
     end
     expected_calls = 0;
     for (int b = 0; b < target; b++) begin
@@ -830,7 +925,8 @@ module tb_core;
     window_calls = int'(status_expected[slot][target][BLK_CALLS_LSB+:BLK_CALLS_W]);
     expected_calls += abort_sweep[slot] * (window_calls / sweeps);
     expected_blocks = (sweeps == abort_sweep[slot]) ? target + 1 : target;
-    if (blocks != expected_blocks || calls_seen[slot] != expected_calls) begin
+    if (blocks != expected_blocks || blocks_status[slot] != blocks
+        || calls_seen[slot] != expected_calls) begin
       $error("slot %0d: verdict abort at block %0d left %0d blocks, %0d calls, expected %0d, %0d",
              slot, target, blocks, calls_seen[slot], expected_blocks, expected_calls);
       errors++;
@@ -861,11 +957,15 @@ module tb_core;
 
   task automatic start_job(int slot, hnl_job_status_e status, int out_shortfall,
                            bit at_once = 1'b0);
+    while (job_held[slot]) @(negedge clk);
     job_seq++;
     job_id[slot] = JOB_ID_W'(job_seq);
     out_addr[slot] = OUT_BASE + slot * SLOT_STRIDE + 3 + job_seq * 64'h1_0000;
     status_addr[slot] = STATUS_BASE + slot * SLOT_STRIDE + job_seq * 64'h1_0000;
     calls_seen[slot] = 0;
+    call_writes[slot] = 0;
+    abort_write_cycle[slot] = -1;
+    abort_placed[slot] = 1'b0;
     beats_seen[slot] = 0;
     blocks_payload[slot] = 0;
     blocks_status[slot] = 0;
@@ -879,10 +979,29 @@ module tb_core;
     dispatch_lock  = 1'b1;
     dispatch_job   = make_job(slot, out_shortfall);
     dispatch_valid = NUM_SLOTS'(1 << slot);
+    job_held[slot] = 1'b1;
     @(negedge clk);
     dispatch_valid = '0;
     dispatch_lock  = 1'b0;
     $display("[%0d] slot %0d: dispatched job %0d (%s)", cycle, slot, job_id[slot], case_name[slot]);
+  endtask
+
+  // Stop a slot a number of cycles after the last write of the chosen window's first sweep
+  string verdict_stop_cases[] = '{"verdict_short", "verdict_default"};
+
+  task automatic choose_verdict_stop(int slot, int window, int offset, hnl_stop_e kind);
+    abort_window[slot] = window;
+    abort_offset[slot] = offset;
+    abort_kind[slot] = kind;
+    abort_last_call[slot] = -1;
+    foreach (call_target[slot][call]) begin
+      if (call_target[slot][call] == window && call_sweep[slot][call] == 1) begin
+        abort_last_call[slot] = call;
+      end
+    end
+    if (abort_last_call[slot] < 0) begin
+      $fatal(1, "slot %0d: no first sweep in window %0d", slot, window);
+    end
   endtask
 
   task automatic wait_done(int slot);
@@ -973,6 +1092,7 @@ module tb_core;
     @(negedge clk);
     rst_n = 1'b0;
     ->restart_servers;
+    job_held = '{default: 1'b0};
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -1001,7 +1121,8 @@ module tb_core;
     mem_en = 1'b1;
     rst_n = 1'b0;
     foreach (stop_after_calls[slot]) stop_after_calls[slot] = 0;
-    foreach (abort_check_cycle[slot]) abort_check_cycle[slot] = 0;
+    foreach (abort_window[slot]) abort_window[slot] = -1;
+    foreach (stop_reason[slot]) stop_reason[slot] = STOP_ABORT;
     foreach (profile_empty[slot]) profile_empty[slot] = 1'b0;
     foreach (job_id[slot]) job_id[slot] = '1;
     foreach (error_block[slot]) error_block[slot] = -1;
@@ -1088,6 +1209,7 @@ module tb_core;
       start_job(1, JOB_OK, 0);
     join
     wait_done(0);
+    wait_done(1);
     stop_after_calls[0] = 0;
 
     // Chosen early-termination profile on both slots at the study's operating point
@@ -1131,23 +1253,45 @@ module tb_core;
     wait_done(0);
     wait_done(1);
 
-    // Abort in a CRC pass of a verdict, the other slot running
-    for (int round = 0; round < 2; round++) begin
-      $display("[%0d] scenario: abort during a verdict", cycle);
-      load_case(0, "chosen_a");
-      load_case(1, "ring_d");
-      abort_check_cycle[0] = 40 + $urandom % 1500;
-      check_cycles[0] = 0;
-      abort_placed[0] = 1'b0;
-      fork
-        start_job(0, JOB_ABORTED, 0);
-        start_job(1, JOB_OK, 0);
-      join
-      wait_done(0);
-      wait_done(1);
-      abort_check_cycle[0] = 0;
-      abort_placed[0] = 1'b0;
+    // Verdicts of two profiles whose passes overlap, one per slot
+    $display("[%0d] scenario: overlapping verdicts of T=1024 with CRC-32 and T=400", cycle);
+    load_case(0, "wide_a");
+    load_case(1, "wide_b");
+    overlap_cycles = 0;
+    fork
+      start_job(0, JOB_OK, 0);
+      start_job(1, JOB_OK, 0);
+    join
+    wait_done(0);
+    wait_done(1);
+    $display("[%0d] both slots in a CRC pass for %0d cycles", cycle, overlap_cycles);
+    if (overlap_cycles == 0) begin
+      $error("the verdicts of the two slots never overlapped");
+      errors++;
     end
+
+    // Stop in every cycle from the first sweep's last write to the first cycle a call
+    // could follow its verdict: slot 0 at block L-2, where both CRC states run, and
+    // slot 1 at block L-1, where the target is checked alone. Aborts and bus errors
+    // alternate between the slots.
+    foreach (verdict_stop_cases[index]) begin
+      $display("[%0d] scenario: stops during the verdicts of %s", cycle, verdict_stop_cases[index]);
+      load_case(0, verdict_stop_cases[index]);
+      load_case(1, verdict_stop_cases[index]);
+      for (int offset = 0; offset <= groups[0] + 5; offset++) begin
+        automatic bit bus_error = (offset % 2) != 0;
+        choose_verdict_stop(0, chain_len[0] - 2, offset, bus_error ? STOP_BUS_ERROR : STOP_ABORT);
+        choose_verdict_stop(1, chain_len[1] - 1, offset, bus_error ? STOP_ABORT : STOP_BUS_ERROR);
+        fork
+          start_job(0, bus_error ? JOB_BUS_ERROR : JOB_ABORTED, 0);
+          start_job(1, bus_error ? JOB_ABORTED : JOB_BUS_ERROR, 0);
+        join
+        wait_done(0);
+        wait_done(1);
+      end
+    end
+    foreach (abort_window[slot]) abort_window[slot] = -1;
+    foreach (stop_reason[slot]) stop_reason[slot] = STOP_ABORT;
 
     // The aborted slot takes the next job cleanly
     load_case(0, "abort_b");
@@ -1165,6 +1309,21 @@ module tb_core;
     join
     wait_done(0);
     wait_done(1);
+
+    // Bus-error stop at a call boundary in the middle of a window, the other slot running
+    $display("[%0d] scenario: bus-error stop with unfinished target blocks", cycle);
+    load_case(0, "abort_a");
+    load_case(1, "abort_b");
+    stop_after_calls[0] = 30 + $urandom % 40;
+    stop_reason[0] = STOP_BUS_ERROR;
+    fork
+      start_job(0, JOB_BUS_ERROR, 0);
+      start_job(1, JOB_OK, 0);
+    join
+    wait_done(0);
+    wait_done(1);
+    stop_after_calls[0] = 0;
+    stop_reason[0] = STOP_ABORT;
 
     // Error response on a block write, and a failed load on the other slot
     $display("[%0d] scenario: bus errors", cycle);
@@ -1200,6 +1359,7 @@ module tb_core;
     wait_done(1);
 
     repeat (20) @(posedge clk);
+    report_verdicts();
     if (busy) begin
       $error("core still busy after every job completed");
       errors++;

@@ -3,8 +3,11 @@
 
 import argparse
 import json
+from itertools import accumulate
 import os
 import sys
+
+import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
@@ -42,6 +45,8 @@ class Observed:
         self.dumps = {}
         self.marks = {}
         self.slots = []
+        self.calls = []
+        self.slot_details = []
         self.end = None
         with open(path) as handle:
             for line in handle:
@@ -69,6 +74,10 @@ class Observed:
                     self.marks[" ".join(words[2:])] = int(words[1])
                 elif kind == "SLOT":
                     self.slots.append((int(words[1]), int(words[2]), int(words[3]), words[4], int(words[5], 16)))
+                    self.slot_details.append(self.slots[-1] + (tuple(int(word) for word in words[6:]),))
+                elif kind == "CALL":
+                    self.calls.append(tuple(int(word) for word in words[1:6]) + (int(words[6], 16),)
+                                      + tuple(int(word) for word in words[7:10]))
                 elif kind == "END":
                     self.end = int(words[1])
                 elif kind != "REG":
@@ -309,6 +318,129 @@ class Checker:
         if "model" in check:
             self.result("model rule", check["model"]["ok"], check["model"]["detail"])
 
+    # -- stops, held writes and write counts ----------------------------------
+
+    def slot_event(self, event, tag):
+        """Details of each slot event of this kind for the job with this tag, in cycle order."""
+        return [(cycle, details) for cycle, _, _, kind, seen, details in self.observed.slot_details
+                if kind == event and seen == tag]
+
+    def verdict_abort(self, check):
+        """Jobs stopped by an abort, against the model's outcome for the calls they made.
+
+        A stop that reaches a slot within a verdict, counted from the end of the sweep's
+        last call, lets the verdict complete, and the job makes no further call. The
+        windows that ended within the calls made are written and nothing after them.
+        Elsewhere the job stops at its next call boundary: after a call in flight, and
+        between calls after the next one if the slot had already issued it, as the
+        engine takes a call a few cycles after the slot starts it. Where that last call
+        ends a sweep, the window's outcome depends on timing the specification leaves
+        open, and both block counts are allowed.
+        """
+        landed = {}
+        for job in check["jobs"]:
+            name = f"abort of job {job['tag']:#x}"
+            expect = next(j for j in self.jobs if j["index"] == job["index"])
+            dump = self.observed.dumps.get(f"job{job['index']}", {})
+            if any(job["record_addr"] + i not in dump for i in range(jm.CPL_BYTES)):
+                self.result(name, False, "its record was not recorded")
+                continue
+            record = jm.Record.from_bytes(bytes(dump[job["record_addr"] + i] for i in range(jm.CPL_BYTES)))
+            stops = self.slot_event("stop", job["tag"])
+            if not stops:
+                self.result(name, record.code == jm.JOB_OK and not job["timed"],
+                            f"no stop reached its slot, record status {record.code}")
+                continue
+            stop_cycle, (started, ended, last_end) = stops[0]
+            offset = stop_cycle - last_end
+            verdict_span = job["verdict_cycles"].get(str(ended))
+            in_verdict = started == ended and verdict_span is not None and offset <= verdict_span
+            if started > ended:
+                options = [started]
+                where = f"stop during call {started}"
+            elif in_verdict:
+                options = [ended]
+                where = f"stop {offset} cycles into the verdict after call {ended}"
+            else:
+                options = [ended, ended + 1]
+                where = f"stop {offset} cycles after call {ended} ended"
+            calls = record.calls if record.calls in options else options[0]
+            blocks, passes = jm.stopped_decode(job["block_calls"], job["block_crc_pass"], calls)
+            allowed = {blocks}
+            if calls > ended and calls in job["sweep_ends"]:
+                allowed.add(jm.stopped_decode(job["block_calls"], job["block_crc_pass"], calls - 1)[0])
+            length = len(job["block_calls"])
+
+            problems = []
+            whole = blocks == length and calls == sum(job["block_calls"])
+            if record.code not in ((jm.JOB_ABORTED, jm.JOB_OK) if whole else (jm.JOB_ABORTED,)):
+                problems.append(f"record status {record.code}, expected {jm.JOB_ABORTED}")
+            if record.calls not in options:
+                problems.append(f"{record.calls} calls, expected {' or '.join(map(str, options))}")
+            if record.blocks not in allowed:
+                problems.append(f"{record.blocks} blocks, expected {' or '.join(map(str, sorted(allowed)))}")
+            done = record.blocks if record.blocks in allowed else blocks
+            passes = sum(job["block_crc_pass"][:done])
+            if record.crc_passes != passes:
+                problems.append(f"{record.crc_passes} CRC passes, expected {passes}")
+            if record.mem_accesses > job["mem_whole"]:
+                problems.append(f"{record.mem_accesses} memory accesses, more than the whole job's {job['mem_whole']}")
+            for t in range(length):
+                for kind, region in (("payload", expect["payload"][t]), ("status", expect["status"][t])):
+                    count = len(region["expected"]) // 2
+                    seen = bytes(dump.get(region["addr"] + i, 0x100) & 0xFF for i in range(count))
+                    want = region["expected"] if t < done else region["original"]
+                    if seen.hex() != want:
+                        problems.append(f"block {t} {kind} is not {'written' if t < done else 'untouched'}")
+
+            timed = job["timed"]
+            if timed:
+                landed.setdefault(timed["kind"], []).append(in_verdict and ended == timed["calls"])
+                where = (f"{timed['kind']} verdict after call {timed['calls']}, abort written {timed['delay']} "
+                         f"cycles after that call ended: {where}")
+            if problems:
+                print(f"    stimulus: {job['stimulus']}")
+                print(f"    model: windows end after calls {list(accumulate(job['block_calls']))}, "
+                      f"verdicts of {job['verdict_cycles'].get(str(ended), 'no')} cycles after call {ended}")
+            self.result(name, not problems, "; ".join(problems + [where]) if problems else
+                        f"{where}, {record.calls} calls, {record.blocks} blocks")
+        for kind, hits in landed.items():
+            self.result(f"aborts in a verdict, {kind}", any(hits),
+                        f"{sum(hits)} of {len(hits)} stops reached the slot in the verdict")
+
+    def window_hold(self, check):
+        """Output writes of a block held past the start of the next window."""
+        for job in check["jobs"]:
+            windows = dict((details[0], cycle) for cycle, details in self.slot_event("window", job["tag"]))
+            held = 0
+            for t in range(job["blocks"] - 1):
+                start = windows.get(t + 1)
+                ends = [cycle for cycle, _, _ in self.written(job["out_addr"] + t * job["block_bytes"],
+                                                              job["block_bytes"])]
+                if start is not None and ends and max(ends) > start:
+                    held += 1
+            self.result(f"write ready held at window starts, job {job['tag']:#x}",
+                        len(windows) == job["blocks"] and held > 0,
+                        f"{len(windows)} window starts seen for {job['blocks']} blocks, {held} blocks written after "
+                        f"the next window started")
+
+    def writes_once(self, check):
+        """Every byte of a decode job's output and status buffers written once, by bursts that answered OKAY."""
+        for job in check["jobs"]:
+            problems = []
+            for label, base, count in (("output", job["out_addr"], job["out_bytes"]),
+                                       ("status", job["status_addr"], job["status_bytes"])):
+                spans = sorted((first, end) for _, first, end in self.written(base, count + jm.CPL_BYTES))
+                covered = 0
+                for (first, end), following in zip(spans, spans[1:] + [(None, None)]):
+                    covered += end - first
+                    if following[0] is not None and following[0] < end:
+                        problems.append(f"{label} bytes from {following[0]:#x} written twice")
+                        break
+                if covered != count or (spans and (spans[0][0] != base or spans[-1][1] != base + count)):
+                    problems.append(f"{covered} of {count} {label} bytes written")
+            self.result(f"writes of job {job['tag']:#x} once each", not problems, "; ".join(problems))
+
     # -- ordering and timing ---------------------------------------------------
 
     def commit_race(self, check):
@@ -351,6 +483,37 @@ class Checker:
             for slot_addr in range(first - (first - base) % jm.CPL_BYTES, end, jm.CPL_BYTES):
                 slots.append(((slot_addr - base) // jm.CPL_BYTES, cycle))
         return slots
+
+    def overlap(self, check):
+        """Each listed job was dispatched to a slot before the slot's last job completed, and
+        the jobs that met a commit took the profile their start order gives them."""
+        histories = {}
+        for cycle, core, slot, event, tag in self.observed.slots:
+            histories.setdefault((core, slot), []).append((cycle, event, tag))
+        missing = []
+        for tag in check["tags"]:
+            joined = False
+            for history in histories.values():
+                starts = [cycle for cycle, event, other in history if event == "start" and other == tag]
+                if not starts:
+                    continue
+                earlier = [(cycle, other) for cycle, event, other in history if event == "start" and cycle < starts[0]]
+                reset = self.observed.marks.get(check.get("reset_mark"))
+                if earlier:
+                    previous = max(earlier)[1]
+                    dones = [cycle for cycle, event, other in history if event == "done" and other == previous]
+                    if dones:
+                        joined = dones[0] > starts[0]
+                    else:
+                        joined = reset is not None and reset > starts[0]
+            if not joined:
+                missing.append(f"{tag:#x}")
+        self.result(check["label"], not missing,
+                    f"{len(check['tags'])} jobs" if not missing else f"no overlap for {', '.join(missing)}")
+        for entry in check.get("profiles", []):
+            labels = self.labels.get(entry["index"], set())
+            self.result(f"profile of job{entry['index']}", labels == {entry["label"]},
+                        f"matched {sorted(labels)}, expected {entry['label']}")
 
     def record_order(self, check):
         slots = [slot for slot, _ in self.record_slots(check["base"], check["entries"])]
@@ -505,6 +668,7 @@ class Checker:
         print(f"{label}: whole run, first doorbell to last status write, {total} blocks in {whole} cycles: "
               f"{whole_t:.3f} Gb/s of T bits, {whole_payload:.3f} Gb/s of payload bits")
         self.turnover_costs(label, check)
+        self.job_change_steps(label, check)
         if check.get("target_gbps") is None:
             self.result(label, True, f"interval {rate_t:.3f} Gb/s of T bits, reported without a target")
         else:
@@ -513,7 +677,9 @@ class Checker:
 
     def turnover_costs(self, label, check):
         """Where a slot's cycles go around a job change, from its core's dispatch and completion
-        ports, the engine's first call and the job's first and last block status writes."""
+        ports, the engine's first call and the job's first and last block status writes. Jobs
+        are paired in the order of their dispatches to the slot, and a next job may be
+        dispatched before the old one completes."""
         blocks = {}
         for job in check["status"]:
             cycles = sorted(cycle for cycle, first, end in self.written(job["addr"], 4 * job["blocks"]))
@@ -521,27 +687,27 @@ class Checker:
         events = {}
         for cycle, core, slot, event, tag in self.observed.slots:
             events.setdefault((core, slot), []).append((cycle, event, tag))
+        if not events:
+            print(f"{label}: no slot events were recorded")
+            return
         idle, to_call, to_block, after_block, block_gap = [], [], [], [], []
         for history in events.values():
             starts = {tag: cycle for cycle, event, tag in history if event == "start"}
             calls = {tag: cycle for cycle, event, tag in history if event == "call"}
-            dones = [(cycle, tag) for cycle, event, tag in history if event == "done"]
-            for tag, start in starts.items():
+            dones = {tag: cycle for cycle, event, tag in history if event == "done"}
+            order = [tag for _, tag in sorted((cycle, tag) for tag, cycle in starts.items())]
+            for tag in order:
                 if tag in calls:
-                    to_call.append(calls[tag] - start)
+                    to_call.append(calls[tag] - starts[tag])
                 if blocks.get(tag):
-                    to_block.append(blocks[tag][0] - start)
-            for cycle, tag in dones:
-                if blocks.get(tag):
-                    after_block.append(cycle - blocks[tag][1])
-                later = sorted((start, next_tag) for next_tag, start in starts.items() if start >= cycle)
-                if later:
-                    idle.append(later[0][0] - cycle)
-                    if blocks.get(tag) and blocks.get(later[0][1]):
-                        block_gap.append(blocks[later[0][1]][0] - blocks[tag][1])
-        if not events:
-            print(f"{label}: no slot events were recorded")
-            return
+                    to_block.append(blocks[tag][0] - starts[tag])
+                    if tag in dones:
+                        after_block.append(dones[tag] - blocks[tag][1])
+            for old, new in zip(order, order[1:]):
+                if old in dones:
+                    idle.append(max(0, starts[new] - dones[old]))
+                if blocks.get(old) and blocks.get(new):
+                    block_gap.append(blocks[new][0] - blocks[old][1])
 
         def mean(values):
             return f"{sum(values) / len(values):.0f}" if values else "none"
@@ -551,6 +717,307 @@ class Checker:
               f"to first block status {mean(to_block)}, last block status to completion {mean(after_block)}, "
               f"last block of one job to first block of the next {mean(block_gap)}")
 
+    # -- early termination at speed -----------------------------------------------
+
+    def et_throughput(self, check):
+        """Rates, calls per block, the engine's busy cycles and its idle cycles around verdicts."""
+        label = check["label"]
+        per_job = {}
+        for job in check["status"]:
+            cycles = []
+            for cycle, first, end in self.written(job["addr"], 4 * job["blocks"]):
+                cycles += [cycle] * (-(-(end - first) // 4))
+            per_job[job["tag"]] = sorted(cycles)
+        if any(len(per_job[job["tag"]]) != job["blocks"] for job in check["status"]):
+            self.result(label, False, "not every block status write was seen")
+            return
+        start = self.observed.marks.get("start")
+        if start is None:
+            self.result(label, False, "the start mark was not recorded")
+            return
+        slots = check["slots"]
+        clock_ghz = check["clock_mhz"] / 1e3
+
+        # Take the span in which every slot holds a job, or with job changes the turnover interval
+        firsts = sorted(cycles[0] for cycles in per_job.values())
+        lasts = [cycles[-1] for cycles in per_job.values()]
+        if check["jobs_per_slot"] > 1:
+            interval_from, interval_to = firsts[slots - 1], firsts[-1]
+            bounds = "from the last first-wave job's first block to the last job's first block"
+        else:
+            interval_from, interval_to = max(firsts), min(lasts)
+            bounds = "all slots busy, from the last job's first block to the first job's last block"
+        span = interval_to - interval_from
+        blocks = sum(1 for cycles in per_job.values() for cycle in cycles if interval_from < cycle <= interval_to)
+        if span <= 0 or blocks == 0:
+            self.result(label, False, f"no interval in which every slot is busy ({interval_from} to {interval_to})")
+            return
+        rate_t = blocks * check["t_len"] / span * clock_ghz
+        rate_payload = blocks * check["payload_bits"] / span * clock_ghz
+        total = sum(len(cycles) for cycles in per_job.values())
+        run_end = max(lasts)
+        whole = run_end - start
+        whole_t = total * check["t_len"] / whole * clock_ghz
+        whole_payload = total * check["payload_bits"] / whole * clock_ghz
+        print(f"{label}: interval {bounds}, cycles {interval_from} to {interval_to}, {blocks} blocks, "
+              f"{span / blocks * slots:.0f} cycles per block per slot")
+        print(f"{label}: interval {rate_t:.3f} Gb/s of T bits, {rate_payload:.3f} Gb/s of payload bits at "
+              f"{check['clock_mhz']:.0f} MHz")
+        print(f"{label}: whole run, first doorbell to last status write, {total} blocks in {whole} cycles: "
+              f"{whole_t:.3f} Gb/s of T bits, {whole_payload:.3f} Gb/s of payload bits")
+        problems = []
+
+        # Calls per block from the status words the design wrote
+        seen_calls, model_calls = 0, sum(check["calls"].values())
+        for job in check["status"]:
+            dump = self.observed.dumps.get(f"decode{job['tag']:x}", {})
+            for t in range(job["blocks"]):
+                data = [dump.get(job["addr"] + 4 * t + i) for i in range(4)]
+                if None in data:
+                    problems.append(f"status words of job {job['tag']:#x} were not recorded")
+                    break
+                seen_calls += jm.pkg.status_fields(int.from_bytes(bytes(data), "little"))["calls"]
+        if seen_calls != model_calls:
+            problems.append(f"{seen_calls} calls in the status words, model {model_calls}")
+        full = check["calls_full"]
+        print(f"{label}: {seen_calls} calls for {total} blocks, {seen_calls / total:.2f} a block against the "
+              f"model's {model_calls / total:.2f} on the same chains ({seen_calls / total / full:.1%} of {full}); "
+              f"the study gives {check['study_calls']} over {check['study_blocks']:,} blocks, and this "
+              f"sample of {total} blocks is smaller")
+
+        # Each call holds the engine from its first output beat to its last, plus the tail steps
+        tail = check["stream_cycles"] - check["groups"]
+        calls = {}
+        for accept, first, last, core, slot, tag, index, component, beats in self.observed.calls:
+            if (tag, index) in calls:
+                problems.append(f"call {index} of job {tag:#x} was recorded twice")
+            calls[(tag, index)] = (core, slot, first, last + tail, beats)
+        for key, count in check["calls"].items():
+            tag = int(key, 16)
+            missing = [index for index in range(count) if (tag, index) not in calls]
+            if missing:
+                problems.append(f"{len(missing)} of the {count} calls of job {tag:#x} were not recorded")
+        short = sum(1 for call in calls.values() if call[4] != check["groups"])
+        if short:
+            problems.append(f"{short} calls have other than {check['groups']} output beats")
+        if not calls or problems:
+            self.result(label, False, "; ".join(problems) or "no engine call was recorded")
+            return
+        stalled = sum(1 for call in calls.values() if call[3] - tail - call[2] + 1 != check["groups"])
+        cores = sorted({call[0] for call in calls.values()})
+        base = start
+        size = max(call[3] for call in calls.values()) - base + 2
+        busy = {core: np.zeros(size, bool) for core in cores}
+        for core, _, first, end, _ in calls.values():
+            busy[core][first - base:end - base + 1] = True
+        spans = (("interval", interval_from, interval_to), ("whole run", start, run_end))
+        for name, lo, hi in spans:
+            shares = [busy[core][lo - base:hi - base].mean() for core in cores]
+            print(f"{label}: {name}: engine busy {sum(shares) / len(shares):.1%} of the cycles over {len(cores)} "
+                  f"cores ({min(shares):.1%} to {max(shares):.1%} a core)")
+        print(f"{label}: a call holds its engine for {check['groups']} output beats and {tail} tail cycles; "
+              f"{stalled} of {len(calls)} calls had gaps between their beats")
+
+        # Input reads: rate over the interval and in each 2,000-cycle span of it
+        beats = np.zeros(size, np.int64)
+        loads = {}
+        for kind, cycle, _, addr, length, _ in self.observed.of("R"):
+            for job in check["status"]:
+                if job["in_addr"] <= addr < job["in_addr"] + job["in_len"] and start <= cycle < start + size:
+                    beats[cycle - base] += length
+                    loads.setdefault(job["tag"], []).append(cycle)
+        in_flight = sum((1 if kind == "AR" else -1) * (interval_to - max(cycle, interval_from))
+                        for kind, cycle, *_ in self.observed.of("AR") + self.observed.of("R") if cycle < interval_to)
+        bins = [beats[lo - base:lo - base + 2000].sum() / 2000 * 32
+                for lo in range(interval_from, interval_to - 2000 + 1, 2000)]
+        rate = beats[interval_from - base:interval_to - base].sum() / span * 32
+        block_bytes = check["status"][0]["in_len"] / check["status"][0]["blocks"]
+        ceiling = rate / block_bytes * check["t_len"] * clock_ghz
+        print(f"{label}: interval: input read at {rate:.2f} bytes a cycle"
+              + (f" ({min(bins):.2f} to {max(bins):.2f} in each 2,000-cycle span)" if bins else "")
+              + f", {in_flight / span:.1f} read bursts in flight on average; at {block_bytes:.1f} bytes a block "
+              f"that carries {ceiling:.3f} Gb/s of T bits")
+
+        # Gaps between a slot's calls: in a sweep, after a verdict that goes on, or after one that stops
+        after_verdict = {}
+        for key, verdicts in check["verdicts"].items():
+            for index, target, sweep, both, stop in verdicts:
+                after_verdict[(int(key, 16), index)] = (bool(stop), bool(both))
+        gaps = []
+        stops = []
+        for key, count in check["calls"].items():
+            tag = int(key, 16)
+            for index in range(count - 1):
+                core, slot, _, end, _ = calls[(tag, index)]
+                next_core, next_slot, first, _, _ = calls[(tag, index + 1)]
+                if (next_core, next_slot) != (core, slot) or first <= end:
+                    problems.append(f"job {tag:#x} calls {index} and {index + 1} do not follow on one slot")
+                    continue
+                idle = int((~busy[core][end + 1 - base:first - base]).sum())
+                if after_verdict.get((tag, index), (False,))[0]:
+                    stops.append((end + 1, first, tag))
+                gaps.append((after_verdict.get((tag, index)), core, slot, end + 1, first, idle,
+                             interval_from <= end and first <= interval_to))
+        if problems:
+            self.result(label, False, "; ".join(problems))
+            return
+
+        def stats(values):
+            values = sorted(values)
+            return (f"min {values[0]}, mean {sum(values) / len(values):.1f}, median {values[len(values) // 2]}, "
+                    f"max {values[-1]}") if values else "none"
+
+        def mean(values):
+            return sum(values) / len(values) if values else 0.0
+
+        # A stop's gap holds the verdict, then the window change. Its verdict part is taken as
+        # long as the median gap of verdicts that go on with the same reads.
+        verdict_length = {}
+        for both in (False, True):
+            going = sorted(first - begin for kind, _, _, begin, first, _, _ in gaps if kind == (False, both))
+            verdict_length[both] = going[len(going) // 2] if going else None
+
+        RUNNING, NO_CALL, CHANGE, VERDICT = range(4)
+        state = {(core, slot): np.full(size, NO_CALL, np.int8) for core in cores for slot in range(2)}
+        for core, slot, first, end, _ in calls.values():
+            state[(core, slot)][first - base:end - base + 1] = RUNNING
+        for kind, core, slot, begin, first, _, _ in gaps:
+            lane = state[(core, slot)]
+            if kind is None:
+                lane[begin - base:first - base] = RUNNING
+            else:
+                length = verdict_length[kind[1]] if kind[0] else None
+                middle = first if length is None else min(first, begin + length)
+                lane[begin - base:middle - base] = VERDICT
+                lane[middle - base:first - base] = CHANGE
+
+        for name, lo, hi in spans:
+            inside = [gap for gap in gaps if lo <= gap[3] and gap[4] <= hi]
+            normal = [gap for gap in inside if gap[0] is None]
+            normal_idle = mean([gap[5] for gap in normal])
+            print(f"{label}: {name}: {len(normal)} gaps between two calls of one sweep: slot gap "
+                  f"{stats([first - begin for _, _, _, begin, first, _, _ in normal])}, engine idle "
+                  f"{stats([gap[5] for gap in normal])}")
+            for stop in (False, True):
+                for both in (False, True):
+                    found = [gap for gap in inside if gap[0] == (stop, both)]
+                    if not found:
+                        continue
+                    print(f"{label}: {name}: {len(found)} verdicts that {'stop' if stop else 'go on'}, CRC of "
+                          f"{'both blocks' if both else 'the target only'}: slot gap "
+                          f"{stats([first - begin for _, _, _, begin, first, _, _ in found])}, engine idle "
+                          f"{stats([gap[5] for gap in found])}, {mean([gap[5] for gap in found]) - normal_idle:.1f} "
+                          f"more on average than in a gap of one sweep")
+
+            # A long stop whose next call follows an input read of its job soon after waited for a load
+            if verdict_length[True] is not None:
+                waits = []
+                for begin, first, tag in stops:
+                    if lo <= begin and first <= hi and first - begin > 2 * verdict_length[True]:
+                        before = [cycle for cycle in loads.get(tag, []) if cycle <= first]
+                        if before:
+                            waits.append(first - before[-1])
+                if waits:
+                    print(f"{label}: {name}: {len(waits)} stops take more than twice a verdict; the next call's "
+                          f"first beat follows the job's last input read before it by {stats(waits)} cycles")
+
+            # Charge each idle engine cycle to the state of its core's slots, verdicts first
+            charged = {kind: 0 for kind in (VERDICT, CHANGE, NO_CALL, RUNNING)}
+            for core in cores:
+                idle = ~busy[core][lo - base:hi - base]
+                cause = np.maximum(state[(core, 0)][lo - base:hi - base], state[(core, 1)][lo - base:hi - base])
+                for kind in charged:
+                    charged[kind] += int((idle & (cause == kind)).sum())
+            core_cycles = len(cores) * (hi - lo)
+            print(f"{label}: {name}: engine idle {sum(charged.values()) / core_cycles:.1%} of {core_cycles} core "
+                  f"cycles: {charged[VERDICT] / core_cycles:.1%} while a slot takes a verdict, "
+                  f"{charged[CHANGE] / core_cycles:.1%} while a slot changes windows after a stop, "
+                  f"{charged[NO_CALL] / core_cycles:.1%} while a slot is before its job's first call or after its "
+                  f"last, and {charged[RUNNING] / core_cycles:.1%} while both run their sweeps")
+
+            # Price the second CRC pass: it lengthens a slot's verdict by the difference of the
+            # two median gaps, and the engine idles in that time as often as in the rest of the verdict
+            if verdict_length[False] is None or verdict_length[True] is None:
+                continue
+            extra = verdict_length[True] - verdict_length[False]
+            if extra <= 0:
+                print(f"{label}: {name}: verdicts that read both blocks take no longer than those on the "
+                      f"target alone (median slot gap {verdict_length[True]} against {verdict_length[False]} "
+                      f"cycles), so no cost of a second CRC pass is charged")
+                continue
+            shares = []
+            for kind, core, _, begin, first, _, _ in inside:
+                if kind is not None and kind[1]:
+                    end = min(first, begin + verdict_length[True])
+                    shares.append(float((~busy[core][begin - base:end - base]).mean()))
+            print(f"{label}: {name}: the second CRC pass adds {extra} cycles to a slot's verdict; the engine "
+                  f"idles in {mean(shares):.1%} of the verdict cycles of the {len(shares)} verdicts that read both "
+                  f"blocks, about {extra * sum(shares) / core_cycles:.1%} of the core cycles")
+        self.result(label, True, f"interval {rate_t:.3f} Gb/s of T bits, {seen_calls / total:.2f} calls a block, "
+                    f"reported without a target")
+
+    # Steps of a job change, each timed from the old job's last call on its slot
+    CHANGE_STEPS = [
+        ("old", "last_grant", "last call of the old job issued"),
+        ("old", "window_end", "old window ends (last call written, last block handed over)"),
+        ("old", "done_valid", "old job's output written, completion offered"),
+        ("old", "done", "old completion taken by the job manager"),
+        ("new", "start", "next job dispatched to the slot"),
+        ("new", "copy", "profile copy granted"),
+        ("new", "perm", "permutation copy ends"),
+        ("new", "checked", "buffer lengths checked"),
+        ("new", "context", "front end takes the context"),
+        ("new", "load", "first load request taken (after its clear)"),
+        ("new", "first_read", "first read of the job's input on the bus"),
+        ("new", "loaded", "first transmission in the stores"),
+        ("new", "promote", "next job promoted to the window"),
+        ("new", "call", "first engine call"),
+    ]
+
+    def job_changes(self, check):
+        """Marks of each change of a slot from one job to the next in dispatch order."""
+        inputs = {job["tag"]: (job["in_addr"], job["in_len"]) for job in check["status"] if "in_addr" in job}
+        reads = sorted((cycle, addr, beats) for _, cycle, _, addr, beats, _ in self.observed.of("AR"))
+        histories = {}
+        for cycle, core, slot, event, tag in self.observed.slots:
+            histories.setdefault((core, slot), []).append((cycle, event, tag))
+        changes = []
+        for history in histories.values():
+            times = {}
+            for cycle, event, tag in history:
+                times.setdefault(tag, {}).setdefault(event, cycle)
+            order = sorted((marks["start"], tag) for tag, marks in times.items() if "start" in marks)
+            for (_, old), (_, new) in zip(order, order[1:]):
+                marks = {("old", event): cycle for event, cycle in times[old].items()}
+                marks.update({("new", event): cycle for event, cycle in times[new].items()})
+                if new in inputs:
+                    addr, count = inputs[new]
+                    after = marks.get(("new", "start"), 0)
+                    first = [cycle for cycle, a, beats in reads if cycle >= after and overlaps(a, beats, addr, count)]
+                    if first:
+                        marks[("new", "first_read")] = first[0]
+                changes.append(marks)
+        return changes
+
+    def job_change_steps(self, label, check):
+        """Mean cycle of each step of a slot's job change, from the slot probes and the bus."""
+        changes = [marks for marks in self.job_changes(check) if ("old", "last_grant") in marks]
+        if not changes:
+            print(f"{label}: no job change was recorded")
+            return
+        print(f"{label}: job change steps over {len(changes)} changes, mean cycle from the old job's last call "
+              f"(range):")
+        for side, event, text in self.CHANGE_STEPS:
+            offsets = [marks[(side, event)] - marks[("old", "last_grant")] for marks in changes
+                       if (side, event) in marks]
+            if offsets:
+                print(f"{label}:   {sum(offsets) / len(offsets):7.0f}  ({min(offsets)} to {max(offsets)})  {text}")
+            else:
+                print(f"{label}:      none  {text}")
+        gaps = [marks[("new", "call")] - marks[("old", "last_grant")] for marks in changes if ("new", "call") in marks]
+        if gaps:
+            print(f"{label}: from the old job's last call to the new job's first call, mean {sum(gaps) / len(gaps):.0f} "
+                  f"cycles over {len(gaps)} changes")
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)

@@ -1433,6 +1433,161 @@ def case_reset_activity(case):
     return 800_000
 
 
+def wait_loaded(case, profile, jobs, timeout=200_000):
+    """Wait for the read of each job's last transmission, then for its load to end."""
+    for d in jobs:
+        offsets = jm.transmission_offsets(profile, d.chain_length)
+        lo = (d.in_addr + offsets[-2]) & ~31
+        case.emit(f"WAIT_AR {lo:x} {d.in_addr + d.in_len:x} {timeout:x}")
+    case.wait(1200)
+
+
+def wait_first_read(case, d, timeout=60_000):
+    case.emit(f"WAIT_AR {d.in_addr & ~31:x} {d.in_addr + 32:x} {timeout:x}")
+
+
+def overlap_start(case, profile, old_queue, filler_queue, tag, new_profile=None, new_slot=0, new_length=3):
+    """An old job on slot 0 of core 0 and a longer one on slot 1, then a next job once the
+    old job's loads have ended, so that it joins slot 0 while the old job still runs."""
+    old = case.decode_job(profile, 0, 6, tag=tag, ebn0=3.5, skew=1)
+    filler = case.decode_job(profile, 0, 10, tag=tag + 1, ebn0=3.5, skew=2)
+    case.post(old_queue, [old])
+    case.poll(jm.REG_SLOT_BUSY, 1, 1, 20_000)
+    case.wait(2000)
+    case.post(filler_queue, [filler])
+    case.poll(jm.REG_SLOT_BUSY, 3, 3, 20_000)
+    wait_loaded(case, profile, [old])
+    new = case.decode_job(new_profile or profile, new_slot, new_length, tag=tag + 2, ebn0=3.5, skew=3)
+    return old, filler, new
+
+
+def case_overlap_copy(case):
+    """Next jobs copy their permutation while the last jobs of their slots still read theirs."""
+    profile = default_profile()
+    other = regrouped_permutation(profile, 29)
+
+    # A new head for the old job's profile slot of the same store geometry: another
+    # permutation, min-sum offset and scale, and CRC polynomial
+    newer = regrouped_permutation(profile, 31).replace(offset=2, scale=10, crc_poly=0x8005)
+    assert other.perm != profile.perm and newer.perm != profile.perm and not jm.validate(newer)
+    bring_up(case)
+    case.load_profile(0, profile)
+    case.load_profile(1, other)
+    bases = [case.setup_queue(q, irq_count=0) for q in range(3)]
+    for q, base in enumerate(bases):
+        record_checks(case, q, base, 4)
+
+    case.echo("a next job of one block and another permutation joins slot 0, slow memory")
+    old, filler, new = overlap_start(case, profile, 0, 1, 0x0C00, new_profile=other, new_slot=1, new_length=1)
+    case.emit("LATENCY c8 c8")
+    case.emit("STALL 3c")
+    case.post(2, [new])
+    case.settle()
+    case.emit("LATENCY 14 78")
+    case.emit("STALL f")
+    overlaps = [new.tag]
+
+    case.echo("a commit to the old job's profile slot, then a next job of that slot copies it")
+    for q in range(3):
+        case.ack(q)
+    for addr, value in jm.profile_writes(newer):
+        case.write(addr, value)
+    old, filler, new = overlap_start(case, profile, 0, 1, 0x0C10)
+    case.write(jm.REG_COMMIT, 0)
+    case.model.race_commit()
+    case.post(2, [new])
+    case.settle()
+    case.check(jm.REG_COMMIT_STATUS)
+    overlaps.append(new.tag)
+    labels = {old.tag: "old", filler.tag: "old", new.tag: "new"}
+    case.checks.append({"type": "overlap", "label": "next job joins a running slot", "tags": overlaps,
+                        "profiles": [{"index": i, "label": labels[e.record.tag]}
+                                     for i, e in enumerate(case.model.expects) if e.record.tag in labels]})
+    return 400_000
+
+
+def case_overlap_stops(case):
+    """Aborts, a bus error and a reset while a slot holds an old job and a next one."""
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+    bases = [case.setup_queue(q, irq_count=0) for q in range(4)]
+    for q, base in enumerate(bases):
+        record_checks(case, q, base, 4)
+    overlaps = []
+
+    case.echo("abort the old job while the next one loads")
+    old, filler, new = overlap_start(case, profile, 0, 1, 0x0D00)
+    case.post(2, [new])
+    wait_first_read(case, new)
+    case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT)
+    case.settle()
+    for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
+        case.check(jm.queue_reg(0, offset))
+    overlaps.append(new.tag)
+
+    case.echo("abort the next job while the old one runs")
+    for q in range(4):
+        case.ack(q)
+    old, filler, new = overlap_start(case, profile, 1, 2, 0x0D10)
+    case.post(3, [new])
+    wait_first_read(case, new)
+    case.write(jm.queue_reg(3, jm.Q_CTRL), jm.Q_CTRL_ABORT)
+    case.settle()
+    for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
+        case.check(jm.queue_reg(3, offset))
+    overlaps.append(new.tag)
+
+    case.echo("a bus error on the next job's first read")
+    for q in range(4):
+        case.ack(q)
+    old, filler, new = overlap_start(case, profile, 1, 2, 0x0D20)
+    case.emit(f"RDERR {new.in_addr:x} {new.in_addr + 1:x} 2")
+    case.memory.add_read_error(new.in_addr, new.in_addr + 1)
+    case.post(1, [new])
+    case.settle()
+    assert case.model.expects[-1].record.code == jm.JOB_BUS_ERROR
+    case.emit("CLEAR_ERR")
+    case.memory.clear_errors()
+    overlaps.append(new.tag)
+    case.checks.append({"type": "overlap", "label": "next job joins a running slot", "tags": overlaps})
+    return 600_000
+
+
+def case_overlap_reset(case):
+    """A reset while a slot holds an old job and a next one that loads."""
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+    bases = [case.setup_queue(q, irq_count=0) for q in range(3)]
+    case.echo("reset while the next job loads")
+    old, filler, new = overlap_start(case, profile, 1, 2, 0x0D30)
+    case.post(1, [new])
+    for d in (old, filler, new):
+        case.dont_care += [(d.out_addr, d.out_len), (d.status_addr, d.status_len)]
+    for base in bases:
+        case.dont_care.append((base, 16 * jm.CPL_BYTES))
+    wait_first_read(case, new)
+    case.mark("reset")
+    case.emit("RESET 6 1")
+    case.model.reset()
+    case.emit("CLEAR_ALLOW")
+    for addr in (jm.REG_CTRL, jm.REG_STATUS, jm.REG_SLOT_BUSY, jm.REG_PROFILE_VALID):
+        case.check(addr)
+
+    case.echo("a decode job from the reset state")
+    bring_up(case)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(0, irq_count=1)
+    record_checks(case, 0, cpl_base, 4)
+    case.post(0, [case.decode_job(profile, 0, 2, tag=0x0D40, ebn0=3.5)])
+    case.settle()
+    case.irq_wait(0, 1)
+    case.checks.append({"type": "overlap", "label": "next job joins a running slot before the reset",
+                        "tags": [new.tag], "reset_mark": "reset"})
+    return 400_000
+
+
 DISTINCT_INPUTS = 8
 
 
@@ -1488,7 +1643,27 @@ def case_turnover(case, jobs_per_slot=3, length=50):
         "type": "turnover", "label": "throughput under job turnover", "slots": slots, "jobs_per_slot": jobs_per_slot,
         "t_len": profile.t_len,
         "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": 2.0,
-        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag} for d in jobs],
+        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag, "in_addr": d.in_addr,
+                    "in_len": d.in_len} for d in jobs],
+    })
+    return 6_000_000
+
+
+def case_turnover_short(case):
+    """The turnover run with jobs of 12 blocks, four a slot, where job changes weigh most."""
+    profile = default_profile()
+    case.emit("LATENCY c8 c8")
+    case.emit("STALL 1e")
+    case.emit("REORDER 1")
+    case.write(jm.REG_CTRL, 1)
+    case.load_profile(0, profile, check=False)
+    slots, jobs = turnover_jobs(case, profile, 4, 12, 0x7600)
+    case.checks.append({
+        "type": "turnover", "label": "throughput under short-job turnover", "slots": slots, "jobs_per_slot": 4,
+        "t_len": profile.t_len,
+        "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": 2.0,
+        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag, "in_addr": d.in_addr,
+                    "in_len": d.in_len} for d in jobs],
     })
     return 6_000_000
 
@@ -1506,7 +1681,8 @@ def case_harq_throughput(case, jobs_per_slot=2, length=24):
         "type": "turnover", "label": "HARQ throughput", "slots": slots, "jobs_per_slot": jobs_per_slot,
         "t_len": profile.t_len,
         "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": None,
-        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag} for d in jobs],
+        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag, "in_addr": d.in_addr,
+                    "in_len": d.in_len} for d in jobs],
     })
     return 6_000_000
 
@@ -1679,6 +1855,397 @@ def case_et_off_reverse(case):
     return 400_000
 
 
+class VerdictDecoder(Decoder):
+    """The model's decoder, noting after which call each verdict falls and what it read."""
+
+    def decode(self, systematic, parity, early=False, dump=False):
+        self.call_verdicts = []
+        return super().decode(systematic, parity, early=early, dump=True)
+
+    def _verdict(self, rows, target, sweep, changed, next_present, next_received):
+        reason = super()._verdict(rows, target, sweep, changed, next_present, next_received)
+        both = bool(self.profile.crc_next and next_present and self._crc_pass(rows, target)[0])
+        self.call_verdicts.append([len(self.records) - 1, target, sweep, int(both), int(reason[0])])
+        return reason
+
+
+def et_verdicts(profile, length, llr, calls):
+    """Verdicts of one chain in call order: last call of the sweep, target, sweep, whether
+    the CRC of block t+1 was read, and the stop reason."""
+    decoder_input = front_end(profile, length, np.asarray(llr, np.int8))
+    decoder = VerdictDecoder(profile, length)
+    result = decoder.decode(decoder_input.systematic, decoder_input.parity, early=True)
+    assert int(result.calls.sum()) == calls, "the verdict run does not repeat the model's calls"
+    return decoder.call_verdicts
+
+
+def case_et_throughput(case, jobs_per_slot=2, length=50):
+    """Every slot decodes 50-block chains at the operating point with the chosen profile, on the
+    memory of the throughput cases. The run records every engine call for the busy and verdict
+    figures."""
+    profile = default_profile(**ET_CHOSEN)
+    assert sched_of(profile) == ET_CHOSEN_SCHED and profile.k == 2
+    case.emit("LATENCY c8 c8")
+    case.emit("STALL 1e")
+    case.emit("REORDER 1")
+    case.emit("ENGINE_LOG 1")
+    case.write(jm.REG_CTRL, 1)
+    case.load_profile(0, profile, check=False)
+
+    slots = jm.NUM_SLOTS * case.model.num_cores
+    count = jobs_per_slot * slots
+    per_queue = -(-count // jm.NUM_QUEUES)
+    log2 = max(2, (per_queue - 1).bit_length())
+    jobs = {q: [] for q in range(jm.NUM_QUEUES)}
+    inputs = {}
+    for index in range(count):
+        tag = 0xE7D00000 + index
+        payload = case.payload(profile, length)
+        codeword = encode(profile, payload)
+        llr = Channel(ET_OPERATING_EBN0, codeword.layout.rate).transmit(codeword.bits, f"{case.name}-{tag}")
+        descriptor = case.decode_job(profile, 0, length, tag=tag, early=True, llr=llr, skew=index % 32)
+        stimulus = (f"L {length}, SH_SCHED {ET_CHOSEN_SCHED:#010x}, early termination on, "
+                    f"{ET_OPERATING_EBN0} dB, noise seed {case.name}-{tag}")
+        jobs[index % jm.NUM_QUEUES].append((descriptor, stimulus))
+        inputs[tag] = llr
+    for q in range(jm.NUM_QUEUES):
+        case.setup_queue(q, desc_log2=log2, cpl_log2=log2, irq_count=0, irq=False)
+    case.echo(f"{count} chains of {length} blocks at {ET_OPERATING_EBN0} dB with early termination on "
+              f"{slots} slots, 200-cycle latency, 30 % ready stalls")
+    case.mark("start")
+    for q in range(jm.NUM_QUEUES):
+        case.post(q, [descriptor for descriptor, _ in jobs[q]])
+    case.settle(4_000_000)
+    case.mark("done")
+    posted = [job for q in range(jm.NUM_QUEUES) for job in jobs[q]]
+    entries = record_decodes(case, posted)
+    case.checks.append({"type": "decode_outcome", "jobs": entries})
+
+    # Verdicts of every chain, for the engine's idle time around them
+    verdicts, job_calls = {}, {}
+    for descriptor, _ in posted:
+        key = f"{descriptor.tag:08x}"
+        job_calls[key] = len(case.model.calls[descriptor.tag][0][1])
+        verdicts[key] = et_verdicts(profile, length, inputs[descriptor.tag], job_calls[key])
+    words = [word for entry in entries for word in entry["status"]]
+    model_calls = sum(jm.pkg.status_fields(word)["calls"] for word in words)
+    case.echo(f"model: {model_calls} calls for {len(words)} blocks, {model_calls / len(words):.2f} a block")
+    case.checks.append({
+        "type": "et_throughput", "label": "early-termination throughput", "slots": slots,
+        "jobs_per_slot": jobs_per_slot, "t_len": profile.t_len, "payload_bits": profile.payload_bits,
+        "clock_mhz": 425.0, "groups": profile.t_len // 16, "stream_cycles": -(-profile.geometry.n_par // 8),
+        "calls_full": 2 * profile.w * profile.iv * profile.ih, "study_calls": 12.53, "study_blocks": 96_000,
+        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag, "in_addr": d.in_addr,
+                    "in_len": d.in_len} for d, _ in posted],
+        "calls": job_calls, "verdicts": verdicts,
+    })
+    return 6_000_000
+
+
+WINDOW_HOLD_CYCLES = 600
+
+
+def output_checks(case, descriptors):
+    """Check entries for held output writes and for writes that land once each."""
+    held, once = [], []
+    for descriptor in descriptors:
+        profile = case.model.profiles[descriptor.profile]
+        block_bytes = profile.payload_bits // 8
+        held.append({"tag": descriptor.tag, "out_addr": descriptor.out_addr, "block_bytes": block_bytes,
+                     "blocks": descriptor.chain_length})
+        once.append({"tag": descriptor.tag, "out_addr": descriptor.out_addr,
+                     "out_bytes": block_bytes * descriptor.chain_length, "status_addr": descriptor.status_addr,
+                     "status_bytes": 4 * descriptor.chain_length})
+    return held, once
+
+
+def case_window_start_stall(case):
+    """Write ready held low from every window start, so that each block drains while the next window runs."""
+    fixed = default_profile()
+    chosen = default_profile(**ET_CHOSEN)
+    bring_up(case)
+    case.load_profile(0, fixed)
+    case.load_profile(1, chosen)
+    bases = [case.setup_queue(q, irq_count=0, irq=False) for q in range(2)]
+    for q, base in enumerate(bases):
+        record_checks(case, q, base, 4)
+
+    # Queue 0 holds the chains without early termination and queue 1 those with it, so
+    # that round robin puts one of each on both slots of cores 0 and 1
+    plan = [(0, fixed, 0, 5, 3.5, False), (1, chosen, 1, 6, ET_OPERATING_EBN0, True),
+            (0, fixed, 0, 4, 3.0, False), (1, chosen, 1, 6, 3.3, True)]
+    jobs = []
+    for index, (q, profile, slot, length, ebn0, early) in enumerate(plan):
+        tag = 0xE8D00000 + index
+        descriptor = case.decode_job(profile, slot, length, tag=tag, ebn0=ebn0, early=early, skew=(7 * index) % 32)
+        jobs.append((q, descriptor, f"L {length}, SH_SCHED {sched_of(profile):#010x}, early termination "
+                                    f"{'on' if early else 'off'}, {ebn0} dB, noise seed {case.name}-{tag}, write "
+                                    f"ready low for {WINDOW_HOLD_CYCLES} cycles from every window start"))
+    case.echo(f"four chains, write ready held low for {WINDOW_HOLD_CYCLES} cycles from every window start")
+    case.emit(f"WINDOW_HOLD {WINDOW_HOLD_CYCLES:x}")
+    for q in range(2):
+        case.post(q, [descriptor for queue, descriptor, _ in jobs if queue == q])
+    slots_busy(case, len(jobs))
+    case.settle(2_000_000)
+    case.emit("WINDOW_HOLD 0")
+    entries = record_decodes(case, [(descriptor, stimulus) for _, descriptor, stimulus in jobs])
+    held, once = output_checks(case, [descriptor for _, descriptor, _ in jobs])
+    case.checks += [{"type": "decode_outcome", "jobs": entries}, {"type": "window_hold", "jobs": held},
+                    {"type": "writes_once", "jobs": once}]
+
+    # The chains with early termination must hold windows that stop early and windows that run every sweep
+    fields = [jm.pkg.status_fields(word) for entry in entries[1::2] for word in entry["status"]]
+    assert {f["stop"] for f in fields} >= {0, 1}, "the chains with early termination miss a stop reason"
+    return 2_000_000
+
+
+VERDICT_ABORT_DELAYS = (0, 8, 16, 24, 32, 40, 48, 56)
+VERDICT_KINDS = ("continuing", "stopping", "last sweep")
+
+
+def sweep_ends(records):
+    """Calls of the job at the end of each sweep."""
+    return [index + 1 for index, record in enumerate(records)
+            if index + 1 == len(records) or (records[index + 1].target, records[index + 1].sweep)
+            != (record.target, record.sweep)]
+
+
+def verdict_cycles(profile, verdict):
+    """Cycles of a verdict's CRC passes, T/16 + 3 for each block it reads, as the design guide gives them."""
+    return (profile.t_len // 16 + 3) * (2 if verdict.next_checked else 1)
+
+
+def verdict_chains(case, profile, length, ebn0, wanted):
+    """Chains whose verdicts include each wanted kind, found among chains drawn in order.
+
+    A kind is the first verdict that reads block t+1, in a window before the last, and
+    that lets the window go on, stops it, or follows its last sweep.
+    """
+    found = {}
+    for index in range(40):
+        payload = case.payload(profile, length)
+        codeword = encode(profile, payload)
+        seed = f"{case.name}-chain{index}"
+        llr = np.asarray(Channel(ebn0, codeword.layout.rate).transmit(codeword.bits, seed), np.int8)
+        decoder_input = front_end(profile, length, llr)
+        result = decode(profile, decoder_input.systematic, decoder_input.parity, early=True, dump=True)
+        for verdict in result.verdicts:
+            if not verdict.next_checked:
+                continue
+            kind = "stopping" if verdict.stop else "last sweep" if verdict.sweep == profile.ih else "continuing"
+            if kind in wanted and kind not in found:
+                found[kind] = (llr, seed, result, verdict)
+        if len(found) == len(wanted):
+            return found
+    raise ValueError(f"no chain has a verdict of each kind {wanted}")
+
+
+def case_et_verdict_abort(case):
+    """Queue aborts written across verdicts that read two blocks, with the chosen profile."""
+    profile = default_profile(**ET_CHOSEN)
+    length, ebn0 = 3, 4.0
+    bring_up(case)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(0, desc_log2=3, cpl_log2=3, irq_count=0, irq=False)
+    record_checks(case, 0, cpl_base, 3)
+
+    chains = verdict_chains(case, profile, length, ebn0, VERDICT_KINDS)
+    companion_llr = chains["stopping"][0]
+    aborted = []
+    round_index = 0
+    for kind in VERDICT_KINDS:
+        llr, seed, result, verdict = chains[kind]
+        for delay in VERDICT_ABORT_DELAYS:
+            case.echo(f"abort {delay} cycles after the last call of sweep {verdict.sweep} of block {verdict.target}, "
+                      f"a {kind} verdict")
+            timed = case.decode_job(profile, 0, length, tag=0xE8E00000 + round_index, early=True, llr=llr,
+                                    skew=round_index % 32)
+            beside = case.decode_job(profile, 0, length, tag=0xE8F00000 + round_index, early=True,
+                                     llr=companion_llr, skew=(round_index * 3 + 7) % 32)
+            case.post(0, [timed, beside])
+            case.emit("AXIL_DELAY 0")
+            case.emit(f"WAIT_CALLS {timed.tag:x} {verdict.calls:x} 186a0")
+            if delay:
+                case.wait(delay)
+            case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT)
+            case.emit("AXIL_DELAY 2")
+            case.settle()
+            for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
+                case.check(jm.queue_reg(0, offset))
+            case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ENABLE)
+            case.ack(0)
+            stimulus = (f"L {length}, SH_SCHED {sched_of(profile):#010x}, early termination on, {ebn0} dB, noise "
+                        f"seed {seed}, abort written {delay} cycles after call {verdict.calls} ended, the last of "
+                        f"sweep {verdict.sweep} of block {verdict.target}")
+            aborted.append((timed, result, stimulus, {"kind": kind, "calls": verdict.calls, "delay": delay}))
+            aborted.append((beside, chains["stopping"][2], f"beside job {timed.tag:#x} on the other slot", None))
+            round_index += 1
+
+    by_tag = {expect.record.tag: (index, expect) for index, expect in enumerate(case.model.expects)}
+    jobs = []
+    for descriptor, result, stimulus, timed in aborted:
+        index, expect = by_tag[descriptor.tag]
+        assert not expect.exact, f"job {descriptor.tag:#x} has an exact outcome"
+        jobs.append({"tag": descriptor.tag, "index": index, "record_addr": expect.record_addr,
+                     "block_calls": expect.block_calls, "block_crc_pass": expect.block_crc_pass,
+                     "sweep_ends": sweep_ends(result.records), "mem_whole": expect.record.mem_accesses,
+                     "verdict_cycles": {str(v.calls): verdict_cycles(profile, v) for v in result.verdicts},
+                     "timed": timed, "stimulus": stimulus})
+    case.checks.append({"type": "verdict_abort", "jobs": jobs})
+    return 3_000_000
+
+
+# ---------------------------------------------------------------------------
+# Limits and stops that the cases above do not reach
+# ---------------------------------------------------------------------------
+
+# Keep masks of a 32-step puncture pattern that no shorter period repeats
+PUNCT32_MASKS = (0xB5E37D6F, 0x7ADBE5B6)
+
+
+def corner_profiles():
+    """Profiles at the limits that side_profiles leaves out, one per profile slot."""
+    small_taps, small_m = build_taps(1, 4, m_max=7, seed=0)
+    return [
+        ("k 1, m 7, T 32, I_V 4, I_H 1, puncture period 32",
+         default_profile(k=1, m=small_m, taps=small_taps, t_len=32, w=3, iv=4, ih=1, min_sweeps=1,
+                         punct_period=32, punct_mask=PUNCT32_MASKS)),
+        ("T 64, I_H 8", default_profile(t_len=64, ih=8, min_sweeps=1)),
+        ("extrinsic scale 0", default_profile(scale=0)),
+    ]
+
+
+def case_profile_corners(case):
+    """Decode jobs on a profile of m 7 and T 32 with one sweep, on one with eight sweeps,
+    and on one whose extrinsic scale is 0."""
+    profiles = corner_profiles()
+    small = profiles[0][1]
+    assert small.m <= 7 and small.t_len == 16 * (small.msc + 1)
+    bring_up(case)
+    for slot, (label, profile) in enumerate(profiles):
+        assert not jm.validate(profile), (label, jm.validate(profile))
+        case.echo(f"profile slot {slot}: {label}")
+        case.load_profile(slot, profile)
+        for addr in (jm.REG_SH_CODE, jm.REG_SH_BLOCK, jm.REG_SH_SCHED, jm.REG_SH_PUNCT):
+            case.check(addr)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    record_checks(case, 0, cpl_base, 4)
+
+    case.echo("decode jobs on the three profiles, eight sweeps with early termination off")
+    plan = [(0, 6, 6.0, False), (0, 4, 5.0, True), (1, 3, 3.5, False), (2, 2, 3.5, True)]
+    jobs = [case.decode_job(profiles[slot][1], slot, length, tag=0xC0A00 + index, ebn0=ebn0, early=early,
+                            skew=(7 * index) % 32)
+            for index, (slot, length, ebn0, early) in enumerate(plan)]
+    case.post(0, jobs)
+    case.settle()
+
+    # Every target block of the one-sweep and eight-sweep jobs must show its sweeps
+    expects = case.model.expects[-len(jobs):]
+    for expect, (slot, *_) in zip(expects, plan):
+        assert expect.exact and expect.record.code == jm.JOB_OK, f"job on slot {slot} does not complete"
+        sweeps = {jm.pkg.status_fields(int.from_bytes(region.expected, "little"))["sweeps"]
+                  for region in expect.status}
+        if slot == 0:
+            assert sweeps == {1}, sweeps
+        if slot == 1:
+            assert sweeps == {jm.pkg.IH_MAX}, sweeps
+    return 600_000
+
+
+def case_queue_limits(case):
+    """A full descriptor ring, a doorbell past it, and fetches held by a full completion buffer."""
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+
+    case.echo("fill a ring of four entries while fetching is off, then ring past it")
+    case.write(jm.REG_CTRL, 0)
+    cpl2 = case.setup_queue(2, desc_log2=2, cpl_log2=3, irq_count=0, irq=False)
+    record_checks(case, 2, cpl2, 3)
+    case.post(2, [case.encode_job(profile, 0, 1, tag=0x0F200 + i, skew=i) for i in range(4)])
+    case.check(jm.queue_reg(2, jm.Q_DESC_HEAD))
+    case.check(jm.queue_reg(2, jm.Q_DESC_TAIL))
+    response = case.write(jm.queue_reg(2, jm.Q_DESC_TAIL), 5)
+    assert response == jm.SLVERR
+    case.check(jm.queue_reg(2, jm.Q_DESC_TAIL))
+    case.write(jm.REG_CTRL, 1)
+    case.settle()
+    case.check(jm.queue_reg(2, jm.Q_DESC_HEAD))
+
+    # Records are written in ring order, so the encode records of a queue wait in the
+    # completion buffer until the long decode job ahead of them ends
+    case.echo("hold every completion buffer entry with encode records behind long decode jobs")
+    case.ack(2)
+    cpl0 = case.setup_queue(0, desc_log2=5, cpl_log2=5, irq_count=0, irq=False)
+    cpl1 = case.setup_queue(1, desc_log2=4, cpl_log2=4, irq_count=0, irq=False)
+    record_checks(case, 0, cpl0, 5)
+    record_checks(case, 1, cpl1, 4)
+    first = [case.decode_job(profile, 0, 16, tag=0x0F000, ebn0=3.5)]
+    first += [case.encode_job(profile, 0, 1, tag=0x0F001 + i, skew=i) for i in range(23)]
+    second = [case.decode_job(profile, 0, 16, tag=0x0F100, ebn0=3.5, skew=5)]
+    second += [case.encode_job(profile, 0, 1, tag=0x0F101 + i, skew=i + 7) for i in range(11)]
+    case.post(0, first)
+    case.post(1, second)
+    heads = [case.model.queues[q].desc_head for q in (0, 1)]
+    assert heads == [jm.CPL_QUEUE_CAP, len(second)], heads
+    assert sum(len(queue.inflight) for queue in case.model.queues) == jm.CPL_ENTRIES
+    for q, head in enumerate(heads):
+        case.poll(jm.queue_reg(q, jm.Q_DESC_HEAD), head, 0xFFFF, 40_000)
+
+    case.echo("a third queue under its own limit fetches nothing while the buffer is full")
+    case.post(2, [case.encode_job(profile, 0, 1, tag=0x0F204 + i, skew=i) for i in range(2)])
+    case.wait(300)
+    for q in range(3):
+        case.check(jm.queue_reg(q, jm.Q_DESC_HEAD))
+    case.poll(jm.REG_SLOT_BUSY, 3, 3, 10)
+    case.settle()
+    for q in range(3):
+        case.check(jm.queue_reg(q, jm.Q_CPL_HEAD))
+    return 1_000_000
+
+
+def case_bus_error_running(case):
+    """Write errors on a status word and on a HARQ store, each stopping a long decode job as it runs."""
+    profile = default_profile()
+    bring_up(case)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    record_checks(case, 0, cpl_base, 4)
+
+    case.echo("decode eight blocks with SLVERR on the status word of block 0, beside a clean job")
+    failing = case.decode_job(profile, 0, 8, tag=0xBE00, ebn0=3.5, early=False)
+    lo = failing.status_addr
+    case.emit(f"WRERR {lo:x} {lo + 4:x} 2")
+    case.memory.add_write_error(lo, lo + 4)
+    beside = case.decode_job(profile, 0, 3, tag=0xBE01, ebn0=3.5, early=True, skew=7)
+    case.post(0, [failing, beside])
+    case.settle()
+
+    # The front end stores a transmission's LLRs while the window runs on earlier blocks
+    case.echo("decode eight blocks and store their LLRs, with SLVERR on the store of transmission 5")
+    case.emit("CLEAR_ERR")
+    case.memory.clear_errors()
+    sizes = jm.chain_sizes(profile, 8)
+    storing = case.decode_job(profile, 0, 8, tag=0xBE02, ebn0=3.5, early=False, skew=11)
+    storing.harq_store = True
+    storing.harq_out_addr = case.alloc(sizes["harq"], 64, 3)
+    storing.harq_len = sizes["harq"]
+    case.allow(storing.harq_out_addr, sizes["harq"])
+    lo = storing.harq_out_addr + jm.transmission_offsets(profile, 8, harq=True)[5] + 70
+    case.emit(f"WRERR {lo:x} {lo + 1:x} 2")
+    case.memory.add_write_error(lo, lo + 1)
+    case.post(0, [storing])
+    case.settle()
+
+    case.echo("the slot takes a job after the stops")
+    case.emit("CLEAR_ERR")
+    case.memory.clear_errors()
+    case.post(0, [case.decode_job(profile, 0, 2, tag=0xBE03, ebn0=4.0, early=True, skew=13)])
+    case.settle()
+    case.check(jm.queue_reg(0, jm.Q_CPL_HEAD))
+    return 800_000
+
+
 CASES = {
     "encode_default": case_encode_default,
     "decode_default": case_decode_default,
@@ -1699,6 +2266,10 @@ CASES = {
     "random_init": case_random_init,
     "throughput": case_throughput,
     "turnover": case_turnover,
+    "turnover_short": case_turnover_short,
+    "overlap_copy": case_overlap_copy,
+    "overlap_stops": case_overlap_stops,
+    "overlap_reset": case_overlap_reset,
     "profiles": case_profiles,
     "encode_profiles": case_encode_profiles,
     "abort_window": case_abort_window,
@@ -1707,6 +2278,12 @@ CASES = {
     "et_operating_point": case_et_operating_point,
     "et_msc2": case_et_msc2,
     "et_off_reverse": case_et_off_reverse,
+    "et_throughput": case_et_throughput,
+    "window_start_stall": case_window_start_stall,
+    "et_verdict_abort": case_et_verdict_abort,
+    "profile_corners": case_profile_corners,
+    "queue_limits": case_queue_limits,
+    "bus_error_running": case_bus_error_running,
 }
 
 

@@ -83,9 +83,10 @@ package hnl_tb_call_pkg;
     endfunction
   endclass
 
-  // One job slot of a core
+  // One job held by a slot
   class slot_state;
     bit active;
+    bit promoted;
     logic [31:0] tag;
     int profile;
     job_calls job;
@@ -93,18 +94,26 @@ package hnl_tb_call_pkg;
     int calls;
     int beats;
     bit failed;
+    longint unsigned accepted[$];
+    longint unsigned first_beat;
+    int beats_seen;
+    int calls_logged;
+    int target;
+    longint unsigned last_end;
+    bit stopped;
   endclass
 
-  // One core, found by the hierarchical path of its tracker
+  // One core, found by the hierarchical path of its tracker. Each slot holds up to two
+  // jobs, oldest first, and the calls belong to the job promoted last.
   class core_state;
     string path;
     int index;
-    slot_state slot[NUM_SLOTS];
+    slot_state held[NUM_SLOTS][$];
+    slot_state calling[NUM_SLOTS];
 
     function new(string core_path, int core_index);
       path = core_path;
       index = core_index;
-      foreach (slot[s]) slot[s] = new();
     endfunction
   endclass
 
@@ -121,6 +130,15 @@ package hnl_tb_call_pkg;
   int log_fd = 0;
   longint unsigned cycle = 0;
   bit whole_seen[logic [31:0]];
+
+  // Engine calls go to the run record when a case asks. The testbench sets the edge
+  // count between rising edges, so that every monitor reads the same value at an edge.
+  bit engine_log = 1'b0;
+  longint unsigned edge_cycle = 0;
+
+  // Window starts of decode jobs, counted for the testbench and logged when it asks
+  longint unsigned window_starts = 0;
+  bit window_log = 1'b0;
 
   function automatic void fail(string message);
     errors++;
@@ -162,15 +180,20 @@ package hnl_tb_call_pkg;
   function automatic void dispatch(core_state core, int slot, logic [31:0] tag, int profile);
     slot_state state;
     job_calls job;
-    state = core.slot[slot];
-    if (state.active) fail($sformatf("%s: job %h dispatched over job %h", slot_name(core, slot), tag, state.tag));
+    if (core.held[slot].size() >= 2)
+      fail($sformatf("%s: job %h dispatched to a slot that holds two jobs", slot_name(core, slot), tag));
+    state = new();
 
     // Count jobs that start beside a job of another profile on the same core
-    foreach (core.slot[other]) begin
-      if (other != slot && core.slot[other].active && core.slot[other].profile != profile) mixed_dispatches++;
+    for (int other = 0; other < NUM_SLOTS; other++) begin
+      foreach (core.held[other][j]) begin
+        if (other != slot && core.held[other][j].profile != profile) begin
+          mixed_dispatches++;
+          break;
+        end
+      end
     end
     if (case_dir == "" && !$value$plusargs("case_dir=%s", case_dir)) fail("no +case_dir for the model's calls");
-    if (state.job != null) state.job.close();
     job = new();
     job.tag = tag;
     if (job.load($sformatf("%s/calls/%08h.hex", case_dir, tag))) jobs_loaded++;
@@ -188,18 +211,61 @@ package hnl_tb_call_pkg;
     state.calls = 0;
     state.beats = 0;
     state.failed = 1'b0;
+    state.accepted.delete();
+    state.beats_seen = 0;
+    state.calls_logged = 0;
+    state.target = -1;
+    state.last_end = 0;
+    state.stopped = 1'b0;
+    state.promoted = 1'b0;
+    core.held[slot].push_back(state);
+  endfunction
+
+  // The slot's oldest job not yet promoted takes over the window and its calls
+  function automatic void promote(core_state core, int slot);
+    foreach (core.held[slot][j]) begin
+      if (!core.held[slot][j].promoted) begin
+        core.held[slot][j].promoted = 1'b1;
+        core.calling[slot] = core.held[slot][j];
+        if (log_fd != 0)
+          $fdisplay(log_fd, "SLOT %0d %0d %0d promote %h", cycle, core.index, slot, core.held[slot][j].tag);
+        return;
+      end
+    end
+    fail($sformatf("%s: promotion with no waiting job", slot_name(core, slot)));
   endfunction
 
   function automatic void call_start(core_state core, int slot, int component);
     slot_state state;
-    state = core.slot[slot];
-    if (!state.active) begin
+    state = core.calling[slot];
+    if (state == null || !state.active) begin
       fail($sformatf("%s: call start with no job", slot_name(core, slot)));
       return;
     end
     if (state.starts == 0 && log_fd != 0)
       $fdisplay(log_fd, "SLOT %0d %0d %0d call %h", cycle, core.index, slot, state.tag);
     state.starts++;
+    state.accepted.push_back(edge_cycle);
+  endfunction
+
+  // Record a call when its last beat leaves the engine: accept, first and last beat
+  function automatic void log_beat(core_state core, int slot, slot_state state, int component, logic last);
+    longint unsigned accepted;
+    if (state.beats_seen == 0) state.first_beat = edge_cycle;
+    state.beats_seen++;
+    if (!last) return;
+    accepted = (state.accepted.size() != 0) ? state.accepted.pop_front() : 0;
+    if (log_fd != 0)
+      $fdisplay(log_fd, "CALL %0d %0d %0d %0d %0d %h %0d %0d %0d", accepted, state.first_beat, edge_cycle,
+                core.index, slot, state.tag, state.calls_logged, component, state.beats_seen);
+    state.calls_logged++;
+    state.beats_seen = 0;
+  endfunction
+
+  // A step of a slot's job change, for the turnover breakdown
+  function automatic void slot_event(core_state core, int slot, string name, logic [31:0] tag,
+                                     longint unsigned at);
+    if (log_fd != 0) $fdisplay(log_fd, "SLOT %0d %0d %0d %s %h", at, core.index, slot, name, tag);
   endfunction
 
   // One output beat against every profile the job may run with
@@ -208,13 +274,15 @@ package hnl_tb_call_pkg;
     slot_state state;
     job_calls job;
     int survivors;
+    int target;
     string detail;
-    state = core.slot[slot];
-    job = state.job;
-    if (!state.active) begin
+    state = core.calling[slot];
+    if (state == null || !state.active) begin
       fail($sformatf("%s: output beat with no job", slot_name(core, slot)));
       return;
     end
+    if (engine_log) log_beat(core, slot, state, component, last);
+    job = state.job;
     if (state.failed) return;
     if (job == null) begin
       fail($sformatf("%s: job %h has calls but the model has none for it", slot_name(core, slot), state.tag));
@@ -228,6 +296,7 @@ package hnl_tb_call_pkg;
     end
     survivors = 0;
     detail = "";
+    target = -1;
     foreach (job.variant[v]) begin
       automatic variant_calls calls = job.variant[v];
       automatic beat_t want;
@@ -276,6 +345,7 @@ package hnl_tb_call_pkg;
         end
         continue;
       end
+      if (survivors == 0) target = calls.target[held];
       survivors++;
     end
     if (survivors == 0) begin
@@ -284,6 +354,14 @@ package hnl_tb_call_pkg;
       return;
     end
     beats_checked++;
+
+    // Count a window start at the first beat of a call for a new target block
+    if (state.beats == 0 && target != state.target) begin
+      state.target = target;
+      window_starts++;
+      if (log_fd != 0 && window_log)
+        $fdisplay(log_fd, "SLOT %0d %0d %0d window %h %0d", cycle, core.index, slot, state.tag, target);
+    end
     if (last != (state.beats == job.groups - 1)) begin
       fail($sformatf("%s, job %h: call %0d ends on group %0d of %0d", slot_name(core, slot), state.tag,
                      state.calls, state.beats, job.groups));
@@ -293,10 +371,36 @@ package hnl_tb_call_pkg;
     if (last) begin
       state.calls++;
       state.beats = 0;
+      state.last_end = cycle;
       calls_checked++;
     end else begin
       state.beats++;
     end
+  endfunction
+
+  // A stop seen by the core at the next edge, with the calls started and ended before it.
+  // The slot's older job is 0 and its newer job 1.
+  function automatic void stop(core_state core, int slot, int which);
+    slot_state state;
+    if (which >= core.held[slot].size()) return;
+    state = core.held[slot][which];
+    if (!state.active || state.stopped) return;
+    state.stopped = 1'b1;
+    if (log_fd != 0)
+      $fdisplay(log_fd, "SLOT %0d %0d %0d stop %h %0d %0d %0d", cycle + 1, core.index, slot, state.tag,
+                state.starts, state.calls, state.last_end);
+  endfunction
+
+  // Calls that the running job with this tag has ended, or -1 when no slot runs it
+  function automatic int calls_of(logic [31:0] tag);
+    foreach (cores[c]) begin
+      foreach (cores[c].held[s]) begin
+        foreach (cores[c].held[s][j]) begin
+          if (cores[c].held[s][j].active && cores[c].held[s][j].tag == tag) return cores[c].held[s][j].calls;
+        end
+      end
+    end
+    return -1;
   endfunction
 
   // Job end at the core's completion port
@@ -304,12 +408,12 @@ package hnl_tb_call_pkg;
     slot_state state;
     job_calls job;
     int model_calls;
-    state = core.slot[slot];
-    job = state.job;
-    if (!state.active) begin
+    if (core.held[slot].size() == 0) begin
       fail($sformatf("%s: completion with no job", slot_name(core, slot)));
       return;
     end
+    state = core.held[slot].pop_front();
+    job = state.job;
     state.active = 1'b0;
     if (log_fd != 0) $fdisplay(log_fd, "SLOT %0d %0d %0d done %h", cycle, core.index, slot, state.tag);
     if (job != null) job.close();
@@ -335,10 +439,13 @@ package hnl_tb_call_pkg;
   endfunction
 
   function automatic void reset_core(core_state core);
-    foreach (core.slot[s]) begin
-      if (core.slot[s].job != null) core.slot[s].job.close();
-      core.slot[s].active = 1'b0;
-      core.slot[s].job = null;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      foreach (core.held[s][j]) begin
+        if (core.held[s][j].job != null) core.held[s][j].job.close();
+        core.held[s][j].active = 1'b0;
+      end
+      core.held[s].delete();
+      core.calling[s] = null;
     end
   endfunction
 

@@ -27,6 +27,8 @@ module hnl_top_tb
     hnl_tb_call_pkg::cycle = cycle;
   end
 
+  always @(negedge clk) hnl_tb_call_pkg::edge_cycle = cycle;
+
   // Register port
   logic [AXIL_ADDR_W-1:0] axil_awaddr;
   logic [2:0] axil_awprot;
@@ -210,9 +212,34 @@ module hnl_top_tb
       .i_dispatch_valid(i_dispatch_valid),
       .i_dispatch_job(i_dispatch_job),
       .i_slot_free(o_slot_free),
+      .i_slot_stop(i_slot_stop),
+      .i_slot_stop_next(i_slot_stop_next),
       .i_done_valid(o_done_valid),
       .i_done(o_done),
       .i_done_ready(i_done_ready)
+  );
+
+  // Steps of each job change, for the turnover breakdown
+  bind hnl_core_slot hnl_tb_slot_probe #(
+      .SLOT(SLOT)
+  ) u_slot_probe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_setup_tag(ld_job_r.tag),
+      .i_copy_grant(o_copy_req_valid && i_copy_req_ready),
+      .i_copy_head(i_copy_head_valid),
+      .i_copy_last(i_copy_perm_valid && i_copy_perm.last),
+      .i_checked(o_ctx_valid),
+      .i_context(load_start),
+      .i_clear_done(i_clear_done),
+      .i_load_taken(o_load_valid && i_load_ready),
+      .i_first_loaded(loaded != '0),
+      .i_promote(promote),
+      .i_call_grant(i_call_grant),
+      .i_block_taken(handoff),
+      .i_window_end(window_finished || window_stopped),
+      .i_retire(retire),
+      .i_done_valid(o_done_valid)
   );
 
   bind hnl_engine hnl_tb_call_monitor u_call_monitor (
@@ -224,6 +251,17 @@ module hnl_top_tb
       .i_out_valid(o_out_valid),
       .i_out(o_out)
   );
+
+  // Hold write data off at every window start while a case asks for it
+  int window_hold = 0;
+  longint unsigned window_starts_seen = 0;
+
+  always @(posedge clk) begin
+    if (hnl_tb_call_pkg::window_starts != window_starts_seen) begin
+      window_starts_seen = hnl_tb_call_pkg::window_starts;
+      if (window_hold > 0) u_mem.hold_wready(window_hold);
+    end
+  end
 
   // Check quiet outputs at every edge that sees the reset, the first one included
   always @(posedge clk) begin
@@ -471,6 +509,7 @@ module hnl_top_tb
         "LATENCY": u_mem.set_latency(int'(a[0]), int'(a[1]));
         "STALL": u_mem.set_stall(int'(a[0]));
         "REORDER": u_mem.set_reorder(a[0] != 0);
+        "ENGINE_LOG": hnl_tb_call_pkg::engine_log = a[0] != 0;
         "AXIL_DELAY": set_axil_delay(int'(a[0]));
         "ALLOW": u_mem.allow_writes(a[0], a[1]);
         "CLEAR_ALLOW": u_mem.clear_allowed();
@@ -524,6 +563,16 @@ module hnl_top_tb
           if (!(axi_awvalid && axi_awaddr >= a[0] && axi_awaddr < a[1]))
             fail($sformatf("no write request to %h..%h in %0d cycles", a[0], a[1], a[2]));
         end
+        "WINDOW_HOLD": begin
+          window_hold = int'(a[0]);
+          hnl_tb_call_pkg::window_log = (a[0] != 0);
+        end
+        "WAIT_CALLS": begin
+          start = cycle;
+          while (hnl_tb_call_pkg::calls_of(a[0][31:0]) < int'(a[1]) && cycle - start <= a[2]) @(posedge clk);
+          if (hnl_tb_call_pkg::calls_of(a[0][31:0]) < int'(a[1]))
+            fail($sformatf("job %h did not end %0d calls in %0d cycles", a[0], a[1], a[2]));
+        end
         "MIXED_SLOTS": begin
           if (hnl_tb_call_pkg::mixed_dispatches < int'(a[0]))
             fail($sformatf("%0d jobs started beside a job of another profile on one core, expected %0d or more",
@@ -568,6 +617,9 @@ module hnl_top_tb
     $display("tb: %0d read and %0d write bursts, peak outstanding %0d reads and %0d writes",
              u_mem.read_bursts, u_mem.write_bursts, u_mem.reads_outstanding_peak,
              u_mem.writes_outstanding_peak);
+    if (u_mem.wready_holds != 0)
+      $display("tb: write ready held at %0d window starts, low for %0d cycles in all", u_mem.wready_holds,
+               u_mem.wready_held_cycles);
     total = errors + u_mem.errors + u_axil.errors + u_irq.errors + hnl_tb_call_pkg::finish();
     if (total != 0) $fatal(1, "tb: case %s failed with %0d errors at cycle %0d", case_name, total, cycle);
     $display("tb: case %s ended at cycle %0d with no testbench errors", case_name, cycle);

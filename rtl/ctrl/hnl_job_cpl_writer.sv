@@ -122,8 +122,11 @@ module hnl_job_cpl_writer
 
   assign o_issue_valid = issue;
   assign o_issue_entry = pick_entry;
-  assign o_counts_rd_en = issue;
-  assign o_counts_rd_addr = pick_entry;
+
+  // Read the job counts from the registered entry, a cycle after the pick, so that the pick
+  // does not reach the counts memory. They join the record while its request waits.
+  assign o_counts_rd_en = (state_r == CPLW_READ);
+  assign o_counts_rd_addr = cur_entry_r;
 
   // ---------------------------------------------------------------------------
   // Build the record and send it
@@ -157,12 +160,12 @@ module hnl_job_cpl_writer
           beat_r <= '0;
           beat_r[CPL_TAG*8+:32] <= i_ent_tag[cur_entry_r];
           beat_r[CPL_STATUS*8+:32] <= status_word;
-          if (i_ent_counts_valid[cur_entry_r]) begin
-            beat_r[CPL_BLOCKS*8+:CPL_COUNTS_W] <= i_counts_rd_data;
-          end
           state_r <= CPLW_REQ;
         end
         CPLW_REQ: begin
+          if (i_ent_counts_valid[cur_entry_r]) begin
+            beat_r[CPL_BLOCKS*8+:CPL_COUNTS_W] <= i_counts_rd_data;
+          end
           if (i_wreq_ready) begin
             state_r <= CPLW_DATA;
           end
@@ -241,8 +244,12 @@ module hnl_job_cpl_writer
         logic [RING_IDX_W-1:0] slot;
         ring_room_r[q] <= RING_ROOM_W'(i_view[q].wr_ptr - i_view[q].cpl_tail)
             < (RING_ROOM_W'(1) << i_view[q].cpl_size);
+
+        // An address is read only in the cycle after its queue's issue, which needs a head
         slot = i_view[q].wr_ptr & RING_IDX_W'((RING_ROOM_W'(1) << i_view[q].cpl_size) - 1'b1);
-        ring_addr_r[q] <= i_view[q].cpl_base + (AXI_ADDR_W'(slot) << 5);
+        if ((state_r == CPLW_IDLE) && i_head_valid[q]) begin
+          ring_addr_r[q] <= i_view[q].cpl_base + (AXI_ADDR_W'(slot) << 5);
+        end
       end
     end
   end
