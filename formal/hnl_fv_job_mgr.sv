@@ -353,8 +353,7 @@ module hnl_fv_job_mgr
                == (int'(u_mgr.g_order[q].u_order_fifo.count_r) != CPL_QUEUE_CAP)
             && (!u_mgr.g_order[q].u_order_fifo.g_head.valid_r
                 || u_mgr.g_order[q].u_order_fifo.g_head.head_r
-                   == u_mgr.g_order[q].u_order_fifo.entries_r[
-                       u_mgr.g_order[q].u_order_fifo.rd_ptr_r])));
+                   == order_list[q][0])));
     a_inv_stage_fifo :
     assert property (@(posedge i_clk) !rst_n
         || (int'(u_mgr.u_fetch.g_stage[q].u_stage_fifo.count_r) <= STAGE_DEPTH

@@ -36,6 +36,9 @@ job_order: cutpoint hnl_fv_job_mgr/w:u_mgr.ent_tag_r hnl_fv_job_mgr/w:u_mgr.u_fe
 job_once: cutpoint hnl_fv_job_mgr/w:u_mgr.u_queue_regs.desc_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.cpl_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.*_ptr_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.irq_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.*_value_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.abort_*_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.dropped_r
 job_order: cutpoint hnl_fv_job_mgr/w:u_mgr.u_queue_regs.desc_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.cpl_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.*_ptr_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.irq_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.*_value_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.abort_*_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.dropped_r
 
+# The record and fetch addresses only fill the bus requests
+job_once: cutpoint hnl_fv_job_mgr/w:u_mgr.u_cpl_writer.ring_addr_r hnl_fv_job_mgr/w:u_mgr.u_fetch.next_addr_r
+
 [files]
 ../build/formal/job.f
 hnl_fv_job_props.sv
