@@ -45,16 +45,16 @@ dma_wr_bounds: smtbmc bitwuzla
 dma_wr_strobe: smtbmc bitwuzla
 
 [script]
-dma_rd_page: read_slang -D HNL_FV_PAGE -f dma.f hnl_fv_dma_rd.sv --top hnl_fv_dma_rd
-dma_rd_limit: read_slang -D HNL_FV_LIMIT -f dma.f hnl_fv_dma_rd.sv --top hnl_fv_dma_rd
-dma_rd_match: read_slang -D HNL_FV_MATCH -f dma.f hnl_fv_dma_rd.sv --top hnl_fv_dma_rd
-dma_rd_inside: read_slang -D HNL_FV_INSIDE -f dma.f hnl_fv_dma_rd.sv --top hnl_fv_dma_rd
-dma_wr_page: read_slang -D HNL_FV_PAGE -f dma.f hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
-dma_wr_limit: read_slang -D HNL_FV_LIMIT -f dma.f hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
-dma_wr_match: read_slang -D HNL_FV_MATCH -f dma.f hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
-dma_wr_match_cover: read_slang -D HNL_FV_MATCH_COVER -f dma.f hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
-dma_wr_bounds: read_slang -D HNL_FV_BOUNDS -f dma.f hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
-dma_wr_strobe: read_slang -D HNL_FV_STROBE -f dma.f hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
+dma_rd_page: read_slang -D HNL_FV_PAGE -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_rd.sv --top hnl_fv_dma_rd
+dma_rd_limit: read_slang -D HNL_FV_LIMIT -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_rd.sv --top hnl_fv_dma_rd
+dma_rd_match: read_slang -D HNL_FV_MATCH -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_rd.sv --top hnl_fv_dma_rd
+dma_rd_inside: read_slang -D HNL_FV_INSIDE -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_rd.sv --top hnl_fv_dma_rd
+dma_wr_page: read_slang -D HNL_FV_PAGE -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
+dma_wr_limit: read_slang -D HNL_FV_LIMIT -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
+dma_wr_match: read_slang -D HNL_FV_MATCH -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
+dma_wr_match_cover: read_slang -D HNL_FV_MATCH_COVER -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
+dma_wr_bounds: read_slang -D HNL_FV_BOUNDS -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
+dma_wr_strobe: read_slang -D HNL_FV_STROBE -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_rd_page: prep -top hnl_fv_dma_rd
 dma_rd_limit: prep -top hnl_fv_dma_rd
 dma_rd_match: prep -top hnl_fv_dma_rd
@@ -75,5 +75,6 @@ dma_wr_match_cover: cutpoint hnl_fv_dma_wr/t:$mem_v2 hnl_fv_dma_wr/*u_table* %i
 
 [files]
 ../build/formal/dma.f
+hnl_fv_dma_track.sv
 hnl_fv_dma_rd.sv
 hnl_fv_dma_wr.sv

@@ -41,20 +41,7 @@ module hnl_fv_dma_rd
   localparam int META_PTR_W = $clog2(RD_META_DEPTH);
 
   logic rst_n;
-  logic started_r = 1'b0;
-  logic enable_r;
-
-  // Reset in the first cycle only, and enable a cycle later as the DMA top does
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-  assign rst_n = started_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      enable_r <= 1'b0;
-    end else begin
-      enable_r <= 1'b1;
-    end
-  end
+  logic enable;
 
   logic           req_valid  [NUM_RD_CLIENTS];
   logic           req_ready  [NUM_RD_CLIENTS];
@@ -88,7 +75,7 @@ module hnl_fv_dma_rd
   hnl_dma_rd u_rd (
       .i_clk(i_clk),
       .i_rst_n(rst_n),
-      .i_enable(enable_r),
+      .i_enable(enable),
       .i_req_valid(req_valid),
       .o_req_ready(req_ready),
       .i_req(req),
@@ -154,22 +141,6 @@ module hnl_fv_dma_rd
       || (int'(i_rid) < NUM_RD_CLIENTS && beats_open_r[i_rid[RD_CLIENT_W-1:0]] != '0
           && (!i_rlast || bus_open_r[i_rid[RD_CLIENT_W-1:0]] != '0)));
 
-  // Clients ask for at least one byte, inside the 40-bit address space
-  a_env_request_legal :
-  assume property (@(posedge i_clk) !rst_n || requests_legal());
-
-  function automatic logic requests_legal();
-    for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
-      logic [END_W-1:0] last_end;
-      last_end = {1'b0, i_req[c].addr} + {{(END_W - XFER_LEN_W) {1'b0}}, i_req[c].bytes};
-      if (i_req_valid[c] && (i_req[c].bytes == '0
-          || (last_end[AXI_ADDR_W] && last_end[AXI_ADDR_W-1:0] != '0))) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
   // View the address buffer as a list, oldest first
   hnl_axi_addr_t [AR_DEPTH-1:0] ar_list;
   logic [AR_DEPTH-1:0] ar_held;
@@ -186,17 +157,46 @@ module hnl_fv_dma_rd
   logic [RD_CLIENT_W-1:0] client;
   logic pick;
   logic armed_r;
-  logic [AXI_ADDR_W-1:0] first_r;
-  logic [BEATS_W-1:0] beats_r;
+  logic [AXI_ADDR_W-1:0] span_first;
+  logic [BEATS_W-1:0] span_beats;
   logic [BEATS_W-1:0] seen_r;
   logic [BEATS_W-1:0] got_r;
   logic tracked_ar;
-  logic [END_W-1:0] pick_end;
   logic [END_W-1:0] ar_end;
   logic [END_W-1:0] span_end;
 
   // No reset and no initial value, so the solver picks the client once
   always_ff @(posedge i_clk) client <= client;
+
+  // Reset, legal requests and the followed request's beats
+  logic [NUM_RD_CLIENTS-1:0][AXI_ADDR_W-1:0] req_addr;
+  logic [NUM_RD_CLIENTS-1:0][XFER_LEN_W-1:0] req_bytes;
+
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_req_fields
+    assign req_addr[c]  = i_req[c].addr;
+    assign req_bytes[c] = i_req[c].bytes;
+  end
+
+  hnl_fv_dma_track #(
+      .CLIENTS(NUM_RD_CLIENTS)
+  ) u_track (
+      .i_clk(i_clk),
+      .o_rst_n(rst_n),
+      .o_enable(enable),
+      .i_req_valid(i_req_valid),
+      .i_req_addr(req_addr),
+      .i_req_bytes(req_bytes),
+      .i_pick(pick),
+      .i_pick_addr(i_req[client].addr),
+      .i_pick_bytes(i_req[client].bytes),
+      .o_pick_end(),
+      .o_span_first(span_first),
+      .o_span_beats(span_beats),
+      .o_span_end(span_end),
+      .i_burst_addr(araddr),
+      .i_burst_len(arlen),
+      .o_burst_end(ar_end)
+  );
 
   // An idle client has nothing open, nothing on the bus and no burst in the
   // address buffer. The last three follow from the first, and are named here
@@ -204,10 +204,7 @@ module hnl_fv_dma_rd
   assign pick = i_pick && !armed_r && req_fire[client] && req_open_r[client] == '0
       && bus_open_r[client] == '0 && beats_open_r[client] == '0 && idle_clients[client]
       && ar_beats(int'(client), AR_DEPTH) == 0;
-  assign pick_end = {1'b0, i_req[client].addr} + {{(END_W - XFER_LEN_W) {1'b0}}, i_req[client].bytes};
-  assign tracked_ar = armed_r && ar_fire && arid == AXI_ID_W'(client) && seen_r < beats_r;
-  assign ar_end = {1'b0, araddr} + (({{(END_W - AXI_LEN_W) {1'b0}}, arlen} + 1'b1) << BEAT_LSB);
-  assign span_end = {1'b0, first_r} + ({{(END_W - BEATS_W) {1'b0}}, beats_r} << BEAT_LSB);
+  assign tracked_ar = armed_r && ar_fire && arid == AXI_ID_W'(client) && seen_r < span_beats;
 
   // Count the request's own beats as their bursts are sent and as they
   // arrive. Beats of one ID arrive in burst order, so its beats are the
@@ -215,16 +212,11 @@ module hnl_fv_dma_rd
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       armed_r <= 1'b0;
-      first_r <= '0;
-      beats_r <= '0;
       seen_r <= '0;
       got_r <= '0;
     end else begin
       if (pick) begin
         armed_r <= 1'b1;
-        first_r <= {i_req[client].addr[AXI_ADDR_W-1:BEAT_LSB], {BEAT_LSB{1'b0}}};
-        beats_r <= BEATS_W'((pick_end - {1'b0, i_req[client].addr[AXI_ADDR_W-1:BEAT_LSB],
-            {BEAT_LSB{1'b0}}} + END_W'(BEAT_BYTES - 1)) >> BEAT_LSB);
         seen_r <= '0;
         got_r <= '0;
       end else begin
@@ -232,9 +224,9 @@ module hnl_fv_dma_rd
           armed_r <= 1'b0;
         end
         if (tracked_ar) begin
-          seen_r <= BEATS_W'(least(int'(seen_r) + int'(arlen) + 1, int'(beats_r)));
+          seen_r <= BEATS_W'(least(int'(seen_r) + int'(arlen) + 1, int'(span_beats)));
         end
-        if (armed_r && r_fire && i_rid == AXI_ID_W'(client) && got_r < beats_r) begin
+        if (armed_r && r_fire && i_rid == AXI_ID_W'(client) && got_r < span_beats) begin
           got_r <= got_r + 1'b1;
         end
       end
@@ -272,14 +264,14 @@ module hnl_fv_dma_rd
   // for all of their data
   p_read_last_after_bursts :
   assert property (@(posedge i_clk) !rst_n || !(armed_r && last_fire[client])
-      || (seen_r == beats_r && got_r == beats_r));
+      || (seen_r == span_beats && got_r == span_beats));
 `endif
 
 `ifdef HNL_FV_INSIDE
   // A followed read's bursts stay inside its beats
   p_read_burst_inside :
   assert property (@(posedge i_clk) !rst_n || !tracked_ar
-      || ({1'b0, araddr} >= {1'b0, first_r} && ar_end <= span_end));
+      || ({1'b0, araddr} >= {1'b0, span_first} && ar_end <= span_end));
 `endif
 
   // ---------------------------------------------------------------------------
@@ -310,6 +302,13 @@ module hnl_fv_dma_rd
     assert property (@(posedge i_clk) !rst_n || !u_rd.g_client[c].u_client.split_valid_r
         || (u_rd.g_client[c].u_client.split_addr_r[BEAT_LSB-1:0] == '0
             && u_rd.g_client[c].u_client.split_left_r != '0));
+
+    // The next burst's size is registered with the split
+    a_inv_split_size :
+    assert property (@(posedge i_clk) !rst_n || !u_rd.g_client[c].u_client.split_valid_r
+        || int'(u_rd.g_client[c].u_client.burst_beats_r)
+           == least(int'(u_rd.g_client[c].u_client.split_left_r),
+                    int'(u_rd.g_client[c].u_client.to_block)));
   end
 `endif
 
@@ -448,22 +447,22 @@ module hnl_fv_dma_rd
     a_inv_follow_queued :
     assert property (@(posedge i_clk) !rst_n || !(follow && tail == 0
         && !u_rd.g_client[c].u_client.u_realign.meta_valid_r)
-        || (meta_count != 0 && meta_list[0].in_beats == beats_r
-            && int'(got_r) == least(int'(beats_r), occupancy + registered)));
+        || (meta_count != 0 && meta_list[0].in_beats == span_beats
+            && int'(got_r) == least(int'(span_beats), occupancy + registered)));
     a_inv_follow_current :
     assert property (@(posedge i_clk) !rst_n || !(follow && tail == 0
         && u_rd.g_client[c].u_client.u_realign.meta_valid_r)
-        || (u_rd.g_client[c].u_client.u_realign.meta_r.in_beats == beats_r
-            && int'(got_r) == least(int'(beats_r),
+        || (u_rd.g_client[c].u_client.u_realign.meta_r.in_beats == span_beats
+            && int'(got_r) == least(int'(span_beats),
                 int'(u_rd.g_client[c].u_client.u_realign.in_count_r) + occupancy + registered)));
     a_inv_follow_input_done :
-    assert property (@(posedge i_clk) !rst_n || !(follow && tail != 0) || got_r == beats_r);
+    assert property (@(posedge i_clk) !rst_n || !(follow && tail != 0) || got_r == span_beats);
 
     // The request's beats still on the bus come first among its client's
     a_inv_follow_bus :
     assert property (@(posedge i_clk) !rst_n || !follow
-        || (got_r <= seen_r && seen_r <= beats_r && int'(beats_open_r[c]) >= int'(seen_r) - int'(got_r)
-            && (int'(beats_open_r[c]) == int'(seen_r) - int'(got_r) || seen_r == beats_r)));
+        || (got_r <= seen_r && seen_r <= span_beats && int'(beats_open_r[c]) >= int'(seen_r) - int'(got_r)
+            && (int'(beats_open_r[c]) == int'(seen_r) - int'(got_r) || seen_r == span_beats)));
   end
 
 
@@ -483,10 +482,10 @@ module hnl_fv_dma_rd
 
     // Until all of its bursts are granted, the request owns the client's split
     a_inv_follow_split :
-    assert property (@(posedge i_clk) !rst_n || !follow || ahead >= int'(beats_r)
+    assert property (@(posedge i_clk) !rst_n || !follow || ahead >= int'(span_beats)
         || (u_rd.g_client[c].u_client.split_valid_r
-            && int'(u_rd.g_client[c].u_client.split_left_r) == int'(beats_r) - ahead
-            && u_rd.g_client[c].u_client.split_addr_r >= first_r
+            && int'(u_rd.g_client[c].u_client.split_left_r) == int'(span_beats) - ahead
+            && u_rd.g_client[c].u_client.split_addr_r >= span_first
             && {1'b0, u_rd.g_client[c].u_client.split_addr_r}
                + END_W'({u_rd.g_client[c].u_client.split_left_r, {BEAT_LSB{1'b0}}}) == span_end));
 
@@ -498,21 +497,21 @@ module hnl_fv_dma_rd
 
       a_inv_follow_ar :
       assert property (@(posedge i_clk) !rst_n || !(follow && ar_held[k]
-          && int'(ar_list[k].id) == c && start < int'(beats_r))
-          || (start + int'(ar_list[k].len) + 1 <= int'(beats_r)
-              && ar_list[k].addr >= first_r
+          && int'(ar_list[k].id) == c && start < int'(span_beats))
+          || (start + int'(ar_list[k].len) + 1 <= int'(span_beats)
+              && ar_list[k].addr >= span_first
               && {1'b0, ar_list[k].addr} + END_W'({ar_list[k].len, {BEAT_LSB{1'b0}}})
                  + END_W'(BEAT_BYTES) <= span_end));
     end
   end
 
   a_inv_follow_seen :
-  assert property (@(posedge i_clk) !rst_n || !armed_r || seen_r <= beats_r);
+  assert property (@(posedge i_clk) !rst_n || !armed_r || seen_r <= span_beats);
 
   // The followed request's beats end inside the address space
   a_inv_follow_span :
   assert property (@(posedge i_clk) !rst_n || !armed_r
-      || (beats_r != '0 && (!span_end[AXI_ADDR_W] || span_end[AXI_ADDR_W-1:0] == '0)));
+      || (span_beats != '0 && (!span_end[AXI_ADDR_W] || span_end[AXI_ADDR_W-1:0] == '0)));
 `endif
 
 endmodule
