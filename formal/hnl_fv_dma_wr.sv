@@ -40,20 +40,7 @@ module hnl_fv_dma_wr
   localparam int IDS = 1 << AXI_ID_W;
 
   logic rst_n;
-  logic started_r = 1'b0;
-  logic enable_r;
-
-  // Reset in the first cycle only, and enable a cycle later as the DMA top does
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-  assign rst_n = started_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      enable_r <= 1'b0;
-    end else begin
-      enable_r <= 1'b1;
-    end
-  end
+  logic enable;
 
   logic           req_valid  [NUM_WR_ENGINE];
   logic           req_ready  [NUM_WR_ENGINE];
@@ -92,7 +79,7 @@ module hnl_fv_dma_wr
   hnl_dma_wr u_wr (
       .i_clk(i_clk),
       .i_rst_n(rst_n),
-      .i_enable(enable_r),
+      .i_enable(enable),
       .i_req_valid(req_valid),
       .o_req_ready(req_ready),
       .i_req(req),
@@ -159,22 +146,6 @@ module hnl_fv_dma_wr
   a_env_write_issued :
   assume property (@(posedge i_clk) !rst_n || !i_bvalid || bus_open_r[i_bid] != '0);
 
-  // Clients ask for at least one byte, inside the 40-bit address space
-  a_env_request_legal :
-  assume property (@(posedge i_clk) !rst_n || requests_legal());
-
-  function automatic logic requests_legal();
-    for (int c = 0; c < NUM_WR_ENGINE; c++) begin
-      logic [END_W-1:0] last_end;
-      last_end = {1'b0, i_req[c].addr} + {{(END_W - XFER_LEN_W) {1'b0}}, i_req[c].bytes};
-      if (i_req_valid[c] && (i_req[c].bytes == '0
-          || (last_end[AXI_ADDR_W] && last_end[AXI_ADDR_W-1:0] != '0))) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Followed bounds entry and request: one client, picked while it has nothing open
   // ---------------------------------------------------------------------------
@@ -220,8 +191,8 @@ module hnl_fv_dma_wr
   logic [AXI_ADDR_W-1:0] addr_r;
   logic [XFER_LEN_W-1:0] bytes_r;
   logic [BEATS_W-1:0] granted_r;
-  logic [AXI_ADDR_W-1:0] first_r;
-  logic [BEATS_W-1:0] beats_r;
+  logic [AXI_ADDR_W-1:0] span_first;
+  logic [BEATS_W-1:0] span_beats;
   logic [BEATS_W-1:0] seen_r;
   logic [COUNT_W-1:0] bursts_r;
   logic [COUNT_W-1:0] answered_r;
@@ -234,13 +205,40 @@ module hnl_fv_dma_wr
   logic [END_W-1:0] aw_end;
   logic [END_W-1:0] span_end;
 
+  // Reset, legal requests and the followed request's beats
+  logic [NUM_WR_ENGINE-1:0][AXI_ADDR_W-1:0] req_addr;
+  logic [NUM_WR_ENGINE-1:0][XFER_LEN_W-1:0] req_bytes;
+
+  for (genvar c = 0; c < NUM_WR_ENGINE; c++) begin : g_req_fields
+    assign req_addr[c]  = i_req[c].addr;
+    assign req_bytes[c] = i_req[c].bytes;
+  end
+
+  hnl_fv_dma_track #(
+      .CLIENTS(NUM_WR_ENGINE)
+  ) u_track (
+      .i_clk(i_clk),
+      .o_rst_n(rst_n),
+      .o_enable(enable),
+      .i_req_valid(i_req_valid),
+      .i_req_addr(req_addr),
+      .i_req_bytes(req_bytes),
+      .i_pick(pick),
+      .i_pick_addr(i_req[client].addr),
+      .i_pick_bytes(i_req[client].bytes),
+      .o_pick_end(pick_end),
+      .o_span_first(span_first),
+      .o_span_beats(span_beats),
+      .o_span_end(span_end),
+      .i_burst_addr(awaddr),
+      .i_burst_len(awlen),
+      .o_burst_end(aw_end)
+  );
+
   assign pick = i_pick && !armed_r && req_fire[client] && req_open_r[client] == '0
       && bus_open_r[client_id] == '0 && !bounds_hit && u_wr.client_idle[client]
       && i_req[client].job_id == job && i_req[client].buffer == buffer;
-  assign pick_end = {1'b0, i_req[client].addr} + {{(END_W - XFER_LEN_W) {1'b0}}, i_req[client].bytes};
   assign shadow_limit = {1'b0, shadow_base_r} + {{(END_W - 32) {1'b0}}, shadow_bytes_r};
-  assign aw_end = {1'b0, awaddr} + (({{(END_W - AXI_LEN_W) {1'b0}}, awlen} + 1'b1) << BEAT_LSB);
-  assign span_end = {1'b0, first_r} + ({{(END_W - BEATS_W) {1'b0}}, beats_r} << BEAT_LSB);
 
   // Where the bounds table is cut out, every burst of the ID after the pick counts
 `ifdef HNL_FV_BOUNDS
@@ -253,7 +251,7 @@ module hnl_fv_dma_wr
   assign disarm = answer[client];
 `endif
 
-  assign tracked_aw = armed_r && aw_fire && awid == client_id && follow && seen_r < beats_r;
+  assign tracked_aw = armed_r && aw_fire && awid == client_id && follow && seen_r < span_beats;
   assign tracked_b = armed_r && b_fire && i_bid == client_id && answered_r < bursts_r;
 
   always_ff @(posedge i_clk) begin
@@ -264,8 +262,6 @@ module hnl_fv_dma_wr
       addr_r <= '0;
       bytes_r <= '0;
       granted_r <= '0;
-      first_r <= '0;
-      beats_r <= '0;
       seen_r <= '0;
       bursts_r <= '0;
       answered_r <= '0;
@@ -279,9 +275,6 @@ module hnl_fv_dma_wr
         addr_r <= i_req[client].addr;
         bytes_r <= i_req[client].bytes;
         granted_r <= '0;
-        first_r <= {i_req[client].addr[AXI_ADDR_W-1:BEAT_LSB], {BEAT_LSB{1'b0}}};
-        beats_r <= BEATS_W'((pick_end - {1'b0, i_req[client].addr[AXI_ADDR_W-1:BEAT_LSB],
-            {BEAT_LSB{1'b0}}} + END_W'(BEAT_BYTES - 1)) >> BEAT_LSB);
         seen_r <= '0;
         bursts_r <= '0;
         answered_r <= '0;
@@ -292,7 +285,7 @@ module hnl_fv_dma_wr
       if (armed_r && u_wr.result_valid[client]) begin
         checked_r <= 1'b1;
       end
-      if (armed_r && inside_r && u_wr.burst_grant[client] && granted_r < beats_r) begin
+      if (armed_r && inside_r && u_wr.burst_grant[client] && granted_r < span_beats) begin
         granted_r <= granted_r + BEATS_W'(u_wr.burst_beats[client]);
       end
       if (tracked_aw) begin
@@ -336,7 +329,7 @@ module hnl_fv_dma_wr
   // A followed write that is not refused is answered after all its bursts, with their errors
   p_write_answer_after_bursts :
   assert property (@(posedge i_clk) !rst_n || !(armed_r && answer[client])
-      || resp[client].out_of_bounds || (seen_r == beats_r && answered_r == bursts_r));
+      || resp[client].out_of_bounds || (seen_r == span_beats && answered_r == bursts_r));
   p_write_answer_error :
   assert property (@(posedge i_clk) !rst_n || !(armed_r && answer[client])
       || resp[client].out_of_bounds || resp[client].error == error_r);
@@ -362,7 +355,7 @@ module hnl_fv_dma_wr
       || resp[client].out_of_bounds == !inside_r);
   p_write_burst_inside :
   assert property (@(posedge i_clk) !rst_n || !tracked_aw
-      || ({1'b0, awaddr} >= {1'b0, first_r} && aw_end <= span_end));
+      || ({1'b0, awaddr} >= {1'b0, span_first} && aw_end <= span_end));
   p_write_no_burst_refused :
   assert property (@(posedge i_clk) !rst_n
       || !(armed_r && !inside_r && aw_fire && awid == client_id && req_open_r[client] == 1));
@@ -518,10 +511,10 @@ module hnl_fv_dma_wr
   a_inv_follow_request :
   assert property (@(posedge i_clk) !rst_n || !armed_r
       || (bytes_r != '0 && (!request_end[AXI_ADDR_W] || request_end[AXI_ADDR_W-1:0] == '0)
-          && first_r == {addr_r[AXI_ADDR_W-1:BEAT_LSB], {BEAT_LSB{1'b0}}}
+          && span_first == {addr_r[AXI_ADDR_W-1:BEAT_LSB], {BEAT_LSB{1'b0}}}
           && span_end == ((request_end + END_W'(BEAT_BYTES - 1)) & ~END_W'(BEAT_BYTES - 1))
           && inside_r == (shadow_valid_r && addr_r >= shadow_base_r && request_end <= shadow_limit)
-          && granted_r <= beats_r && seen_r <= granted_r
+          && granted_r <= span_beats && seen_r <= granted_r
           && (checked_r || granted_r == '0) && (inside_r || (granted_r == '0 && seen_r == '0))));
 
   for (genvar c = 0; c < NUM_WR_ENGINE; c++) begin : g_bounds_client
@@ -568,7 +561,7 @@ module hnl_fv_dma_wr
             && u_wr.g_client[c].u_client.req_r.bytes == bytes_r
             && u_wr.g_client[c].u_client.req_r.job_id == job
             && u_wr.g_client[c].u_client.req_r.buffer == buffer
-            && u_wr.g_client[c].u_client.req_bus_beats_r == beats_r
+            && u_wr.g_client[c].u_client.req_bus_beats_r == span_beats
             && int'(u_wr.g_client[c].u_client.u_split_meta_fifo.count_r) == 0 && !u_wr.g_client[c].u_client.split_valid_r
             && pending_count == 0 && !u_wr.g_client[c].u_client.resp_valid_r));
 
@@ -609,17 +602,17 @@ module hnl_fv_dma_wr
     // bursts are granted, or until it is retired when refused
     a_inv_follow_split :
     assert property (@(posedge i_clk) !rst_n || !(follow_here && checked_r
-        && (inside_r ? granted_r < beats_r
+        && (inside_r ? granted_r < span_beats
                      : pending_count == 0 && !u_wr.g_client[c].u_client.resp_valid_r))
         || (u_wr.g_client[c].u_client.split_valid_r
             ? (u_wr.g_client[c].u_client.split_oob_r == !inside_r
-               && int'(u_wr.g_client[c].u_client.split_left_r) == int'(beats_r) - int'(granted_r)
+               && int'(u_wr.g_client[c].u_client.split_left_r) == int'(span_beats) - int'(granted_r)
                && {1'b0, u_wr.g_client[c].u_client.split_addr_r}
-                  == {1'b0, first_r} + END_W'({granted_r, {BEAT_LSB{1'b0}}}))
+                  == {1'b0, span_first} + END_W'({granted_r, {BEAT_LSB{1'b0}}}))
             : (int'(u_wr.g_client[c].u_client.u_split_meta_fifo.count_r) != 0 && granted_r == '0
                && g_split_client[c].split_list[0].oob == !inside_r
-               && g_split_client[c].split_list[0].addr == first_r
-               && g_split_client[c].split_list[0].beats == beats_r)));
+               && g_split_client[c].split_list[0].addr == span_first
+               && g_split_client[c].split_list[0].beats == span_beats)));
 
     // Its expected responses come first, with its verdict, and the last of
     // them only once all of its bursts are granted
@@ -629,11 +622,11 @@ module hnl_fv_dma_wr
           && !u_wr.g_client[c].u_client.resp_valid_r
           && lasts_before(pending_list, pending_held, k) == 0)
           || (pending_list[k].oob == !inside_r
-              && (!pending_list[k].last || !inside_r || granted_r == beats_r)
+              && (!pending_list[k].last || !inside_r || granted_r == span_beats)
               && (inside_r || k == 0 && pending_list[k].last)));
     end
     a_inv_follow_last :
-    assert property (@(posedge i_clk) !rst_n || !(follow_here && inside_r && granted_r == beats_r
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && inside_r && granted_r == span_beats
         && !u_wr.g_client[c].u_client.resp_valid_r)
         || lasts_before(pending_list, pending_held, WR_RESP_DEPTH) != 0);
     a_inv_follow_answer :
@@ -672,8 +665,8 @@ module hnl_fv_dma_wr
     assert property (@(posedge i_clk) !rst_n || !follow_here || req_open_r[c] != '0);
     a_inv_follow_granted :
     assert property (@(posedge i_clk) !rst_n || !(follow_here && inside_r)
-        || (granted_r < beats_r ? int'(seen_r) + aw_count == int'(granted_r)
-                                : int'(seen_r) + aw_count >= int'(beats_r)));
+        || (granted_r < span_beats ? int'(seen_r) + aw_count == int'(granted_r)
+                                : int'(seen_r) + aw_count >= int'(span_beats)));
     a_inv_follow_refused :
     assert property (@(posedge i_clk) !rst_n || !(follow_here && !inside_r && req_open_r[c] == 1)
         || (aw_count == 0 && bus_open_r[client_id] == '0
@@ -690,9 +683,9 @@ module hnl_fv_dma_wr
 
       a_inv_follow_aw :
       assert property (@(posedge i_clk) !rst_n || !(follow_here && inside_r && aw_held[k]
-          && aw_list[k].id == client_id && start < int'(beats_r))
-          || (start + int'(aw_list[k].len) + 1 <= int'(beats_r)
-              && {1'b0, aw_list[k].addr} == {1'b0, first_r} + END_W'(start << BEAT_LSB)));
+          && aw_list[k].id == client_id && start < int'(span_beats))
+          || (start + int'(aw_list[k].len) + 1 <= int'(span_beats)
+              && {1'b0, aw_list[k].addr} == {1'b0, span_first} + END_W'(start << BEAT_LSB)));
     end
   end
 
@@ -775,7 +768,7 @@ module hnl_fv_dma_wr
   assign tail_lane = (end_addr[LANE_IDX_W-1:0] == '0) ? BEAT_BYTE_W'(BEAT_BYTES)
                                                       : BEAT_BYTE_W'(end_addr[LANE_IDX_W-1:0]);
   assign client_beats = BEATS_W'((END_W'(bytes_r) + END_W'(BEAT_BYTES - 1)) >> BEAT_LSB);
-  assign follow_pop = armed_r && accepted_r && u_wr.w_pop[client] && popped_r < beats_r;
+  assign follow_pop = armed_r && accepted_r && u_wr.w_pop[client] && popped_r < span_beats;
   assign entry_pos = 1'(int'(u_wr.u_w_fifo.count_r) - int'(w_fire));
 
   // Follow an accepted request until its last beat has left, which may be after its answer
@@ -818,7 +811,7 @@ module hnl_fv_dma_wr
         first_w_r <= first_pos_r;
         first_pos_r <= 1'b0;
       end
-      if (follow_pop && popped_r == beats_r - 1'b1) begin
+      if (follow_pop && popped_r == span_beats - 1'b1) begin
         last_w_r <= 1'b1;
         last_pos_r <= entry_pos;
       end else if (last_w_r && w_fire) begin
@@ -855,7 +848,7 @@ module hnl_fv_dma_wr
           && (w_list[first_pos_r].strb & below_head) == '0));
   a_inv_w_last :
   assert property (@(posedge i_clk) !rst_n || !last_w_r
-      || (armed_r && accepted_r && popped_r == beats_r && w_held[last_pos_r]
+      || (armed_r && accepted_r && popped_r == span_beats && w_held[last_pos_r]
           && (w_list[last_pos_r].strb & from_tail) == '0));
   a_inv_w_order :
   assert property (@(posedge i_clk) !rst_n || !(first_w_r && last_w_r) || first_pos_r <= last_pos_r);
@@ -864,10 +857,10 @@ module hnl_fv_dma_wr
   a_inv_strobe_follow :
   assert property (@(posedge i_clk) !rst_n || !armed_r
       || (bytes_r != '0 && (!end_addr[AXI_ADDR_W] || end_addr[AXI_ADDR_W-1:0] == '0)
-          && first_r == {addr_r[AXI_ADDR_W-1:BEAT_LSB], {BEAT_LSB{1'b0}}}
+          && span_first == {addr_r[AXI_ADDR_W-1:BEAT_LSB], {BEAT_LSB{1'b0}}}
           && span_end == ((end_addr + END_W'(BEAT_BYTES - 1)) & ~END_W'(BEAT_BYTES - 1))
-          && popped_r <= beats_r && (checked_r || (!accepted_r && popped_r == '0))
-          && (accepted_r || popped_r == '0) && (popped_r == beats_r || !last_w_r)
+          && popped_r <= span_beats && (checked_r || (!accepted_r && popped_r == '0))
+          && (accepted_r || popped_r == '0) && (popped_r == span_beats || !last_w_r)
           && (popped_r != '0 || !first_w_r)));
 
   for (genvar c = 0; c < NUM_WR_ENGINE; c++) begin : g_strobe_client
@@ -905,74 +898,83 @@ module hnl_fv_dma_wr
     always_comb begin
       want_meta = '0;
       want_meta.rot = LANE_IDX_W'(0) - head_lane;
-      want_meta.flush = beats_r != client_beats;
+      want_meta.flush = span_beats != client_beats;
       want_meta.in_beats = client_beats;
       want_meta.head = head_lane;
       want_meta.tail = tail_lane;
     end
 
-    // The beat buffer's counts and pointers agree
+    // The beat buffer's counts and pointers agree, and its output queue is a ring of two
     a_inv_beat_fifo :
     assert property (@(posedge i_clk) !rst_n || !here
         || (stored <= DEPTH && out_count + read_valid <= 2
             && u_wr.g_client[c].u_client.u_beat_fifo.wr_ptr_r
                == PTR_W'(u_wr.g_client[c].u_client.u_beat_fifo.rd_ptr_r
-                         + u_wr.g_client[c].u_client.u_beat_fifo.stored_r)));
+                         + u_wr.g_client[c].u_client.u_beat_fifo.stored_r)
+            && u_wr.g_client[c].u_client.u_beat_fifo.out_tail_r
+               == 1'(u_wr.g_client[c].u_client.u_beat_fifo.out_head_r
+                     + u_wr.g_client[c].u_client.u_beat_fifo.out_count_r)));
 
-    // Every beat of the request in the beat buffer has its strobes: in the
-    // output stage, in the read register and in the RAM
+    // Every beat of the request in the beat buffer has its byte run: in the
+    // output stage, in the read register and in the RAM, which keeps the run
+    // in its narrow side array
     for (genvar k = 0; k < 2; k++) begin : g_out_stage
+      hnl_wr_buffered_t word;
+
+      assign word = u_wr.g_client[c].u_client.u_beat_fifo.out_data_r[
+          1'(u_wr.g_client[c].u_client.u_beat_fifo.out_head_r + 1'(k))];
+
       a_inv_beat_out :
       assert property (@(posedge i_clk) !rst_n || !(follow_here && k < out_count)
-          || beat_ok(u_wr.g_client[c].u_client.u_beat_fifo.out_data_r[k], int'(popped_r) + k));
+          || beat_ok({word.strb_end, word.strb_start}, int'(popped_r) + k));
     end
 
     a_inv_beat_read :
     assert property (@(posedge i_clk) !rst_n || !(follow_here && read_valid != 0)
-        || beat_ok(u_wr.g_client[c].u_client.u_beat_fifo.u_ram.g_registers.rd_data_r,
+        || beat_ok(u_wr.g_client[c].u_client.u_beat_fifo.g_side.u_side.g_registers.rd_data_r,
                    int'(popped_r) + out_count));
 
     for (genvar i = 0; i < DEPTH; i++) begin : g_ram
       int slot;
-      hnl_wr_beat_t word;
+      logic [STRB_RUN_W-1:0] run;
 
       assign slot = int'(PTR_W'(PTR_W'(i) - u_wr.g_client[c].u_client.u_beat_fifo.rd_ptr_r));
-      assign word = u_wr.g_client[c].u_client.u_beat_fifo.u_ram.g_registers.memory_r[i];
+      assign run = u_wr.g_client[c].u_client.u_beat_fifo.g_side.u_side.g_registers.memory_r[i];
 
       a_inv_beat_ram :
       assert property (@(posedge i_clk) !rst_n || !(follow_here && slot < stored)
-          || beat_ok(word, int'(popped_r) + out_count + read_valid + slot));
+          || beat_ok(run, int'(popped_r) + out_count + read_valid + slot));
     end
 
     // Until every beat of the request is out of the realigner, the realigner
     // works on it alone: its output register, its rotated beat, its flush
     // and its descriptor all describe the request's own next beats
     a_inv_realign_started :
-    assert property (@(posedge i_clk) !rst_n || !(follow_here && emitted < int'(beats_r))
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && emitted < int'(span_beats))
         || u_wr.g_client[c].u_client.u_realign.started_r == (emitted > 0));
     a_inv_realign_out :
     assert property (@(posedge i_clk) !rst_n || !(follow_here
         && u_wr.g_client[c].u_client.u_realign.out_valid_r
-        && int'(popped_r) + occupancy < int'(beats_r))
+        && int'(popped_r) + occupancy < int'(span_beats))
         || (u_wr.g_client[c].u_client.u_realign.out_first_r == (int'(popped_r) + occupancy == 0)
             && u_wr.g_client[c].u_client.u_realign.out_last_r
-               == (int'(popped_r) + occupancy == int'(beats_r) - 1)
+               == (int'(popped_r) + occupancy == int'(span_beats) - 1)
             && u_wr.g_client[c].u_client.u_realign.out_head_r == head_lane
             && u_wr.g_client[c].u_client.u_realign.out_tail_r == tail_lane));
     a_inv_realign_flush :
-    assert property (@(posedge i_clk) !rst_n || !(follow_here && emitted < int'(beats_r)
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && emitted < int'(span_beats)
         && u_wr.g_client[c].u_client.u_realign.flush_r)
-        || (emitted == int'(beats_r) - 1 && beats_r != client_beats
+        || (emitted == int'(span_beats) - 1 && span_beats != client_beats
             && u_wr.g_client[c].u_client.u_realign.flush_head_r == head_lane
             && u_wr.g_client[c].u_client.u_realign.flush_tail_r == tail_lane));
     a_inv_realign_rot :
-    assert property (@(posedge i_clk) !rst_n || !(follow_here && emitted < int'(beats_r)
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && emitted < int'(span_beats)
         && u_wr.g_client[c].u_client.u_realign.rot_valid_r
         && !u_wr.g_client[c].u_client.u_realign.flush_r)
         || (emitted < int'(client_beats)
             && u_wr.g_client[c].u_client.u_realign.rot_first_r == (emitted == 0)
             && u_wr.g_client[c].u_client.u_realign.rot_last_r == (emitted == int'(client_beats) - 1)
-            && u_wr.g_client[c].u_client.u_realign.rot_flush_r == (beats_r != client_beats)
+            && u_wr.g_client[c].u_client.u_realign.rot_flush_r == (span_beats != client_beats)
             && !u_wr.g_client[c].u_client.u_realign.rot_drop_r
             && !u_wr.g_client[c].u_client.u_realign.rot_skip_r
             && u_wr.g_client[c].u_client.u_realign.rot_head_r == head_lane
@@ -994,18 +996,41 @@ module hnl_fv_dma_wr
             && !u_wr.g_client[c].u_client.u_realign.started_r && occupancy == 0));
     // A check result comes only for the request under check, and the
     // realigner is between a request's first and last output only while it
-    // still holds some of that request
+    // still holds some of that request, which is never a dropped one. A
+    // rotated beat that is not its request's last has its request's
+    // descriptor beside it.
     a_inv_strobe_check :
     assert property (@(posedge i_clk) !rst_n || !here
         || (checks_of(c) == int'(u_wr.g_client[c].u_client.req_checking_r)
             && (!u_wr.g_client[c].u_client.req_checking_r || u_wr.g_client[c].u_client.req_valid_r)
             && (!u_wr.g_client[c].u_client.u_realign.started_r
-                || u_wr.g_client[c].u_client.u_realign.meta_valid_r
-                || u_wr.g_client[c].u_client.u_realign.rot_valid_r
+                || (u_wr.g_client[c].u_client.u_realign.meta_valid_r
+                    && !u_wr.g_client[c].u_client.u_realign.meta_r.drop)
+                || (u_wr.g_client[c].u_client.u_realign.rot_valid_r
+                    && !u_wr.g_client[c].u_client.u_realign.rot_drop_r)
                 || u_wr.g_client[c].u_client.u_realign.flush_r)
             && (!u_wr.g_client[c].u_client.u_realign.rot_valid_r
                 || u_wr.g_client[c].u_client.u_realign.rot_last_r
-                || u_wr.g_client[c].u_client.u_realign.meta_valid_r)));
+                || (u_wr.g_client[c].u_client.u_realign.meta_valid_r
+                    && u_wr.g_client[c].u_client.u_realign.in_count_r != '0
+                    && u_wr.g_client[c].u_client.u_realign.rot_drop_r
+                       == u_wr.g_client[c].u_client.u_realign.meta_r.drop))
+            && (u_wr.g_client[c].u_client.u_realign.meta_valid_r
+                ? (u_wr.g_client[c].u_client.u_realign.in_count_r
+                   < u_wr.g_client[c].u_client.u_realign.meta_r.in_beats)
+                : (u_wr.g_client[c].u_client.u_realign.in_count_r == '0))));
+
+    // Every descriptor waiting for the realigner has beats
+    for (genvar k = 0; k < WR_META_DEPTH; k++) begin : g_data_meta
+      hnl_realign_meta_t meta;
+
+      assign meta = u_wr.g_client[c].u_client.u_data_meta_fifo.entries_r[
+          u_wr.g_client[c].u_client.u_data_meta_fifo.rd_ptr_r + META_PTR_W'(k)];
+
+      a_inv_data_meta_entry :
+      assert property (@(posedge i_clk) !rst_n || !here
+          || k >= int'(u_wr.g_client[c].u_client.u_data_meta_fifo.count_r) || meta.in_beats != '0);
+    end
 
     a_inv_data_meta_fifo :
     assert property (@(posedge i_clk) !rst_n || !here
@@ -1024,10 +1049,14 @@ module hnl_fv_dma_wr
         + int'(u_wr.u_bounds.result_valid_r && int'(u_wr.u_bounds.result_client_r) == c);
   endfunction
 
-  // A beat of the request at its place in the stream has its strobes
-  function automatic logic beat_ok(hnl_wr_beat_t beat, int index);
-    return (index != 0 || (beat.strb & below_head) == '0)
-        && (index != int'(beats_r) - 1 || (beat.strb & from_tail) == '0);
+  // A beat of the request at its place in the stream strobes its bytes alone
+  function automatic logic beat_ok(logic [STRB_RUN_W-1:0] run, int index);
+    logic [AXI_STRB_W-1:0] strobes;
+    for (int lane = 0; lane < LANES; lane++) begin
+      strobes[lane] = lane >= int'(run[LANE_IDX_W-1:0]) && lane < int'(run[STRB_RUN_W-1:LANE_IDX_W]);
+    end
+    return (index != 0 || (strobes & below_head) == '0)
+        && (index != int'(span_beats) - 1 || (strobes & from_tail) == '0);
   endfunction
 `endif
 
