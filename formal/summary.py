@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Print one line per proof and fail unless every proof passed or is a listed known issue."""
+"""Print one line per proof and fail unless every proof passed or is a listed known issue.
+
+A bounded pass counts only when the known issues list it with its reason.
+"""
 
 import argparse
 import pathlib
@@ -77,10 +80,14 @@ def main():
             status = "ERROR" if status == "PASS" else status
         detail = f"{reach}, {engine or 'engine unknown'}, {seconds} s"
 
-        if status == "PASS":
+        if status == "PASS" and mode == "bmc" and task not in known:
+            failed += 1
+            print(f"formal {task}: FAIL, bounded pass that {args.known} does not list "
+                  f"with its reason ({detail})")
+        elif status == "PASS":
             passed += 1
             print(f"formal {task}: pass ({detail})")
-            if task in known:
+            if task in known and mode != "bmc":
                 print(f"formal {task} passes but is listed as a known issue")
         elif task in known:
             listed += 1
