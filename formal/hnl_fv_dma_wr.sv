@@ -986,6 +986,21 @@ module hnl_fv_dma_wr
                && int'(u_wr.g_client[c].u_client.u_realign.in_count_r) == taken)
             : (taken == 0 && u_wr.g_client[c].u_client.u_data_meta_fifo.count_r != '0
                && meta_head == want_meta)));
+    // Once the request's last beat is in, the realigner holds no beat of the
+    // next request, except its first one behind the request's flush
+    a_inv_realign_done :
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && taken >= int'(client_beats)
+        && emitted < int'(span_beats))
+        || (u_wr.g_client[c].u_client.u_realign.flush_r
+            ? (u_wr.g_client[c].u_client.u_realign.rot_valid_r
+               ? (u_wr.g_client[c].u_client.u_realign.rot_first_r
+                  && (u_wr.g_client[c].u_client.u_realign.in_count_r == 1
+                      || (u_wr.g_client[c].u_client.u_realign.in_count_r == '0
+                          && u_wr.g_client[c].u_client.u_realign.rot_last_r)))
+               : u_wr.g_client[c].u_client.u_realign.in_count_r == '0)
+            : (u_wr.g_client[c].u_client.u_realign.rot_valid_r
+               && u_wr.g_client[c].u_client.u_realign.rot_last_r
+               && u_wr.g_client[c].u_client.u_realign.in_count_r == '0)));
     a_inv_realign_idle :
     assert property (@(posedge i_clk) !rst_n || !(armed_r && here && !checked_r)
         || (u_wr.g_client[c].u_client.u_data_meta_fifo.count_r == '0
@@ -998,14 +1013,18 @@ module hnl_fv_dma_wr
     // realigner is between a request's first and last output only while it
     // still holds some of that request, which is never a dropped one. A
     // rotated beat that is not its request's last has its request's
-    // descriptor beside it.
+    // descriptor beside it, and the first beat of a request, or any beat of
+    // a dropped one, waits for the last request's flush.
     a_inv_strobe_check :
     assert property (@(posedge i_clk) !rst_n || !here
         || (checks_of(c) == int'(u_wr.g_client[c].u_client.req_checking_r)
             && (!u_wr.g_client[c].u_client.req_checking_r || u_wr.g_client[c].u_client.req_valid_r)
+            && (!u_wr.g_client[c].u_client.req_valid_r
+                || u_wr.g_client[c].u_client.req_client_beats_r != '0)
             && (!u_wr.g_client[c].u_client.u_realign.started_r
                 || (u_wr.g_client[c].u_client.u_realign.meta_valid_r
-                    && !u_wr.g_client[c].u_client.u_realign.meta_r.drop)
+                    && !u_wr.g_client[c].u_client.u_realign.meta_r.drop
+                    && u_wr.g_client[c].u_client.u_realign.in_count_r != '0)
                 || (u_wr.g_client[c].u_client.u_realign.rot_valid_r
                     && !u_wr.g_client[c].u_client.u_realign.rot_drop_r)
                 || u_wr.g_client[c].u_client.u_realign.flush_r)
@@ -1014,13 +1033,30 @@ module hnl_fv_dma_wr
                 || (u_wr.g_client[c].u_client.u_realign.meta_valid_r
                     && u_wr.g_client[c].u_client.u_realign.in_count_r != '0
                     && u_wr.g_client[c].u_client.u_realign.rot_drop_r
-                       == u_wr.g_client[c].u_client.u_realign.meta_r.drop))
+                       == u_wr.g_client[c].u_client.u_realign.meta_r.drop
+                    && u_wr.g_client[c].u_client.u_realign.rot_flush_r
+                       == u_wr.g_client[c].u_client.u_realign.meta_r.flush))
+            && (!u_wr.g_client[c].u_client.u_realign.rot_valid_r
+                || (!u_wr.g_client[c].u_client.u_realign.rot_skip_r
+                    && !(u_wr.g_client[c].u_client.u_realign.rot_drop_r
+                         && u_wr.g_client[c].u_client.u_realign.rot_flush_r)
+                    && (!(u_wr.g_client[c].u_client.u_realign.rot_first_r
+                          || u_wr.g_client[c].u_client.u_realign.rot_drop_r)
+                        || !u_wr.g_client[c].u_client.u_realign.started_r
+                        || u_wr.g_client[c].u_client.u_realign.flush_r)))
+            && (!(u_wr.g_client[c].u_client.u_realign.meta_valid_r
+                  && u_wr.g_client[c].u_client.u_realign.meta_r.drop
+                  && u_wr.g_client[c].u_client.u_realign.in_count_r != '0)
+                || !u_wr.g_client[c].u_client.u_realign.started_r
+                || u_wr.g_client[c].u_client.u_realign.flush_r)
+            && (!u_wr.g_client[c].u_client.u_realign.meta_valid_r
+                || write_meta_legal(u_wr.g_client[c].u_client.u_realign.meta_r))
             && (u_wr.g_client[c].u_client.u_realign.meta_valid_r
                 ? (u_wr.g_client[c].u_client.u_realign.in_count_r
                    < u_wr.g_client[c].u_client.u_realign.meta_r.in_beats)
                 : (u_wr.g_client[c].u_client.u_realign.in_count_r == '0))));
 
-    // Every descriptor waiting for the realigner has beats
+    // Every descriptor waiting for the realigner has beats and is a write client's
     for (genvar k = 0; k < WR_META_DEPTH; k++) begin : g_data_meta
       hnl_realign_meta_t meta;
 
@@ -1029,7 +1065,8 @@ module hnl_fv_dma_wr
 
       a_inv_data_meta_entry :
       assert property (@(posedge i_clk) !rst_n || !here
-          || k >= int'(u_wr.g_client[c].u_client.u_data_meta_fifo.count_r) || meta.in_beats != '0);
+          || k >= int'(u_wr.g_client[c].u_client.u_data_meta_fifo.count_r)
+          || (meta.in_beats != '0 && write_meta_legal(meta)));
     end
 
     a_inv_data_meta_fifo :
@@ -1047,6 +1084,11 @@ module hnl_fv_dma_wr
         + int'(u_wr.u_bounds.c3_valid_r && int'(u_wr.u_bounds.c3_client_r) == c)
         + int'(u_wr.u_bounds.c4_valid_r && int'(u_wr.u_bounds.c4_client_r) == c)
         + int'(u_wr.u_bounds.result_valid_r && int'(u_wr.u_bounds.result_client_r) == c);
+  endfunction
+
+  // A write client never skips a first beat, and never flushes a dropped request
+  function automatic logic write_meta_legal(hnl_realign_meta_t meta);
+    return !meta.skip_first && !(meta.drop && meta.flush);
   endfunction
 
   // A beat of the request at its place in the stream strobes its bytes alone
