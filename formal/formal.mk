@@ -2,11 +2,12 @@
 
 FORMAL_DIR := build/formal
 FORMAL_TASKS := dma_rd_page dma_rd_limit dma_rd_match dma_rd_inside dma_wr_page dma_wr_limit dma_wr_match \
-	dma_wr_bounds job_once job_order job_bound
+	dma_wr_bounds dma_wr_strobe job_once job_order job_bound
 # Cover runs that show a bounded proof's depth reaching the events it checks
 FORMAL_COVER_TASKS := dma_wr_match_cover
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_TIMEOUT ?= 900
+FORMAL_COVER_TIMEOUT ?= 3600
 FORMAL_KNOWN := formal/known_issues.txt
 # A proof listed as a known issue gets a shorter limit, so that it does not hold CI
 FORMAL_KNOWN_TIMEOUT ?= 600
@@ -29,7 +30,8 @@ formal:
 formal-cover:
 	@$(MAKE) formal-sources
 	@rm -f $(FORMAL_COVER_TASKS:%=$(FORMAL_DIR)/%.seconds)
-	@$(MAKE) -j $(FORMAL_JOBS) $(FORMAL_COVER_TASKS:%=$(FORMAL_DIR)/%.seconds) || true
+	@$(MAKE) -j $(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_COVER_TIMEOUT) \
+		$(FORMAL_COVER_TASKS:%=$(FORMAL_DIR)/%.seconds) || true
 	@python3 formal/summary.py --dir $(FORMAL_DIR) --known $(FORMAL_KNOWN) $(FORMAL_COVER_TASKS)
 
 # The proof reader takes only one-expression assertions, so it gets copies of the
