@@ -5,7 +5,9 @@ SymbiYosys proves the ordering rules of the job manager and of the DMA at
 their own ports, with the environment free except for the protocol rules
 listed below. Each property is also written as a concurrent assertion, bound
 into the design in the top-level testbench, so that it runs in every
-top-level test. ``make formal`` runs the proofs in parallel and prints one
+top-level test. Ten of the twelve proofs are unbounded: they run by
+k-induction and hold for traces of any length. ``dma_wr_match`` is bounded,
+and ``dma_wr_strobe`` does not pass yet. ``make formal`` runs the proofs and prints one
 line per proof with its result, whether it is unbounded or bounded (and then
 its depth), its engine and its run time. A failed, undecided or timed-out
 proof fails the target, unless it is listed in ``formal/known_issues.txt``
@@ -21,14 +23,20 @@ Running the proofs
    * - Command
      - What it does
    * - ``make formal``
-     - Runs every proof, with ``FORMAL_JOBS`` (7) at a time and
-       ``FORMAL_TIMEOUT`` (1,500 s) for each, or ``FORMAL_KNOWN_TIMEOUT`` (600 s) for a proof listed in ``formal/known_issues.txt``, and prints the summary.
-   * - ``make formal FORMAL_TASKS=dma_wr_bounds``
+     - Runs every proof, ``FORMAL_JOBS`` at a time (``JOBS`` unless set),
+       with a limit of ``FORMAL_TIMEOUT`` (900 s) for each, or of
+       ``FORMAL_KNOWN_TIMEOUT`` (600 s) for a proof listed in
+       ``formal/known_issues.txt``, and prints the summary.
+   * - ``make formal FORMAL_TASKS=dma_wr_strobe``
      - Runs the named proofs only.
+   * - ``make formal-cover``
+     - Runs the cover run that shows the bounded proof's depth reaching the
+       events it checks. It is not part of CI.
 
 Each proof runs in ``build/formal/<proof>``. A failed proof leaves its
-counterexample there as ``engine_0/trace.vcd``. The proof reader accepts
-only assertions of one expression, so ``make formal`` first copies the RTL to
+counterexample there as ``engine_0/trace.vcd``, or ``engine_0/trace_induct.vcd``
+when the induction step failed. The proof reader accepts only assertions of
+one expression, so ``make formal`` first copies the RTL to
 ``build/formal/rtl`` without each module's closing assertion section. The
 proof harnesses and their sby files are in ``formal/``.
 
@@ -37,7 +45,9 @@ Proofs
 
 The harnesses follow one item chosen by the solver, which covers every item
 because the choice is free: a client, a bounds table entry and a job picked
-by free inputs at the moment they start.
+by free inputs at the moment they start. The two DMA harnesses take their
+reset, the request rules and the followed request's beats from one shared
+module, ``hnl_fv_dma_track``.
 
 .. list-table::
    :header-rows: 1
@@ -56,9 +66,12 @@ by free inputs at the moment they start.
        handshake to the last data beat.
    * - ``dma_rd_match``
      - ``hnl_dma_rd``
-     - A client gets a last beat only for a request it made. The bursts of a
-       followed request stay inside the request's beats, and its last beat
-       comes after all of its bursts and their data.
+     - A client gets a last beat only for a request it made, and a followed
+       request's last beat comes after bursts over all of its beats and
+       after all of their data.
+   * - ``dma_rd_inside``
+     - ``hnl_dma_rd``
+     - The bursts of a followed read stay inside the request's beats.
    * - ``dma_wr_page``
      - ``hnl_dma_wr``
      - Every write burst is beat aligned, at most 16 beats long and inside
@@ -77,6 +90,12 @@ by free inputs at the moment they start.
      - A followed request is refused exactly when it leaves the bounds that
        were last written for its job and buffer, its bursts stay inside its
        own beats, and a refused request gets no burst.
+   * - ``dma_wr_strobe``
+     - ``hnl_dma_wr``
+     - The first write beat of a followed request that is not refused
+       strobes no byte below the request's first byte, and its last beat no
+       byte from the request's end on. These are the beats that keep a write
+       inside a buffer that does not start or end on a beat.
    * - ``job_once``
      - ``hnl_job_mgr``
      - The record of a followed job is written at most once, names the job's
@@ -98,26 +117,52 @@ by free inputs at the moment they start.
 
 The DMA proofs take the read and the write engine on their own. The block
 output multiplexer of ``hnl_dma`` and its one-cycle enable are outside them.
-The bounds proofs follow bursts only to the address channel. The byte strobes
-of the first and last beat, which keep a write inside a buffer that does not
-start or end on a beat, are not proved. The job proofs keep the full job
-manager, but software reaches only queues 0 and 1 and only decoder slots 0
-and 1 and the encoder ever report free, so the rest of the design folds
-away.
+The bounds proofs follow bursts only to the address channel, and the strobe
+proof follows a request's beats from its client's realigner through the
+beat buffer to the write data channel. The job proofs keep the full job
+manager with one core, so two decoder slots, each of which can hold a running
+job and a next one, and the encoder. Software reaches only queues 0 and 1,
+so the rest of the design folds away.
 
-Depths
-------
+Induction
+---------
 
-A bounded proof says nothing about traces longer than its depth, so each
-depth must reach the events its properties check. A cover run of the write
-harness reached a followed answer at step 14 (a refused request) and the
-first burst grant at step 15, so the write proofs run to depth 24 or more,
-and ``dma_wr_limit`` to 28 because nine bursts must be open before its
-property can fail. The other depths come from counting the shortest path: a
-read answer about ten cycles after its request, 17 reads about 19 cycles
-after reset, the first completion record about 13 cycles after reset, the
-second about four cycles later, and 16 waiting cycles for the bound. No cover
-run checked those.
+A proof by induction shows that the properties hold in the first cycles after
+reset and that, from any two cycles in a row in which they hold, they hold in
+the next. The properties alone are not strong enough for the second step,
+because the solver may start from a state that no trace reaches. Each
+harness therefore states invariants (the ``a_inv_`` assertions) that tie its
+counts to the design's FIFOs, pointers and registers, and the solver proves
+them together with the properties. An invariant is proved like any
+property, so a wrong one fails the proof rather than hiding a fault. The job
+harness, for example, finds every job of a followed entry in exactly one
+place that matches the entry's state: the fetch returns, a staging FIFO, a
+decoder slot's running or next job, the encoder, the order FIFO of its
+queue, or the completion writer.
+
+Proofs that are not unbounded
+-----------------------------
+
+``dma_wr_match`` stays bounded at depth 24, which says nothing about longer
+traces, so it is listed in ``formal/known_issues.txt`` with its reason. Its
+cover run (``make formal-cover``) shows that the depth reaches the answers
+that the properties check: a followed request is refused and answered at
+step 14, answered with a bus error at step 20 and answered after two bursts
+at step 21. An unbounded proof needs an invariant that bounds the bus
+responses waiting in a write client's response queue, which holds eight.
+Its queue of expected responses holds 16 entries, and refused requests may
+fill it ahead of bursts whose responses arrive while the refused ones are
+answered, one a cycle. By reasoning, nine responses can then arrive before the
+queue drains, which would lose one, so no such invariant was written.
+
+``dma_wr_strobe`` fails its induction step, so it is listed in
+``formal/known_issues.txt`` and proves nothing yet. Its base case passes. Each
+failed step so far started from a state of the write client's realigner that
+no trace from reset reaches, and was closed by a further invariant. The last
+run failed at ``a_inv_realign_meta``, when the followed request's last input
+beat has been taken and the realigner's descriptor already belongs to the
+next request. Until it passes, the strobes of a write's first and last beat
+are not proved.
 
 Environment rules
 -----------------
@@ -180,6 +225,9 @@ product, to see that the proofs fail on them.
        depth 20 it had passed, because the answer came too late, which is
        why the write proofs run deeper
 
+These runs were made with the bounded proofs of an earlier RTL, and have not
+been repeated on the induction proofs.
+
 Simulation
 ----------
 
@@ -194,88 +242,113 @@ At the end of a run each reports how much it followed: over the cases of
 ``make test TESTS=top`` that was 112 completion records, 1,782 bursts and
 1,306 client answers, with no assertion failing.
 
+
 Results
 -------
 
-Measured by ``make formal FORMAL_JOBS=5 FORMAL_TIMEOUT=1500`` on a shared
-machine of eight cores whose load average stayed between 50 and 70, so the
-run times are far longer than on an idle machine. A second run, ``make formal
-FORMAL_JOBS=8 FORMAL_TIMEOUT=660`` at a load average near 50, passed
-``dma_rd_page``, ``dma_wr_page``, ``dma_wr_match`` and ``job_bound`` and timed
-out on the other six, which then fail ``make formal``. The default limit is
-therefore 1,500 s. In a later run of ``make ci`` on a lightly loaded machine
-``dma_rd_match`` passed in 418 s and the eight proofs that pass took from 12 to
-418 s, but it stays listed until it passes under load too.
-
-``job_once`` and ``job_order`` ran again with two jobs per decoder slot in their
-harness (``make build/formal/job_once.seconds build/formal/job_order.seconds
-FORMAL_TIMEOUT=7000``), at lowered priority on the shared machine at a load average
-near 40. They passed in 6,107 s and 6,527 s, of which 625 s and 947 s were the
-proof engine and the rest the reading of the design. A first run with the default
-limit of 1,500 s timed out while the design was still being read. The table gives
-the earlier run.
+Each proof ran on its own as ``make build/formal/<proof>.seconds
+FORMAL_TIMEOUT=3600``, the recipe that ``make formal`` runs for each proof,
+with up to nine proofs at a time on cores 2 to 7 of a shared machine of eight
+cores whose load average stayed between 16 and 37. Each proof got about a
+fifth of a processor, so its wall time was four to five times its processor
+time, and the first runs with the default limit of 900 s timed out. The
+processor time, which sby reports as the elapsed process time, stands in for
+the time a proof takes alone on one idle processor, which was not measured,
+and is the figure to plan with. The ``job_once`` figures come from a copy of its task with the settings
+that ``formal/job.sby`` now holds. The cover run ran as ``make formal-cover``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 14 22 20 22
+   :widths: 20 10 16 18 18 18
 
    * - Proof
      - Result
      - Reach
      - Engine
-     - Run time
+     - Processor time
+     - Wall time under load
    * - ``dma_rd_page``
      - pass
      - unbounded
-     - abc pdr
-     - 68 s
+     - smtbmc yices
+     - 7 s
+     - 35 s
    * - ``dma_rd_limit``
      - pass
-     - depth 20
-     - abc bmc3
-     - 1,056 s
+     - unbounded
+     - smtbmc yices
+     - 7 s
+     - 36 s
    * - ``dma_rd_match``
-     - known issue, time-out
-     - depth 10 not reached
-     - abc bmc3
-     - 1,500 s
+     - pass
+     - unbounded
+     - smtbmc bitwuzla
+     - 330 s
+     - 1,300 s
+   * - ``dma_rd_inside``
+     - pass
+     - unbounded
+     - smtbmc bitwuzla
+     - 275 s
+     - 1,197 s
    * - ``dma_wr_page``
      - pass
-     - depth 24
-     - abc bmc3
-     - 355 s
+     - unbounded
+     - smtbmc bitwuzla
+     - 15 s
+     - 72 s
    * - ``dma_wr_limit``
      - pass
-     - depth 28
-     - abc bmc3
-     - 1,248 s
+     - unbounded
+     - smtbmc bitwuzla
+     - 21 s
+     - 80 s
    * - ``dma_wr_match``
-     - pass
+     - pass, listed
      - depth 24
      - abc bmc3
-     - 479 s
+     - 69 s
+     - 379 s
    * - ``dma_wr_bounds``
-     - known issue, time-out
-     - depth 24 not reached
+     - pass
+     - unbounded
      - smtbmc bitwuzla
-     - 1,501 s
+     - 386 s
+     - 1,393 s
+   * - ``dma_wr_strobe``
+     - known issue, induction fails
+     - none
+     - smtbmc bitwuzla
+     - 380 s
+     - 348 s
    * - ``job_once``
      - pass
-     - depth 18
-     - abc bmc3
-     - 1,342 s
+     - unbounded
+     - smtbmc bitwuzla
+     - 288 s
+     - 1,265 s
    * - ``job_order``
      - pass
-     - depth 20
-     - abc bmc3
-     - 1,323 s
+     - unbounded
+     - smtbmc bitwuzla
+     - 254 s
+     - 1,151 s
    * - ``job_bound``
      - pass
-     - depth 24
-     - abc bmc3
-     - 125 s
+     - unbounded
+     - smtbmc yices
+     - 11 s
+     - 17 s
+   * - ``dma_wr_match_cover``
+     - pass, all three reached
+     - cover, depth 24
+     - smtbmc bitwuzla
+     - 701 s
+     - 952 s
 
-Only ``dma_rd_page`` is unbounded. The two time-outs are listed in
-``formal/known_issues.txt``, so ``dma_rd_match`` and ``dma_wr_bounds`` prove
-nothing yet, and the simulation checks are the only check of the followed
-read and of the write bounds.
+The processor times of the twelve proofs in ``make formal`` add up to 2,043 s,
+of which 380 s are the failing ``dma_wr_strobe``. ``make formal JOBS=2`` runs
+two proofs at a time, so on two idle processors it needs about 17 minutes at
+the least, against the 20 minutes that CI gives it. A full run of ``make
+formal JOBS=2`` on a quiet machine has not been made. The default limit of
+900 s for each proof leaves room for about twice the longest processor time.
