@@ -159,9 +159,10 @@ queue drains, which would lose one, so no such invariant was written.
 ``formal/known_issues.txt`` and proves nothing yet. Its base case passes. Each
 failed step so far started from a state of the write client's realigner that
 no trace from reset reaches, and was closed by a further invariant. The last
-run failed at ``a_inv_realign_meta``, when the followed request's last input
-beat has been taken and the realigner's descriptor already belongs to the
-next request. Until it passes, the strobes of a write's first and last beat
+failure was at ``a_inv_realign_meta``, from a client that did not hold the
+followed request while it was checked. With ``a_inv_request_held`` added for
+that, the induction step had not decided when the 600 s limit of a listed
+proof ended it. Until it passes, the strobes of a write's first and last beat
 are not proved.
 
 Environment rules
@@ -316,11 +317,11 @@ that ``formal/job.sby`` now holds. The cover run ran as ``make formal-cover``.
      - 386 s
      - 1,393 s
    * - ``dma_wr_strobe``
-     - known issue, induction fails
+     - known issue, undecided
      - none
      - smtbmc bitwuzla
      - 380 s
-     - 348 s
+     - 600 s, limit
    * - ``job_once``
      - pass
      - unbounded
@@ -347,7 +348,7 @@ that ``formal/job.sby`` now holds. The cover run ran as ``make formal-cover``.
      - 952 s
 
 The processor times of the twelve proofs in ``make formal`` add up to 2,043 s,
-of which 380 s are the failing ``dma_wr_strobe``. ``make formal JOBS=2`` runs
+of which 380 s are ``dma_wr_strobe`` up to its last failed induction step. ``make formal JOBS=2`` runs
 two proofs at a time, so on two idle processors it needs about 17 minutes at
 the least, against the 20 minutes that CI gives it. A full run of ``make
 formal JOBS=2`` on a quiet machine has not been made. The default limit of

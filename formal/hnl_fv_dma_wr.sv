@@ -1001,6 +1001,16 @@ module hnl_fv_dma_wr
             : (u_wr.g_client[c].u_client.u_realign.rot_valid_r
                && u_wr.g_client[c].u_client.u_realign.rot_last_r
                && u_wr.g_client[c].u_client.u_realign.in_count_r == '0)));
+    // Until its check result, the client holds the request as it was picked
+    a_inv_request_held :
+    assert property (@(posedge i_clk) !rst_n || !(armed_r && here && !checked_r)
+        || (u_wr.g_client[c].u_client.req_valid_r
+            && u_wr.g_client[c].u_client.req_r.addr == addr_r
+            && u_wr.g_client[c].u_client.req_r.bytes == bytes_r
+            && u_wr.g_client[c].u_client.req_offset_r == head_lane
+            && u_wr.g_client[c].u_client.req_tail_r == tail_lane
+            && u_wr.g_client[c].u_client.req_client_beats_r == client_beats
+            && u_wr.g_client[c].u_client.req_bus_beats_r == span_beats));
     a_inv_realign_idle :
     assert property (@(posedge i_clk) !rst_n || !(armed_r && here && !checked_r)
         || (u_wr.g_client[c].u_client.u_data_meta_fifo.count_r == '0
