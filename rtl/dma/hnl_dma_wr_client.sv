@@ -124,7 +124,6 @@ module hnl_dma_wr_client
   logic b_empty;
   logic b_head;
   logic b_pop;
-  logic unused_b_full;
   logic resp_oob;
   logic resp_bus;
   logic error_acc_r;
@@ -347,8 +346,11 @@ module hnl_dma_wr_client
   assign pending_full  = !pending_fifo_room;
   assign pending_empty = !pending_fifo_held;
 
+  // Bus responses can wait here behind refused requests that are answered first. Each
+  // response has an entry in the queue of expected responses, so a queue as deep as
+  // that one cannot overflow, where one sized by the writes in flight could.
   hnl_sync_fifo #(
-      .DEPTH(AXI_MAX_WRITES),
+      .DEPTH(WR_RESP_DEPTH),
       .WIDTH(1)
   ) u_b_fifo (
       .i_clk  (i_clk),
@@ -361,7 +363,6 @@ module hnl_dma_wr_client
       .o_data (b_head)
   );
 
-  assign unused_b_full = !b_fifo_room;
   assign b_empty = !b_fifo_held;
 
   // Answer each request once its last burst has its response
@@ -425,6 +426,10 @@ module hnl_dma_wr_client
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_data_valid && o_data_ready) |-> (i_data.last == meta_done))
   else $error("%m: client data last flag disagrees with the request length");
+
+  a_response_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> b_fifo_room)
+  else $error("%m: bus response arrived at a full response queue");
 
   a_data_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
