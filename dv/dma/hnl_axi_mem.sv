@@ -69,6 +69,9 @@ module hnl_axi_mem #(
   int stall_percent = 0;
   logic [1:0] block_error[longint];
 
+  // Write responses held back, by burst address, until the testbench releases them
+  bit hold_write[longint];
+
   // Contents; a byte never written reads as its address pattern
   byte unsigned memory[longint];
 
@@ -165,22 +168,33 @@ module hnl_axi_mem #(
     end
   endfunction
 
-  // A burst may answer once it is ready and no older burst of its id waits
-  function automatic bit eligible(ref burst_t queue[$], input int index);
+  // A burst may answer once it is ready, not held, and no older burst of its id waits
+  function automatic bit eligible(ref burst_t queue[$], input int index, input bit write);
     if (queue[index].ready_at > cycle) return 1'b0;
+    if (write && hold_write.exists(queue[index].addr)) return 1'b0;
     for (int older = 0; older < index; older++) begin
       if (queue[older].id == queue[index].id) return 1'b0;
     end
     return 1'b1;
   endfunction
 
-  function automatic int pick(ref burst_t queue[$]);
+  function automatic int pick(ref burst_t queue[$], input bit write);
     int choices[$];
     for (int index = 0; index < queue.size(); index++) begin
-      if (eligible(queue, index)) choices.push_back(index);
+      if (eligible(queue, index, write)) choices.push_back(index);
     end
     if (choices.size() == 0) return -1;
     return choices[$urandom_range(choices.size() - 1)];
+  endfunction
+
+  // Write responses of one id that wait to be given
+  function automatic int responses_waiting(logic [ID_W-1:0] id);
+    int count;
+    count = 0;
+    foreach (b_queue[index]) begin
+      if (b_queue[index].id == id) count++;
+    end
+    return count;
   endfunction
 
   function automatic logic [DATA_W-1:0] read_beat(longint addr);
@@ -261,7 +275,7 @@ module hnl_axi_mem #(
       if (r_index < 0) begin
         o_rvalid <= 1'b0;
         if (!stall()) begin
-          r_index = pick(read_queue);
+          r_index = pick(read_queue, 1'b0);
           if (r_index >= 0) begin
             burst_t burst;
             burst = read_queue[r_index];
@@ -329,7 +343,7 @@ module hnl_axi_mem #(
       if (b_index < 0) begin
         o_bvalid <= 1'b0;
         if (!stall()) begin
-          b_index = pick(b_queue);
+          b_index = pick(b_queue, 1'b1);
           if (b_index >= 0) begin
             o_bvalid <= 1'b1;
             o_bid <= b_queue[b_index].id;
