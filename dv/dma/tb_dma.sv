@@ -20,6 +20,10 @@ module tb_dma;
   localparam int DEEP_WRITE_BEATS = 64;
   localparam int FILL_CYCLES = 600;
   localparam int QUIET_CYCLES = 200;
+  localparam int HOLD_CYCLES = 2000;
+  localparam int SETTLE_CYCLES = 20;
+  localparam int HELD_TIMEOUT_CYCLES = 5000;
+  localparam int ENGINE_CLIENTS = NUM_WR_DIRECT + 1;
 
   typedef struct {
     longint addr;
@@ -114,6 +118,9 @@ module tb_dma;
   int data_beats[WR_PORTS];
   longint last_beat_cycle[WR_PORTS];
   longint cycle;
+  bit track_backlog;
+  int backlog[ENGINE_CLIENTS];
+  int max_backlog[ENGINE_CLIENTS];
 
   always #5 clk = ~clk;
 
@@ -124,6 +131,23 @@ module tb_dma;
       if (wr_data_valid[port] && wr_data_ready[port]) begin
         data_beats[port] <= data_beats[port] + 1;
         last_beat_cycle[port] <= cycle;
+      end
+    end
+  end
+
+  // Bus responses that each write client has taken and not yet answered. This holds
+  // only while every accepted request is a single burst, as in the held response phase.
+  always @(posedge clk) begin
+    if (track_backlog) begin
+      for (int client = 0; client < ENGINE_CLIENTS; client++) begin
+        int change;
+        change = 0;
+        if (bvalid && bready && (int'(bid) == int'(WR_CLIENT_CPL) + client)) change++;
+        for (int port = 0; port < WR_PORTS; port++) begin
+          if (engine_client(port) == client && wr_resp_valid[port] && !wr_resp[port].out_of_bounds) change--;
+        end
+        backlog[client] += change;
+        if (backlog[client] > max_backlog[client]) max_backlog[client] = backlog[client];
       end
     end
   end
@@ -193,6 +217,10 @@ module tb_dma;
 
   function automatic int buffer_job(int port);
     return port;
+  endfunction
+
+  function automatic int engine_client(int port);
+    return (port < NUM_WR_DIRECT) ? port : NUM_WR_DIRECT;
   endfunction
 
   function automatic hnl_wbuf_e buffer_kind(int port, int buffer);
@@ -513,17 +541,33 @@ module tb_dma;
   endfunction
 
   task automatic wait_done(string name);
+    wait_done_within(name, TIMEOUT_CYCLES);
+  endtask
+
+  task automatic wait_done_within(string name, int limit);
     int cycles;
     cycles = 0;
-    while (!(traffic_done() && dma_idle) && cycles < TIMEOUT_CYCLES) begin
+    while (!(traffic_done() && dma_idle) && cycles < limit) begin
       @(posedge clk);
       cycles++;
     end
-    if (cycles >= TIMEOUT_CYCLES) begin
-      fail($sformatf("%s: traffic did not finish in %0d cycles", name, TIMEOUT_CYCLES));
+    if (cycles >= limit) begin
+      fail($sformatf("%s: traffic did not finish in %0d cycles", name, limit));
+      report_unanswered(name);
     end
     @(negedge clk);
   endtask
+
+  // List the requests still waiting for their answer
+  function automatic void report_unanswered(string name);
+    for (int port = 0; port < WR_PORTS; port++) begin
+      foreach (wr_wait[port][index]) begin
+        fail($sformatf("%s: write port %0d at 0x%0h, %0d bytes, never answered (expected error %0b oob %0b)", name,
+                       port, wr_wait[port][index].addr, wr_wait[port][index].bytes, wr_wait[port][index].error,
+                       wr_wait[port][index].oob));
+      end
+    end
+  endfunction
 
   task automatic check_memory(string name);
     int mismatches;
@@ -682,6 +726,125 @@ module tb_dma;
     end
   endtask
 
+  // Move a buffer's cursor to the next beat, or to the next error block
+  function automatic int beat_gap(int port, int buffer);
+    return int'((32 - cursor[port][buffer] % 32) % 32);
+  endfunction
+
+  function automatic void skip_to_block(int port, int buffer);
+    cursor[port][buffer] = ((cursor[port][buffer] >> 9) + 1) << 9;
+  endfunction
+
+  // One client's train: write A, whose response the memory holds back, then refused
+  // requests, then one-beat writes that queue behind A on the bus
+  function automatic longint queue_held_train(int port, int refused, int held, int after, bit errors);
+    longint first;
+    add_bounded_write(port, 0, 32, beat_gap(port, 0));
+    first = cursor[port][0] - 32;
+    u_mem.hold_write[first] = 1'b1;
+
+    for (int index = 0; index < refused; index++) begin
+      case (index % 3)
+        0: add_write(port, 0, bound_base[port][0] - 64 - 32 * index, 8 + index, buffer_job(port), 1'b1);
+        1: add_write(port, 0, bound_base[port][0] + BOUNDS_BYTES - 4, 8 + index, buffer_job(port), 1'b1);
+        default: add_write(port, 0, cursor[port][0] + 40, 8 + index, UNBOUND_JOB, 1'b1);
+      endcase
+    end
+
+    for (int index = 0; index < held + after; index++) begin
+      if (errors && (index % 3 == 1)) begin
+        skip_to_block(port, 0);
+        u_mem.set_block_error(cursor[port][0], (index % 2 == 0) ? 2'b10 : 2'b11);
+        add_bounded_write(port, 0, 8 + index, 0);
+        skip_to_block(port, 0);
+      end else begin
+        add_bounded_write(port, 0, 8 + index, beat_gap(port, 0));
+      end
+    end
+    return first;
+  endfunction
+
+  function automatic int held_waiting(int ports[$]);
+    bit counted[ENGINE_CLIENTS];
+    int total;
+    total = 0;
+    foreach (ports[index]) begin
+      int client;
+      client = engine_client(ports[index]);
+      if (!counted[client]) total += u_mem.responses_waiting(AXI_ID_W'(int'(WR_CLIENT_CPL) + client));
+      counted[client] = 1'b1;
+    end
+    return total;
+  endfunction
+
+  // Hold back each train's first response until the rest waits in the memory, then
+  // release them all and check every answer. deep asks for more than AXI_MAX_WRITES
+  // bus responses to wait in a client at once.
+  task automatic run_held(string name, int ports[$], int refused, int held, int after, bit errors, bit deep);
+    longint from[WR_PORTS][BUFFERS];
+    int expected;
+    int cycles;
+    $display("phase %s", name);
+    configure(1, 1, 0, 100, 100);
+    u_mem.clear_errors();
+    snapshot(from);
+    for (int client = 0; client < ENGINE_CLIENTS; client++) begin
+      backlog[client] = 0;
+      max_backlog[client] = 0;
+    end
+    track_backlog = 1'b1;
+
+    // Queue the trains
+    expected = 0;
+    foreach (ports[index]) begin
+      void'(queue_held_train(ports[index], refused, held, after, errors));
+      expected += 1 + held;
+    end
+    if (expected > AXI_MAX_WRITES) expected = AXI_MAX_WRITES;
+    foreach (ports[index]) begin
+      int refused_count;
+      int error_count;
+      refused_count = 0;
+      error_count = 0;
+      foreach (wr_todo[ports[index]][request]) begin
+        if (wr_todo[ports[index]][request].oob) refused_count++;
+        else if (wr_todo[ports[index]][request].error) error_count++;
+      end
+      $display("%s: port %0d queues %0d requests, %0d refused and %0d with a bus error", name, ports[index],
+               wr_todo[ports[index]].size(), refused_count, error_count);
+    end
+
+    // Wait for the held responses to line up, then let them go
+    cycles = 0;
+    while (held_waiting(ports) < expected && cycles < HOLD_CYCLES) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (cycles >= HOLD_CYCLES) begin
+      fail($sformatf("%s: %0d of %0d responses waiting in the memory after %0d cycles", name, held_waiting(ports),
+                     expected, HOLD_CYCLES));
+    end
+    repeat (SETTLE_CYCLES) @(negedge clk);
+    $display("%s: releasing %0d held responses", name, held_waiting(ports));
+    u_mem.hold_write.delete();
+
+    wait_done_within(name, HELD_TIMEOUT_CYCLES);
+    track_backlog = 1'b0;
+    close_ranges(from);
+    check_memory(name);
+    u_mem.clear_errors();
+    foreach (ports[index]) begin
+      int client;
+      client = engine_client(ports[index]);
+      $display("%s: client %0d held up to %0d bus responses", name, client, max_backlog[client]);
+      if (deep && max_backlog[client] <= AXI_MAX_WRITES) begin
+        fail($sformatf("%s: client %0d held up to %0d bus responses, expected more than %0d", name, client,
+                       max_backlog[client], AXI_MAX_WRITES));
+      end
+    end
+    finish_phase(name);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -695,6 +858,7 @@ module tb_dma;
     $display("tb_dma: seed %0d", seed);
     clk = 1'b0;
     cycle = 0;
+    track_backlog = 1'b0;
     for (int port = 0; port < WR_PORTS; port++) begin
       data_beats[port] = 0;
       last_beat_cycle[port] = 0;
@@ -826,6 +990,16 @@ module tb_dma;
     close_ranges(from);
     check_memory("full buffers");
     finish_phase("full buffers");
+
+    // Bus responses that wait behind refused requests, one client and then several
+    run_held("held response", '{WR_DIRECT_CPL}, 8, 7, 2, 1'b0, 1'b1);
+    run_held("held response, more refused", '{WR_DIRECT_FE_HARQ}, 10, 5, 6, 1'b0, 1'b1);
+    run_held("held response, bus errors", '{WR_DIRECT_ENC_OUTPUT}, 8, 7, 4, 1'b1, 1'b1);
+
+    // The core write mux admits at most WR_MUX_DEPTH requests, so the extra writes of
+    // this train reach the client too late to pile up more than the held responses
+    run_held("held response, core port", '{NUM_WR_DIRECT + 2}, 8, 7, 2, 1'b1, 1'b0);
+    run_held("held response, all clients", '{0, 1, 2, NUM_WR_DIRECT}, 5, 1, 3, 1'b1, 1'b0);
 
     $display("tb_dma: %0d passed, %0d failed", phases_passed, phases_failed);
     if (failures != 0) begin
