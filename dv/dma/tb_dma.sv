@@ -785,6 +785,19 @@ module tb_dma;
     int expected;
     int cycles;
     $display("phase %s", name);
+
+    // Start from reset when an earlier phase left requests unanswered, so that its
+    // hang does not spill into this phase
+    if (!(traffic_done() && dma_idle)) begin
+      $display("%s: traffic of an earlier phase is left, resetting the DMA", name);
+      disable fork;
+      @(negedge clk);
+      clear_ports();
+      u_mem.hold_write.delete();
+      apply_reset(5);
+      write_bounds();
+      start_clients();
+    end
     configure(1, 1, 0, 100, 100);
     u_mem.clear_errors();
     snapshot(from);
@@ -993,7 +1006,7 @@ module tb_dma;
 
     // Bus responses that wait behind refused requests, one client and then several
     run_held("held response", '{WR_DIRECT_CPL}, 8, 7, 2, 1'b0, 1'b1);
-    run_held("held response, more refused", '{WR_DIRECT_FE_HARQ}, 10, 5, 6, 1'b0, 1'b1);
+    run_held("held response, more refused", '{WR_DIRECT_FE_HARQ}, 9, 6, 6, 1'b0, 1'b1);
     run_held("held response, bus errors", '{WR_DIRECT_ENC_OUTPUT}, 8, 7, 4, 1'b1, 1'b1);
 
     // The core write mux admits at most WR_MUX_DEPTH requests, so the extra writes of
