@@ -184,10 +184,23 @@ DMA
 256-bit reads and writes at any byte address and length, splits at 4 KB and at
 16 beats, write strobes, outstanding limits, bounds checks and error responses.
 
-- Tests: ``dma``, ``fe``, top-level cases. The last phase of ``dma`` stalls every
+- Tests: ``dma``, ``fe``, top-level cases. The full buffers phase of ``dma`` stalls every
   bus channel while the HARQ and encoder output clients write runs that start and
   end inside a beat, checks that each hands over at least the 64 beats of its
   write buffer and then waits, and checks the memory once the bus drains them.
+- The held response phases of ``dma`` make bus responses wait in a write client
+  behind refused requests. The memory holds back the response of a client's first
+  write while the client makes eight or more refused requests and then one-beat
+  writes, up to 16 requests in all. The memory then gives the held responses one a
+  cycle, and the writes issued after them are answered back to back. Every answer
+  is checked in order against its request's own error and out-of-bounds flags, and
+  a lost answer fails on a watchdog of 5,000 cycles. On the completion ring, HARQ
+  and encoder output clients (the last with bus errors) more than
+  ``AXI_MAX_WRITES`` bus responses must be taken and not yet answered at once. This
+  count is taken at the ports, so it includes the DMA's own register stages. The
+  core port and all clients at once are run with the same checks but without that
+  depth. The core port train piled up seven responses, because the core write mux
+  admits at most 16 requests at a time and the writes behind them arrive late.
 - Cover points: ``hnl_dma_cover``.
 
 Encoder
