@@ -737,11 +737,9 @@ module tb_dma;
 
   // One client's train: write A, whose response the memory holds back, then refused
   // requests, then one-beat writes that queue behind A on the bus
-  function automatic longint queue_held_train(int port, int refused, int held, int after, bit errors);
-    longint first;
+  function automatic void queue_held_train(int port, int refused, int held, int after, bit errors);
     add_bounded_write(port, 0, 32, beat_gap(port, 0));
-    first = cursor[port][0] - 32;
-    u_mem.hold_write[first] = 1'b1;
+    u_mem.hold_write[cursor[port][0] - 32] = 1'b1;
 
     for (int index = 0; index < refused; index++) begin
       case (index % 3)
@@ -761,7 +759,6 @@ module tb_dma;
         add_bounded_write(port, 0, 8 + index, beat_gap(port, 0));
       end
     end
-    return first;
   endfunction
 
   function automatic int held_waiting(int ports[$]);
@@ -810,7 +807,7 @@ module tb_dma;
     // Queue the trains
     expected = 0;
     foreach (ports[index]) begin
-      void'(queue_held_train(ports[index], refused, held, after, errors));
+      queue_held_train(ports[index], refused, held, after, errors);
       expected += 1 + held;
     end
     if (expected > AXI_MAX_WRITES) expected = AXI_MAX_WRITES;
