@@ -109,9 +109,10 @@ module hnl_dma_wr_client
   logic [AXI_ADDR_W-1:0] split_addr_r;
   logic [BEATS_W-1:0] split_left_r;
   logic [AVAIL_W-1:0] avail_r;
+  logic [BURST_BEATS_W-1:0] burst_beats_r;
+  logic [BURST_BEATS_W-1:0] first_burst;
   logic [BURST_BEATS_W-1:0] to_block;
   logic [AXI_ADDR_W-1:0] next_block;
-  logic [BURST_BEATS_W-1:0] burst_beats;
   logic oob_retire;
 
   // Responses
@@ -285,50 +286,66 @@ module hnl_dma_wr_client
   // Take the next checked request
   assign split_load = !split_valid_r && !split_meta_empty;
 
+  // Cut the request at every block of MAX_BURST beats, which divides 4 KB
+  function automatic logic [BURST_BEATS_W-1:0] burst_size(
+      logic [BLOCK_LSB-BEAT_LSB-1:0] beat_in_block, logic [BEATS_W-1:0] left);
+    logic [BURST_BEATS_W-1:0] room;
+    room = BURST_BEATS_W'(MAX_BURST) - BURST_BEATS_W'(beat_in_block);
+    return (left < BEATS_W'(room)) ? BURST_BEATS_W'(left) : room;
+  endfunction
+
+  assign first_burst = burst_size(
+      split_meta_head.addr[BLOCK_LSB-1:BEAT_LSB], split_meta_head.beats
+  );
+
+  // Size each burst as its request or the burst before it is taken, so that the arbitration
+  // starts from flops
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       split_valid_r <= 1'b0;
       split_oob_r   <= 1'b0;
       split_addr_r  <= '0;
       split_left_r  <= '0;
+      burst_beats_r <= '0;
     end else if (split_load) begin
       split_valid_r <= 1'b1;
       split_oob_r   <= split_meta_head.oob;
       split_addr_r  <= split_meta_head.addr;
       split_left_r  <= split_meta_head.beats;
+      burst_beats_r <= first_burst;
     end else if (oob_retire) begin
       split_valid_r <= 1'b0;
     end else if (i_burst_grant) begin
-      split_valid_r <= (split_left_r != BEATS_W'(burst_beats));
+      split_valid_r <= (split_left_r != BEATS_W'(burst_beats_r));
       split_addr_r  <= next_block;
-      split_left_r  <= split_left_r - BEATS_W'(burst_beats);
+      split_left_r  <= split_left_r - BEATS_W'(burst_beats_r);
+      burst_beats_r <= burst_size('0, split_left_r - BEATS_W'(burst_beats_r));
     end
   end
 
   // Offer a burst once all of its beats are buffered
   assign to_block = BURST_BEATS_W'(MAX_BURST) - BURST_BEATS_W'(split_addr_r[BLOCK_LSB-1:BEAT_LSB]);
-  assign burst_beats = (split_left_r < BEATS_W'(to_block)) ? BURST_BEATS_W'(split_left_r) : to_block;
 
   // A burst that leaves beats over ends on a block boundary, so the next one starts the next block
   assign next_block = {split_addr_r[AXI_ADDR_W-1:BLOCK_LSB] + 1'b1, {BLOCK_LSB{1'b0}}};
   assign o_burst_valid = split_valid_r && !split_oob_r && !pending_full
-      && (avail_r >= AVAIL_W'(burst_beats));
+      && (avail_r >= AVAIL_W'(burst_beats_r));
   assign o_burst_addr = split_addr_r;
-  assign o_burst_beats = burst_beats;
+  assign o_burst_beats = burst_beats_r;
   assign oob_retire = split_valid_r && split_oob_r && (oob_done_r != '0) && !pending_full;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       avail_r <= '0;
     end else begin
-      avail_r <= avail_r + AVAIL_W'(beat_push) - (i_burst_grant ? AVAIL_W'(burst_beats) : '0);
+      avail_r <= avail_r + AVAIL_W'(beat_push) - (i_burst_grant ? AVAIL_W'(burst_beats_r) : '0);
     end
   end
 
   // Queue one expected response per burst or refused request
   assign pending_push = i_burst_grant || oob_retire;
   assign pending_push_data.oob = oob_retire;
-  assign pending_push_data.last = oob_retire || (split_left_r == BEATS_W'(burst_beats));
+  assign pending_push_data.last = oob_retire || (split_left_r == BEATS_W'(burst_beats_r));
 
   hnl_sync_fifo #(
       .DEPTH(WR_RESP_DEPTH),
@@ -411,14 +428,21 @@ module hnl_dma_wr_client
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_burst_grant |-> !split_oob_r)
   else $error("%m: burst issued for a request outside its bounds");
 
+  a_burst_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      split_valid_r |-> burst_beats_r == burst_size(
+      split_addr_r[BLOCK_LSB-1:BEAT_LSB], split_left_r
+  ))
+  else $error("%m: registered burst size disagrees with the request left");
+
   a_continue_at_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_burst_grant && (split_left_r != BEATS_W'(burst_beats))) |-> (burst_beats == to_block))
+      (i_burst_grant && (split_left_r != BEATS_W'(burst_beats_r))) |-> (burst_beats_r == to_block))
   else $error("%m: burst stops inside a block with beats left");
 
   a_burst_in_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_burst_valid |-> ((int'(split_addr_r[BLOCK_LSB-1:BEAT_LSB]) + int'(burst_beats)) <= MAX_BURST))
+      o_burst_valid |-> ((int'(split_addr_r[BLOCK_LSB-1:BEAT_LSB]) + int'(burst_beats_r)) <= MAX_BURST))
   else $error("%m: burst crosses a burst block");
 
   a_last_beat_marked :
