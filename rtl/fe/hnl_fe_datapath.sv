@@ -63,7 +63,11 @@ module hnl_fe_datapath
   logic go;
   logic [LANE_COUNT_W-1:0] harq_needed;
 
-  // Stage 2: combined bytes
+  // Stage 2: combined bytes, with a spare entry
+  logic spare_valid_r;
+  hnl_fe_group_t spare_group_r;
+  logic [LANES-1:0][7:0] spare_combined_r;
+  llr_lanes_t spare_llr_r;
   logic s2_valid_r;
   hnl_fe_group_t s2_group_r;
   logic [LANES-1:0][7:0] s2_combined_r;
@@ -116,8 +120,9 @@ module hnl_fe_datapath
     end
   end
 
+  // Load the stage whenever it is free, so that its 400 flops do not wait for the byte counts
   always_ff @(posedge i_clk) begin
-    if (go) begin
+    if (s1_free) begin
       s1_group_r <= i_group;
       s1_in_r <= i_in_window;
       s1_harq_r <= i_harq_window;
@@ -154,24 +159,48 @@ module hnl_fe_datapath
     end
   end
 
-  assign s1_free = !s1_valid_r || s1_move;
-  assign s1_move = s1_valid_r && s2_free;
+  // Stage 1 moves while the spare entry is empty, so its free flag and the take of a group
+  // start at flops and not at the store and output readies
+  assign s1_free = !s1_valid_r || !spare_valid_r;
+  assign s1_move = s1_valid_r && !spare_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
-    end else if (s1_move) begin
-      s2_valid_r <= 1'b1;
-    end else if (s2_retire) begin
-      s2_valid_r <= 1'b0;
+      spare_valid_r <= 1'b0;
+    end else begin
+      if (s2_free) begin
+        s2_valid_r <= spare_valid_r || s1_move;
+      end
+      if (spare_valid_r) begin
+        spare_valid_r <= !s2_free;
+      end else begin
+        spare_valid_r <= s1_move && !s2_free;
+      end
     end
   end
 
+  // Park a moving group in the spare entry while stage 2 is held
   always_ff @(posedge i_clk) begin
-    if (s1_move) begin
-      s2_group_r <= s1_group_r;
-      s2_combined_r <= combined;
-      s2_llr_r <= llr;
+    if (!spare_valid_r) begin
+      spare_group_r <= s1_group_r;
+      spare_combined_r <= combined;
+      spare_llr_r <= llr;
+    end
+  end
+
+  // Stage 2 takes the spare entry first
+  always_ff @(posedge i_clk) begin
+    if (s2_free) begin
+      if (spare_valid_r) begin
+        s2_group_r <= spare_group_r;
+        s2_combined_r <= spare_combined_r;
+        s2_llr_r <= spare_llr_r;
+      end else begin
+        s2_group_r <= s1_group_r;
+        s2_combined_r <= combined;
+        s2_llr_r <= llr;
+      end
     end
   end
 
@@ -242,7 +271,7 @@ module hnl_fe_datapath
   assign o_par_valid = par_valid_r;
   assign o_par_core = par_core_r;
   assign o_par = par_r;
-  assign o_idle = !s1_valid_r && !s2_valid_r && !sys_valid_r && !par_valid_r;
+  assign o_idle = !s1_valid_r && !spare_valid_r && !s2_valid_r && !sys_valid_r && !par_valid_r;
 
   // Assertions
   a_par_stable :
@@ -251,6 +280,10 @@ module hnl_fe_datapath
       o_par
   )))
   else $error("%m: parity write changed before it was taken");
+
+  a_spare_behind_s2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> s2_valid_r)
+  else $error("%m: spare entry held with stage 2 empty");
 
   a_llr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> !has_minimum(s2_llr_r))

@@ -41,8 +41,15 @@ module hnl_fe_groups
   logic [PHASE_W:0] phase_sum;
   hnl_fe_group_t group;
 
-  logic group_valid_r;
-  hnl_fe_group_t group_r_out;
+  // Two groups held for the datapath
+  hnl_fe_group_t held_r[2];
+  logic held_wr_r;
+  logic held_rd_r;
+  logic [1:0] held_count_r;
+  logic [1:0] held_count_nxt;
+  logic held_room_r;
+  logic held_valid_r;
+  logic take;
   logic unused_fields;
 
   // The systematic flag and T are taken from the record as it is loaded
@@ -106,8 +113,9 @@ module hnl_fe_groups
     group.has_input = rec_r.has_input;
   end
 
-  // Step through the sections of the load
-  assign out_free = !group_valid_r || i_group_ready;
+  // Step through the sections of the load. A group is built while one of the two entries is free,
+  // so that the datapath's take reaches neither the record FIFO nor the wide load registers.
+  assign out_free = held_room_r;
   assign emit = active_r && out_free;
   assign o_rec_ready = !active_r || (emit && load_last);
   assign phase_sum = {1'b0, phase_r} + {1'b0, rec_r.phase_step};
@@ -144,32 +152,50 @@ module hnl_fe_groups
     end
   end
 
-  // Register the group for the datapath
+  // Hold the groups for the datapath in turn
+  assign take = held_valid_r && i_group_ready;
+  assign held_count_nxt = held_count_r + 2'(emit) - 2'(take);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      group_valid_r <= 1'b0;
-    end else if (emit) begin
-      group_valid_r <= 1'b1;
-    end else if (i_group_ready) begin
-      group_valid_r <= 1'b0;
+      held_wr_r <= 1'b0;
+      held_rd_r <= 1'b0;
+      held_count_r <= '0;
+      held_room_r <= 1'b1;
+      held_valid_r <= 1'b0;
+    end else begin
+      held_wr_r <= held_wr_r ^ emit;
+      held_rd_r <= held_rd_r ^ take;
+      held_count_r <= held_count_nxt;
+      held_room_r <= (held_count_nxt != 2'd2);
+      held_valid_r <= (held_count_nxt != '0);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (emit) begin
-      group_r_out <= group;
+  for (genvar entry = 0; entry < 2; entry++) begin : g_held
+    always_ff @(posedge i_clk) begin
+      if (emit && (held_wr_r == 1'(entry))) begin
+        held_r[entry] <= group;
+      end
     end
   end
 
-  assign o_group_valid = group_valid_r;
-  assign o_group = group_r_out;
-  assign o_idle = !active_r && !group_valid_r;
+  assign o_group_valid = held_valid_r;
+  assign o_group = held_r[held_rd_r];
+  assign o_idle = !active_r && !held_valid_r;
 
   // Assertions
   a_phase_in_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (active_r && (section_r != SECTION_SYS)) |-> (PUNCT_PERIOD_W'(phase_r) < rec_r.period))
   else $error("%m: phase %0d past period %0d", phase_r, rec_r.period);
+
+  a_held_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_count_r <= 2'd2 && held_room_r == (held_count_r != 2'd2)
+      && held_valid_r == (held_count_r != '0)
+      && (held_wr_r == held_rd_r) == (held_count_r != 2'd1))
+  else $error("%m: held group count %0d disagrees with its flags", held_count_r);
 
   a_section_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> (left_r != '0))
