@@ -58,6 +58,13 @@ module hnl_engine_ctrl
   logic par_row_r;
   logic last_row_r;
   logic [UNIT_W-1:0] need_r;
+  logic [UNIT_W-1:0] need_nxt;
+  logic [UNIT_W-1:0] in_fill_nxt;
+  logic info_ok_r;
+  logic credit_ok_r;
+  logic [CREDIT_W-1:0] credit_nxt;
+  logic [CREDIT_W:0] credit_nxt_sum;
+  logic [K_W-1:0] k_nxt;
   logic [ROW_W-1:0] next_row;
   logic [CALL_UNITS_W-1:0] next_units;
   logic info_ok;
@@ -159,13 +166,14 @@ module hnl_engine_ctrl
     return need;
   endfunction
 
-  // Decide whether the current row can issue, from flags registered one row ahead
-  assign info_ok = (in_fill_r >= need_r);
+  // Decide whether the current row can issue, from flags registered one row ahead. The fill and
+  // credit compares are registered too, because issue and advance each drive some 200 flops.
+  assign info_ok = info_ok_r;
   assign par_ok = !par_row_r || (par_count_r != '0);
   assign credit_sum = {1'b0, credit_r} + (CREDIT_W + 1)'(BEAT_UNITS);
 
   // Pace rows to 16 positions a cycle, so k = 3 and 4 never outrun the output
-  assign credit_ok = (credit_sum >= (CREDIT_W + 1)'(cur_ctx_r.k));
+  assign credit_ok = credit_ok_r;
   assign issue = cur_valid_r && info_ok && par_ok && credit_ok;
   assign consume = issue ? need_r : '0;
   assign credit_left = credit_sum - (issue ? (CREDIT_W + 1)'(cur_ctx_r.k) : '0);
@@ -245,41 +253,59 @@ module hnl_engine_ctrl
   assign next_row   = cur_row_r + 1'b1;
   assign next_units = cur_units_r - CALL_UNITS_W'(need_r);
 
+  always_comb begin
+    need_nxt = need_r;
+    if (advance) begin
+      need_nxt = row_need(pend_ctx_r.k, pend_ctx_r.info_rows != '0, pend_ctx_r.unit_count);
+    end else if (finish) begin
+      need_nxt = '0;
+    end else if (issue) begin
+      need_nxt = row_need(cur_ctx_r.k, next_row < cur_ctx_r.info_rows, next_units);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       info_row_r <= 1'b0;
       par_row_r  <= 1'b0;
       last_row_r <= 1'b0;
-      need_r     <= '0;
     end else if (advance) begin
       info_row_r <= (pend_ctx_r.info_rows != '0);
       par_row_r  <= (pend_ctx_r.par_rows != '0);
       last_row_r <= (pend_ctx_r.rows == ROW_W'(1));
-      need_r     <= row_need(pend_ctx_r.k, pend_ctx_r.info_rows != '0, pend_ctx_r.unit_count);
     end else if (finish) begin
       info_row_r <= 1'b0;
       par_row_r  <= 1'b0;
       last_row_r <= 1'b0;
-      need_r     <= '0;
     end else if (issue) begin
       info_row_r <= (next_row < cur_ctx_r.info_rows);
       par_row_r  <= (next_row < cur_ctx_r.par_rows);
       last_row_r <= (next_row == cur_ctx_r.rows - 1'b1);
-      need_r     <= row_need(cur_ctx_r.k, next_row < cur_ctx_r.info_rows, next_units);
     end
   end
 
   // Track buffer fill and row credit
+  assign in_fill_nxt = in_fill_r - consume + (in_take ? UNIT_W'(BEAT_UNITS) : '0);
+  assign credit_nxt = (credit_left > (CREDIT_W + 1)'(CREDIT_MAX)) ? CREDIT_W'(CREDIT_MAX)
+      : CREDIT_W'(credit_left);
+  assign credit_nxt_sum = {1'b0, credit_nxt} + (CREDIT_W + 1)'(BEAT_UNITS);
+  assign k_nxt = advance ? pend_ctx_r.k : cur_ctx_r.k;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_fill_r <= '0;
       par_count_r <= '0;
       credit_r <= CREDIT_W'(CREDIT_MAX);
+      need_r <= '0;
+      info_ok_r <= 1'b1;
+      credit_ok_r <= 1'b0;
     end else begin
-      in_fill_r <= in_fill_r - consume + (in_take ? UNIT_W'(BEAT_UNITS) : '0);
+      in_fill_r <= in_fill_nxt;
       par_count_r <= par_count_r - PAR_FILL_W'(par_pop) + PAR_FILL_W'(par_take);
-      credit_r <= (credit_left > (CREDIT_W + 1)'(CREDIT_MAX)) ? CREDIT_W'(CREDIT_MAX)
-          : CREDIT_W'(credit_left);
+      credit_r <= credit_nxt;
+      need_r <= need_nxt;
+      info_ok_r <= (in_fill_nxt >= need_nxt);
+      credit_ok_r <= (credit_nxt_sum >= (CREDIT_W + 1)'(k_nxt));
     end
   end
 
@@ -369,6 +395,12 @@ module hnl_engine_ctrl
       cur_ctx_r.k, info_row_r, cur_units_r
   ))
   else $error("%m: registered row flags disagree with the row count");
+
+  a_issue_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      info_ok_r == (in_fill_r >= need_r)
+      && (!cur_valid_r || credit_ok_r == (credit_sum >= (CREDIT_W + 1)'(cur_ctx_r.k))))
+  else $error("%m: registered fill or credit flag disagrees with its compare");
 
   a_row_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
