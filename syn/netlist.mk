@@ -32,10 +32,11 @@ netlist-reset: netlist-list
 	@grep -q '^netlist reset: pass' $(NETLIST_DIR)/reset.log || { echo "netlist reset: FAIL"; exit 1; }
 
 # One top-level decode case on the netlist, with the top testbench and checker.
-# The power checks are bound to the RTL's inner nets, which a netlist does not
-# keep, so they are left out.
+# The power checks and the per-call monitor are bound to the RTL's inner nets,
+# which a netlist does not keep, so they are left out (+netlist). The checker
+# still compares every record with the model.
 NETLIST_TB = -f $(NETLIST_LIST) $(filter-out -f $(TOP_RTL_LIST) dv/top/hnl_power_%,$(TOP_TB))
 
 netlist-decode: netlist-list
 	@$(MAKE) test-top-case-$(NETLIST_CASE) TOP_CORES=1 TOP_TB="$(NETLIST_TB)" TOP_BUILD=$(NETLIST_DIR)/top \
-	  SIM_FLAGS="$(SIM_FLAGS) $(SIM_NETLIST_FLAGS)"
+	  SIM_FLAGS="$(SIM_FLAGS) $(SIM_NETLIST_FLAGS) +netlist"

@@ -620,7 +620,11 @@ module hnl_top_tb
     if (u_mem.wready_holds != 0)
       $display("tb: write ready held at %0d window starts, low for %0d cycles in all", u_mem.wready_holds,
                u_mem.wready_held_cycles);
-    total = errors + u_mem.errors + u_axil.errors + u_irq.errors + hnl_tb_call_pkg::finish();
+    total = errors + u_mem.errors + u_axil.errors + u_irq.errors;
+
+    // A netlist keeps no engine or core for the per-call monitor to bind to
+    if ($test$plusargs("netlist")) $display("tb: per-call monitor off, the design is a netlist (+netlist)");
+    else total += hnl_tb_call_pkg::finish();
     if (total != 0) $fatal(1, "tb: case %s failed with %0d errors at cycle %0d", case_name, total, cycle);
     $display("tb: case %s ended at cycle %0d with no testbench errors", case_name, cycle);
     $finish;
