@@ -227,8 +227,9 @@ for 8 cycles with every input idle and known, and then checks every valid,
 ready and interrupt output at each of the next 200 cycles. Any unknown value
 fails the run. ``make netlist-decode`` runs the case ``decode_default`` of
 the top testbench with one core, and its checker compares the result with
-the model. The power checks of the top testbench are left out there, because
-they are bound to nets inside the RTL that a netlist does not keep.
+the model. The power checks and the per-call checks of the top testbench are
+left out there, because they are bound to nets and modules inside the RTL that
+a netlist does not keep.
 
 What was not run
 ----------------
@@ -254,7 +255,14 @@ What was not run
 Results
 -------
 
-The table gives every figure of the present RTL. Each layout ran on a shared
+The table gives the figures of the present RTL, with three exceptions. The
+full-size top and ``hnl_dma``, and the layout of the one-core top, ran before
+three small changes: each DMA write client's response queue took the
+depth of its queue of expected responses, the queue registers clear the ring
+base bits below the entry size and accept any value of the reserved size bits,
+and the completion writer reads the job counts again while its record waits.
+The rows of ``hnl_job_mgr`` and ``hnl_regs`` (with the release field of ``ID``)
+are of the present RTL. Each layout ran on a shared
 machine under a load of about 20 on its eight processors, with two threads
 (``PNR_JOBS=2``) for the one-core top, the first attempt at ``hnl_dma`` and
 the units from ``hnl_front_end`` to ``hnl_power_ctrl``, and one thread for
@@ -328,12 +336,12 @@ the table gives the flow's own setup slack at WC before detailed routing.
      - 24 s synthesis, 9 min 37 s in all
      - ``make pnr PNR_TOPS=hnl_encoder``
    * - ``hnl_job_mgr``
-     - Synthesis: 57,875 cells, 13,359 flops, 0 macros, setup slack 11 ps by the
-       estimate and 79.8 ps in the timing report. Layout: 67,732 cells, 8,977
-       µm² of cells on a die of 168.7 µm, setup and hold slack 261 and 32 ps at
-       WC, 804 and 8 ps at BC, 0 unrouted nets, 0 router DRC violations,
-       equivalent.
-     - 45 s synthesis, 9 min 15 s in all
+     - Synthesis: 58,420 cells, 13,260 flops, 0 macros, setup slack 27 ps by the
+       estimate and 66.8 ps in the timing report. Layout: 69,849 cells, 9,164
+       µm² of cells on a die of 169.3 µm, setup and hold slack 214 and 32 ps at
+       WC, 780 and 6 ps at BC, 0 unrouted nets, 0 router DRC violations,
+       equivalent. Run on one thread.
+     - 51 s synthesis, 11 min 52 s in all
      - ``make pnr PNR_TOPS=hnl_job_mgr``
    * - ``hnl_profile_store``
      - Synthesis: 24,033 cells, 5,821 flops, 15 macros, setup slack 36 ps by the
@@ -344,12 +352,12 @@ the table gives the flow's own setup slack at WC before detailed routing.
      - 14 s synthesis, 6 min 39 s in all
      - ``make pnr PNR_TOPS=hnl_profile_store``
    * - ``hnl_regs``
-     - Synthesis: 683 cells, 189 flops, 0 macros, setup slack 1,103 ps by the
-       estimate and 1,170.4 ps in the timing report. Layout: 970 cells, 120 µm²
-       of cells on a die of 22.1 µm, setup and hold slack 1,257 and 20 ps at WC,
-       1,314 and 13 ps at BC, 0 unrouted nets, 0 router DRC violations,
-       equivalent.
-     - under 1 s synthesis, 1 min 29 s in all
+     - Synthesis: 681 cells, 189 flops, 0 macros, setup slack 1,084 ps by the
+       estimate and 1,148.9 ps in the timing report. Layout: 964 cells, 120 µm²
+       of cells on a die of 22.1 µm, setup and hold slack 1,260 and 25 ps at WC,
+       1,317 and 17 ps at BC, 0 unrouted nets, 0 router DRC violations,
+       equivalent. Run on one thread.
+     - under 1 s synthesis, 2 min 07 s in all
      - ``make pnr PNR_TOPS=hnl_regs``
    * - ``hnl_power_ctrl``
      - Synthesis: 350 cells, 56 flops, 0 macros, setup slack 1,078 ps by the
@@ -370,14 +378,21 @@ the table gives the flow's own setup slack at WC before detailed routing.
        One attempt was run.
      - 9 min 06 s synthesis, 78 min in all
      - ``make pnr PNR_TOPS=hnl_scpcc_top_1core``
+   * - ``hnl_scpcc_top_1core``, synthesis of the present RTL
+     - 566,650 cells, 111,505 µm², 96,237 flops, 96 macros, setup slack 13 ps by
+       the estimate and 45.3 ps in the timing report.
+     - 2 min 46 s on four threads
+     - ``make synth SYNTH_TOPS=hnl_scpcc_top_1core``
    * - ``hnl_scpcc_top_1core``, netlist from reset
-     - Pass: every valid, ready and interrupt output known through 200 cycles
-       after 8 cycles of reset from unknown values.
+     - Pass on the netlist of the present RTL: every valid, ready and interrupt
+       output known through 200 cycles after 8 cycles of reset from unknown
+       values.
      - 11 s
-     - ``make netlist-reset NETLIST_SYNTH_DIR=build/pnr/hnl_scpcc_top_1core/synth``
+     - ``make netlist-reset``
    * - ``hnl_scpcc_top_1core``, netlist decode
-     - Pass: three decode jobs of ``decode_default`` in 10,604 cycles, 12,088
-       output bytes, the records and the interrupt as the model gives. The
-       per-call monitor is off on a netlist.
-     - 2 min 18 s
-     - ``make netlist-decode NETLIST_SYNTH_DIR=build/pnr/hnl_scpcc_top_1core/synth``
+     - Pass on the netlist of the present RTL: three decode jobs of
+       ``decode_default`` in 10,604 cycles, 12,088 output bytes, the records and
+       the interrupt as the model gives. The per-call monitor is off on a
+       netlist.
+     - about 2 min
+     - ``make netlist-decode``
