@@ -7,6 +7,8 @@ dma_wr_page
 dma_wr_limit
 dma_wr_match
 dma_wr_match_cover
+dma_wr_room_fault
+dma_wr_room
 dma_wr_bounds
 dma_wr_strobe
 
@@ -27,6 +29,10 @@ dma_wr_match: mode bmc
 dma_wr_match: depth 24
 dma_wr_match_cover: mode cover
 dma_wr_match_cover: depth 24
+dma_wr_room_fault: mode bmc
+dma_wr_room_fault: depth 120
+dma_wr_room: mode prove
+dma_wr_room: depth 2
 dma_wr_bounds: mode prove
 dma_wr_bounds: depth 2
 dma_wr_strobe: mode prove
@@ -41,6 +47,8 @@ dma_wr_page: smtbmc bitwuzla
 dma_wr_limit: smtbmc bitwuzla
 dma_wr_match: abc bmc3
 dma_wr_match_cover: smtbmc bitwuzla
+dma_wr_room_fault: abc bmc3
+dma_wr_room: smtbmc bitwuzla
 dma_wr_bounds: smtbmc bitwuzla
 dma_wr_strobe: smtbmc bitwuzla
 
@@ -53,6 +61,8 @@ dma_wr_page: read_slang -D HNL_FV_PAGE -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_w
 dma_wr_limit: read_slang -D HNL_FV_LIMIT -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_wr_match: read_slang -D HNL_FV_MATCH -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_wr_match_cover: read_slang -D HNL_FV_MATCH_COVER -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
+dma_wr_room_fault: read_slang -D HNL_FV_ROOM -D HNL_FV_ROOM_STEER -f fault.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
+dma_wr_room: read_slang -D HNL_FV_ROOM -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_wr_bounds: read_slang -D HNL_FV_BOUNDS -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_wr_strobe: read_slang -D HNL_FV_STROBE -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_rd_page: prep -top hnl_fv_dma_rd
@@ -63,6 +73,8 @@ dma_wr_page: prep -top hnl_fv_dma_wr
 dma_wr_limit: prep -top hnl_fv_dma_wr
 dma_wr_match: prep -top hnl_fv_dma_wr
 dma_wr_match_cover: prep -top hnl_fv_dma_wr
+dma_wr_room_fault: prep -top hnl_fv_dma_wr
+dma_wr_room: prep -top hnl_fv_dma_wr
 dma_wr_bounds: prep -top hnl_fv_dma_wr
 dma_wr_strobe: prep -top hnl_fv_dma_wr
 
@@ -72,9 +84,12 @@ dma_wr_page: cutpoint hnl_fv_dma_wr/t:$mem_v2 hnl_fv_dma_wr/*u_table* %i
 dma_wr_limit: cutpoint hnl_fv_dma_wr/t:$mem_v2 hnl_fv_dma_wr/*u_table* %i
 dma_wr_match: cutpoint hnl_fv_dma_wr/t:$mem_v2 hnl_fv_dma_wr/*u_table* %i
 dma_wr_match_cover: cutpoint hnl_fv_dma_wr/t:$mem_v2 hnl_fv_dma_wr/*u_table* %i
+dma_wr_room: cutpoint hnl_fv_dma_wr/t:$mem_v2 hnl_fv_dma_wr/*u_table* %i
+dma_wr_room_fault: cutpoint hnl_fv_dma_wr/t:$mem_v2 hnl_fv_dma_wr/*u_table* %i
 
 [files]
 ../build/formal/dma.f
+../build/formal/fault.f
 hnl_fv_dma_track.sv
 hnl_fv_dma_rd.sv
 hnl_fv_dma_wr.sv

@@ -1,10 +1,12 @@
 # Proofs of the job manager's and the DMA's ordering
 
 FORMAL_DIR := build/formal
-FORMAL_TASKS := dma_rd_page dma_rd_limit dma_rd_match dma_rd_inside dma_wr_page dma_wr_limit dma_wr_match \
+FORMAL_TASKS := dma_rd_page dma_rd_limit dma_rd_match dma_rd_inside dma_wr_page dma_wr_limit dma_wr_match dma_wr_room \
 	dma_wr_bounds dma_wr_strobe job_once job_order job_bound
 # Cover runs that show a bounded proof's depth reaching the events it checks
 FORMAL_COVER_TASKS := dma_wr_match_cover
+# Runs on a deliberately faulty copy of the RTL, which must fail
+FORMAL_FAULT_TASKS := dma_wr_room_fault
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_TIMEOUT ?= 900
 FORMAL_COVER_TIMEOUT ?= 3600
@@ -18,7 +20,7 @@ FORMAL_JOB_RTL := rtl/hnl_pkg.sv rtl/ctrl/hnl_ctrl_pkg.sv rtl/common/hnl_ram_pkg
 	rtl/common/hnl_sync_fifo.sv rtl/ctrl/hnl_job_queue_regs.sv rtl/ctrl/hnl_job_fetch.sv \
 	rtl/ctrl/hnl_job_cpl_writer.sv rtl/ctrl/hnl_job_mgr.sv
 
-.PHONY: formal formal-cover formal-sources formal-run
+.PHONY: formal formal-cover formal-fault formal-sources formal-run
 
 formal:
 	@$(MAKE) formal-sources
@@ -34,6 +36,14 @@ formal-cover:
 		$(FORMAL_COVER_TASKS:%=$(FORMAL_DIR)/%.seconds) || true
 	@python3 formal/summary.py --dir $(FORMAL_DIR) --known $(FORMAL_KNOWN) $(FORMAL_COVER_TASKS)
 
+# The fault runs pass when the property fails on the faulty copy
+formal-fault:
+	@$(MAKE) formal-sources
+	@rm -f $(FORMAL_FAULT_TASKS:%=$(FORMAL_DIR)/%.seconds)
+	@$(MAKE) -j $(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_COVER_TIMEOUT) \
+		$(FORMAL_FAULT_TASKS:%=$(FORMAL_DIR)/%.seconds) || true
+	@python3 formal/summary.py --dir $(FORMAL_DIR) --known $(FORMAL_KNOWN) --expect-fail $(FORMAL_FAULT_TASKS)
+
 # The proof reader takes only one-expression assertions, so it gets copies of the
 # RTL without each module's closing assertion section
 formal-sources:
@@ -42,6 +52,8 @@ formal-sources:
 		$(FORMAL_DMA_RTL) > $(FORMAL_DIR)/strip.log
 	@python3 formal/strip_assertions.py --out $(FORMAL_DIR)/rtl --list $(FORMAL_DIR)/job.f \
 		$(FORMAL_JOB_RTL) >> $(FORMAL_DIR)/strip.log
+	@python3 formal/old_response_queue.py --out $(FORMAL_DIR)/fault --list $(FORMAL_DIR)/fault.f \
+		$(FORMAL_DIR)/dma.f >> $(FORMAL_DIR)/strip.log
 
 formal-run: $(FORMAL_TASKS:%=$(FORMAL_DIR)/%.seconds)
 

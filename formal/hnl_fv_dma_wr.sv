@@ -6,6 +6,9 @@
 `ifdef HNL_FV_BOUNDS
 `define HNL_FV_SPLIT
 `endif
+`ifdef HNL_FV_MATCH
+`define HNL_FV_ROOM
+`endif
 
 module hnl_fv_dma_wr
   import hnl_pkg::*;
@@ -68,11 +71,26 @@ module hnl_fv_dma_wr
   logic [NUM_WR_ENGINE-1:0] answer;
 
   for (genvar c = 0; c < NUM_WR_ENGINE; c++) begin : g_view
+`ifdef HNL_FV_ROOM_STEER
+    // Narrow the search for the overflow to the first client, short requests
+    // in the first page and data of zeros, so that the bounded run reaches
+    // the trace's depth sooner
+    assign req_valid[c] = c == 0 && i_req_valid[c];
+    assign req[c] = '{
+            addr: AXI_ADDR_W'(i_req[c].addr[11:0]),
+            bytes: XFER_LEN_W'(i_req[c].bytes[6:0]),
+            job_id: '0,
+            buffer: hnl_wbuf_e'(0)
+        };
+    assign data_valid[c] = c == 0 && i_data_valid[c];
+    assign data[c] = '{data: '0, last: i_data[c].last};
+`else
     assign req_valid[c]  = i_req_valid[c];
     assign req[c]        = i_req[c];
     assign data_valid[c] = i_data_valid[c];
     assign data[c]       = i_data[c];
-    assign req_fire[c]   = i_req_valid[c] && req_ready[c];
+`endif
+    assign req_fire[c]   = req_valid[c] && req_ready[c];
     assign answer[c]     = resp_valid[c];
   end
 
@@ -333,6 +351,59 @@ module hnl_fv_dma_wr
   p_write_answer_error :
   assert property (@(posedge i_clk) !rst_n || !(armed_r && answer[client])
       || resp[client].out_of_bounds || resp[client].error == error_r);
+`endif
+
+`ifdef HNL_FV_ROOM
+  localparam int ROOM_PTR_W = $clog2(WR_RESP_DEPTH);
+
+  // A bus response never meets a full response queue, where it would be lost
+  for (genvar c = 0; c < NUM_WR_ENGINE; c++) begin : g_room
+    logic here;
+    int expected;
+    int waiting;
+    hnl_wr_pending_t [WR_RESP_DEPTH-1:0] pending_list;
+
+    assign here = client == WR_CLIENT_W'(c);
+
+    for (genvar k = 0; k < WR_RESP_DEPTH; k++) begin : g_pending_list
+      assign pending_list[k] = u_wr.g_client[c].u_client.u_pending_fifo.entries_r[
+          u_wr.g_client[c].u_client.u_pending_fifo.rd_ptr_r + ROOM_PTR_W'(k)];
+    end
+
+    p_write_response_room :
+    assert property (@(posedge i_clk) !rst_n || !here
+        || !(u_wr.b_valid[c] && !u_wr.g_client[c].u_client.b_fifo_room));
+
+    // Count the expected responses of bursts, and the bursts on their way to a response
+    always_comb begin
+      expected = 0;
+      for (int k = 0; k < WR_RESP_DEPTH; k++) begin
+        if (k < int'(u_wr.g_client[c].u_client.u_pending_fifo.count_r) && !pending_list[k].oob) begin
+          expected++;
+        end
+      end
+    end
+
+    assign waiting = aw_beats_count(client_id) + int'(bus_open_r[client_id])
+        + int'(u_wr.b_valid_r && u_wr.b_id_r == client_id)
+        + int'(u_wr.g_client[c].u_client.u_b_fifo.count_r);
+
+    // Every burst has its expected response queued until both leave together
+    a_inv_room_queues :
+    assert property (@(posedge i_clk) !rst_n || !here
+        || (int'(u_wr.g_client[c].u_client.u_pending_fifo.count_r) <= WR_RESP_DEPTH
+            && u_wr.g_client[c].u_client.u_pending_fifo.wr_ptr_r
+               == ROOM_PTR_W'(u_wr.g_client[c].u_client.u_pending_fifo.rd_ptr_r
+                              + u_wr.g_client[c].u_client.u_pending_fifo.count_r)
+            && waiting == expected));
+  end
+`endif
+
+`ifdef HNL_FV_ROOM_STEER
+  a_env_steer_short :
+  assume property (@(posedge i_clk) !rst_n || !req_valid[0] || int'(req[0].bytes) <= 2 * BEAT_BYTES);
+  a_env_steer_quiet :
+  assume property (@(posedge i_clk) !rst_n || (!i_pick && !i_bounds_wr_valid));
 `endif
 
 `ifdef HNL_FV_MATCH_COVER

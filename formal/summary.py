@@ -50,6 +50,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True, help="folder holding one sby work folder per proof")
     parser.add_argument("--known", required=True, help="known issues, one proof a line")
+    parser.add_argument("--expect-fail", action="store_true",
+                        help="runs on a faulty copy, which pass when their property fails")
     parser.add_argument("tasks", nargs="+")
     args = parser.parse_args()
 
@@ -80,7 +82,17 @@ def main():
             status = "ERROR" if status == "PASS" else status
         detail = f"{reach}, {engine or 'engine unknown'}, {seconds} s"
 
-        if status == "PASS" and mode == "bmc" and task not in known:
+        # A fault run must find its counterexample, so only a failed status passes it
+        if args.expect_fail:
+            if status == "FAIL":
+                passed += 1
+                print(f"formal {task}: pass, the faulty copy fails as it must ({detail}), "
+                      f"trace in {work}/engine_0")
+            else:
+                failed += 1
+                print(f"formal {task}: FAIL, the faulty copy gave {status.lower().replace('-', ' ')} "
+                      f"where it must fail ({detail}), see {work}/logfile.txt")
+        elif status == "PASS" and mode == "bmc" and task not in known:
             failed += 1
             print(f"formal {task}: FAIL, bounded pass that {args.known} does not list "
                   f"with its reason ({detail})")
