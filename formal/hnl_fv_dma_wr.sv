@@ -75,6 +75,17 @@ module hnl_fv_dma_wr
     // Narrow the search for the overflow to the first client, short requests
     // in the first page and data of zeros, so that the bounded run reaches
     // the trace's depth sooner
+`ifdef HNL_FV_ROOM_DIRECT
+    // Every request is two beats across a burst block boundary, so two bursts
+    assign req_valid[c] = c == 0;
+    assign req[c] = '{
+            addr: AXI_ADDR_W'({i_req[c].addr[11:8], 3'b111, 5'b0}),
+            bytes: XFER_LEN_W'(2 * BEAT_BYTES),
+            job_id: '0,
+            buffer: hnl_wbuf_e'(0)
+        };
+    assign data_valid[c] = c == 0;
+`else
     assign req_valid[c] = c == 0 && i_req_valid[c];
     assign req[c] = '{
             addr: AXI_ADDR_W'(i_req[c].addr[11:0]),
@@ -83,6 +94,7 @@ module hnl_fv_dma_wr
             buffer: hnl_wbuf_e'(0)
         };
     assign data_valid[c] = c == 0 && i_data_valid[c];
+`endif
     assign data[c] = '{data: '0, last: i_data[c].last};
 `else
     assign req_valid[c]  = i_req_valid[c];
@@ -403,7 +415,28 @@ module hnl_fv_dma_wr
   a_env_steer_short :
   assume property (@(posedge i_clk) !rst_n || !req_valid[0] || int'(req[0].bytes) <= 2 * BEAT_BYTES);
   a_env_steer_quiet :
-  assume property (@(posedge i_clk) !rst_n || (!i_pick && !i_bounds_wr_valid));
+  assume property (@(posedge i_clk) !rst_n || !i_pick);
+`ifdef HNL_FV_ROOM_DIRECT
+  logic [4:0] results_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      results_r <= '0;
+    end else if (u_wr.result_valid[0] && results_r != '1) begin
+      results_r <= results_r + 1'b1;
+    end
+  end
+
+  // One accepted request, seven refused ones and then accepted ones, with
+  // every response held back until thirteen requests have their verdicts
+  a_env_steer_ready :
+  assume property (@(posedge i_clk) !rst_n || (i_awready && i_wready));
+  a_env_steer_verdicts :
+  assume property (@(posedge i_clk) !rst_n || !u_wr.result_valid[0]
+      || u_wr.result_oob[0] == (results_r >= 1 && results_r <= 7));
+  a_env_steer_responses :
+  assume property (@(posedge i_clk) !rst_n || !i_bvalid || results_r >= 13);
+`endif
 `endif
 
 `ifdef HNL_FV_MATCH_COVER
