@@ -5,7 +5,7 @@ SymbiYosys proves the ordering rules of the job manager and of the DMA at
 their own ports, with the environment free except for the protocol rules
 listed below. Each property is also written as a concurrent assertion, bound
 into the design in the top-level testbench, so that it runs in every
-top-level test. Ten of the twelve proofs are unbounded: they run by
+top-level test. Eleven of the thirteen proofs are unbounded: they run by
 k-induction and hold for traces of any length. ``dma_wr_match`` is bounded,
 and ``dma_wr_strobe`` does not pass yet. ``make formal`` runs the proofs and prints one
 line per proof with its result, whether it is unbounded or bounded (and then
@@ -32,6 +32,10 @@ Running the proofs
    * - ``make formal-cover``
      - Runs the cover run that shows the bounded proof's depth reaching the
        events it checks. It is not part of CI.
+   * - ``make formal-fault``
+     - Runs the bounded run on a copy of the write client with a deliberate
+       fault (see below). It passes when the run finds the fault, and it is
+       not part of CI.
 
 Each proof runs in ``build/formal/<proof>``. A failed proof leaves its
 counterexample there as ``engine_0/trace.vcd``, or ``engine_0/trace_induct.vcd``
@@ -85,6 +89,10 @@ module, ``hnl_fv_dma_track``.
      - A client is answered only for a request it made. A followed request
        that is not refused is answered after all of its bursts have their
        responses, and it reports an error exactly when one of them did.
+   * - ``dma_wr_room``
+     - ``hnl_dma_wr``
+     - A bus response never arrives at a write client whose response queue
+       is full, where it would be lost.
    * - ``dma_wr_bounds``
      - ``hnl_dma_wr``
      - A followed request is refused exactly when it leaves the bounds that
@@ -148,12 +156,27 @@ traces, so it is listed in ``formal/known_issues.txt`` with its reason. Its
 cover run (``make formal-cover``) shows that the depth reaches the answers
 that the properties check: a followed request is refused and answered at
 step 14, answered with a bus error at step 20 and answered after two bursts
-at step 21. An unbounded proof needs an invariant that bounds the bus
-responses waiting in a write client's response queue, which holds eight.
-Its queue of expected responses holds 16 entries, and refused requests may
-fill it ahead of bursts whose responses arrive while the refused ones are
-answered, one a cycle. By reasoning, nine responses can then arrive before the
-queue drains, which would lose one, so no such invariant was written.
+at step 21. The cover run was made before the response queue was resized.
+It was not repeated, because the overflow needs far more than 24 steps, so
+the resized queue cannot change a trace of 24 steps.
+
+A write client queues the bus responses (``u_b_fifo``) behind its queue of
+expected responses (``u_pending_fifo``, 16 entries), and a refused request
+takes one entry in the second queue but none in the first. While the
+refused requests ahead are answered, one a cycle, responses of later bursts
+pile up. The response queue used to hold eight entries, the number of
+writes open on the bus, so a ninth response could arrive at a full queue
+and be lost. The queue now holds as many entries as the queue of expected
+responses. ``dma_wr_room`` proves by induction that a response always finds
+room, with an invariant that counts, for the followed client, the bursts in
+the address buffer, the bursts open on the bus, the registered response and
+the queued responses, and finds them equal to the expected responses that
+are not refusals. The same property, run on a copy of the client with the
+old depth (``make formal-fault``), fails, which shows the overflow.
+
+An unbounded ``dma_wr_match`` needs further invariants that follow the
+followed request's bursts, responses and error bits through its client's
+response path up to its answer. They are not written yet.
 
 ``dma_wr_strobe`` fails its induction step, so it is listed in
 ``formal/known_issues.txt`` and proves nothing yet. Its base case passes. Each
@@ -162,8 +185,9 @@ no trace from reset reaches, and was closed by a further invariant. The last
 failure was at ``a_inv_realign_meta``, from a client that did not hold the
 followed request while it was checked. With ``a_inv_request_held`` added for
 that, the induction step had not decided when the 600 s limit of a listed
-proof ended it. Until it passes, the strobes of a write's first and last beat
-are not proved.
+proof ended it, and it was undecided at that limit again in the run of
+``make formal JOBS=2`` below. Until it passes, the strobes of a write's first
+and last beat are not proved.
 
 Environment rules
 -----------------
@@ -207,8 +231,10 @@ behaviour, so a proof that passes with it also passes without the cut.
 Deliberate test bugs
 --------------------
 
-These faults were applied to copies of the RTL by hand, never to the
-product, to see that the proofs fail on them.
+These faults are applied to copies of the RTL, never to the product, to see
+that the proofs fail on them. The first two were applied by hand. The
+third is made by ``formal/old_response_queue.py`` in ``build/formal/fault``
+whenever the proofs run.
 
 .. list-table::
    :header-rows: 1
@@ -247,16 +273,14 @@ At the end of a run each reports how much it followed: over the cases of
 Results
 -------
 
-Each proof ran on its own as ``make build/formal/<proof>.seconds
-FORMAL_TIMEOUT=3600``, the recipe that ``make formal`` runs for each proof,
-with up to nine proofs at a time on cores 2 to 7 of a shared machine of eight
-cores whose load average stayed between 16 and 37. Each proof got about a
-fifth of a processor, so its wall time was four to five times its processor
-time, and the first runs with the default limit of 900 s timed out. The
-processor time, which sby reports as the elapsed process time, stands in for
-the time a proof takes alone on one idle processor, which was not measured,
-and is the figure to plan with. The ``job_once`` figures come from a copy of its task with the settings
-that ``formal/job.sby`` now holds. The cover run ran as ``make formal-cover``.
+The figures come from one run of ``make formal JOBS=2`` on the fixed write
+client, on cores 2 to 7 of a shared machine of eight cores whose load average
+stayed near 10. The run took 1,071 s of wall time and printed 12 passed, 0
+failed and 1 known issue. The bounded ``dma_wr_match`` counts as passed
+because it is listed with its reason. The processor time is the elapsed
+process time that sby reports, and the wall time is the one that
+``make formal`` prints. A proof that reaches its limit reports no processor
+time.
 
 .. list-table::
    :header-rows: 1
@@ -267,89 +291,90 @@ that ``formal/job.sby`` now holds. The cover run ran as ``make formal-cover``.
      - Reach
      - Engine
      - Processor time
-     - Wall time under load
+     - Wall time
    * - ``dma_rd_page``
      - pass
      - unbounded
      - smtbmc yices
-     - 7 s
-     - 35 s
+     - 6 s
+     - 12 s
    * - ``dma_rd_limit``
      - pass
      - unbounded
      - smtbmc yices
-     - 7 s
-     - 36 s
+     - 6 s
+     - 13 s
    * - ``dma_rd_match``
      - pass
      - unbounded
      - smtbmc bitwuzla
-     - 330 s
-     - 1,300 s
+     - 275 s
+     - 319 s
    * - ``dma_rd_inside``
      - pass
      - unbounded
      - smtbmc bitwuzla
-     - 275 s
-     - 1,197 s
+     - 228 s
+     - 267 s
    * - ``dma_wr_page``
      - pass
      - unbounded
      - smtbmc bitwuzla
-     - 15 s
-     - 72 s
+     - 11 s
+     - 12 s
    * - ``dma_wr_limit``
      - pass
      - unbounded
      - smtbmc bitwuzla
-     - 21 s
-     - 80 s
+     - 12 s
+     - 14 s
    * - ``dma_wr_match``
      - pass, listed
      - depth 24
      - abc bmc3
-     - 69 s
-     - 379 s
+     - 78 s
+     - 87 s
+   * - ``dma_wr_room``
+     - pass
+     - unbounded
+     - smtbmc bitwuzla
+     - 33 s
+     - 39 s
    * - ``dma_wr_bounds``
      - pass
      - unbounded
      - smtbmc bitwuzla
-     - 386 s
-     - 1,393 s
+     - 263 s
+     - 286 s
    * - ``dma_wr_strobe``
      - known issue, undecided
      - none
      - smtbmc bitwuzla
-     - 380 s
-     - 600 s, limit
+     - not reported
+     - 601 s, limit
    * - ``job_once``
      - pass
      - unbounded
      - smtbmc bitwuzla
-     - 288 s
-     - 1,265 s
+     - 209 s
+     - 216 s
    * - ``job_order``
      - pass
      - unbounded
      - smtbmc bitwuzla
-     - 254 s
-     - 1,151 s
+     - 189 s
+     - 196 s
    * - ``job_bound``
      - pass
      - unbounded
      - smtbmc yices
-     - 11 s
-     - 17 s
-   * - ``dma_wr_match_cover``
-     - pass, all three reached
-     - cover, depth 24
-     - smtbmc bitwuzla
-     - 701 s
-     - 952 s
+     - 10 s
+     - 12 s
 
-The processor times of the twelve proofs in ``make formal`` add up to 2,043 s,
-of which 380 s are ``dma_wr_strobe`` up to its last failed induction step. ``make formal JOBS=2`` runs
-two proofs at a time, so on two idle processors it needs about 17 minutes at
-the least, against the 20 minutes that CI gives it. A full run of ``make
-formal JOBS=2`` on a quiet machine has not been made. The default limit of
-900 s for each proof leaves room for about twice the longest processor time.
+The processor times of the twelve proofs that finished add up to 1,320 s.
+With ``dma_wr_strobe`` at its limit of 600 s, ``make formal JOBS=2`` took
+1,071 s, within the 20 minutes that CI gives it, and every proof stayed well
+inside its own limit. The cover run ``dma_wr_match_cover`` was last run on
+the write client before its response queue was resized, where it reached all
+three of its cover statements at depth 24 in 701 s of processor time
+(``make formal-cover``).
