@@ -30,7 +30,7 @@ dma_wr_match: depth 24
 dma_wr_match_cover: mode cover
 dma_wr_match_cover: depth 24
 dma_wr_room_fault: mode bmc
-dma_wr_room_fault: depth 120
+dma_wr_room_fault: depth 130
 dma_wr_room: mode prove
 dma_wr_room: depth 2
 dma_wr_bounds: mode prove
@@ -47,7 +47,8 @@ dma_wr_page: smtbmc bitwuzla
 dma_wr_limit: smtbmc bitwuzla
 dma_wr_match: abc bmc3
 dma_wr_match_cover: smtbmc bitwuzla
-dma_wr_room_fault: abc bmc3
+# The overflow needs about 110 steps from reset, so the fault run checks from step 88 on
+dma_wr_room_fault: abc bmc3 -S 88
 dma_wr_room: smtbmc bitwuzla
 dma_wr_bounds: smtbmc bitwuzla
 dma_wr_strobe: smtbmc bitwuzla
@@ -61,7 +62,7 @@ dma_wr_page: read_slang -D HNL_FV_PAGE -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_w
 dma_wr_limit: read_slang -D HNL_FV_LIMIT -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_wr_match: read_slang -D HNL_FV_MATCH -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_wr_match_cover: read_slang -D HNL_FV_MATCH_COVER -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
-dma_wr_room_fault: read_slang -D HNL_FV_ROOM -D HNL_FV_ROOM_STEER -f fault.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
+dma_wr_room_fault: read_slang -D HNL_FV_ROOM -D HNL_FV_ROOM_STEER -D HNL_FV_ROOM_DIRECT -f fault.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_wr_room: read_slang -D HNL_FV_ROOM -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_wr_bounds: read_slang -D HNL_FV_BOUNDS -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_wr_strobe: read_slang -D HNL_FV_STROBE -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
