@@ -171,8 +171,19 @@ responses. ``dma_wr_room`` proves by induction that a response always finds
 room, with an invariant that counts, for the followed client, the bursts in
 the address buffer, the bursts open on the bus, the registered response and
 the queued responses, and finds them equal to the expected responses that
-are not refusals. The same property, run on a copy of the client with the
-old depth (``make formal-fault``), fails, which shows the overflow.
+are not refusals.
+
+The same property also runs on a copy of the client with the old depth
+(``make formal-fault``), to show the overflow. By reasoning the shortest
+trace has about 110 steps: an accepted request of two bursts whose responses
+are held back, seven refused requests, and five accepted requests of two
+bursts each, since a client's requests are checked one at a time in about
+seven cycles each. The responses then arrive one a cycle while the seven
+refusals are answered, and the ninth finds the queue full. To reach that
+depth the run is steered to exactly this stimulus on the first client, with
+the address and data channels always ready. It is a bounded run to depth
+130 that checks from step 88 on, and it had not decided after 30 minutes, so
+no trace of the overflow has been produced yet.
 
 An unbounded ``dma_wr_match`` needs further invariants that follow the
 followed request's bursts, responses and error bits through its client's
@@ -192,7 +203,8 @@ and last beat are not proved.
 Environment rules
 -----------------
 
-The harnesses assume these rules and nothing else.
+The proofs assume these rules and nothing else. Only the fault run adds the
+steering described above.
 
 .. list-table::
    :header-rows: 1
@@ -234,7 +246,7 @@ Deliberate test bugs
 These faults are applied to copies of the RTL, never to the product, to see
 that the proofs fail on them. The first two were applied by hand. The
 third is made by ``formal/old_response_queue.py`` in ``build/formal/fault``
-whenever the proofs run.
+whenever the proofs run, and ``make formal-fault`` runs it.
 
 .. list-table::
    :header-rows: 1
@@ -251,9 +263,14 @@ whenever the proofs run.
      - ``dma_wr_match`` fails at step 20 (``p_write_answer_error``). At
        depth 20 it had passed, because the answer came too late, which is
        why the write proofs run deeper
+   * - ``hnl_dma_wr_client.sv``
+     - The bus response queue holds 8 entries (``AXI_MAX_WRITES``), as it
+       did before it was resized
+     - ``dma_wr_room_fault`` undecided after 30 minutes at depth 130, so
+       not yet shown
 
-These runs were made with the bounded proofs of an earlier RTL, and have not
-been repeated on the induction proofs.
+The first two runs were made with the bounded proofs of an earlier RTL, and
+have not been repeated on the induction proofs.
 
 Simulation
 ----------
