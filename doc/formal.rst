@@ -182,7 +182,7 @@ seven cycles each. The responses then arrive one a cycle while the seven
 refusals are answered, and the ninth finds the queue full. To reach that
 depth the run is steered to exactly this stimulus on the first client, with
 the address and data channels always ready. It is a bounded run to depth
-130 that checks from step 88 on, and it had not decided after 30 minutes, so
+130 that checks from step 88 on, and it had not decided after 40 minutes, so
 no trace of the overflow has been produced yet.
 
 An unbounded ``dma_wr_match`` needs further invariants that follow the
@@ -266,7 +266,7 @@ whenever the proofs run, and ``make formal-fault`` runs it.
    * - ``hnl_dma_wr_client.sv``
      - The bus response queue holds 8 entries (``AXI_MAX_WRITES``), as it
        did before it was resized
-     - ``dma_wr_room_fault`` undecided after 30 minutes at depth 130, so
+     - ``dma_wr_room_fault`` undecided after 40 minutes at depth 130, so
        not yet shown
 
 The first two runs were made with the bounded proofs of an earlier RTL, and
