@@ -536,6 +536,13 @@ module hnl_fv_dma_wr
     assert property (@(posedge i_clk) !rst_n || !u_wr.g_client[c].u_client.split_valid_r
         || (u_wr.g_client[c].u_client.split_addr_r[BEAT_LSB-1:0] == '0
             && u_wr.g_client[c].u_client.split_left_r != '0));
+
+    // The next burst's size is registered with the split
+    a_inv_split_size :
+    assert property (@(posedge i_clk) !rst_n || !u_wr.g_client[c].u_client.split_valid_r
+        || int'(u_wr.g_client[c].u_client.burst_beats_r)
+           == ((int'(u_wr.g_client[c].u_client.split_left_r) < int'(u_wr.g_client[c].u_client.to_block))
+               ? int'(u_wr.g_client[c].u_client.split_left_r) : int'(u_wr.g_client[c].u_client.to_block)));
   end
 `endif
 
