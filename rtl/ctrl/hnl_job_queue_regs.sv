@@ -225,7 +225,6 @@ module hnl_job_queue_regs
     );
     assign ack_too_far[q] = (ack_value_r[q] - cpl_tail_r[q]) > unacked[q];
 
-
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         enable_r[q] <= 1'b0;

@@ -156,11 +156,7 @@ module hnl_regs
     merged = apply_strobes({31'b0, enable_r}, req_r.wdata, req_r.wstrb);
     case (req_r.addr[7:0])
       REG_ID[7:0]: begin
-        local_rsp.rdata[ID_BLOCK_LSB+:ID_BLOCK_W] = ID_BLOCK_W'(ID_BLOCK);
-        local_rsp.rdata[ID_RELEASE_MAJOR_LSB+:ID_RELEASE_MAJOR_W] =
-            ID_RELEASE_MAJOR_W'(ID_RELEASE_MAJOR);
-        local_rsp.rdata[ID_RELEASE_MINOR_LSB+:ID_RELEASE_MINOR_W] =
-            ID_RELEASE_MINOR_W'(ID_RELEASE_MINOR);
+        local_rsp.rdata = ID_VALUE;
         local_rsp.error = req_r.write;
       end
       REG_CONFIG[7:0]: begin
