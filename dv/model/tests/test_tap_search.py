@@ -46,6 +46,51 @@ def run_search(binary, k, j, m, all_sets=False):
     return sets, verdict
 
 
+# Smallest scopes found by a plain search of every row combination
+PLAIN_CASES = [(1, 4), (1, 5), (1, 6), (2, 3), (3, 3), (4, 3), (2, 4), (3, 4), (2, 5)]
+
+# Shortest Golomb rulers by number of marks
+GOLOMB_LENGTHS = {4: 6, 5: 11, 6: 17}
+
+
+def smallest_by_search(binary, k, j):
+    """Smallest m at which the search finds a set, with no set at every m below."""
+    for m in range(j - 1, 128):
+        sets, verdict = run_search(binary, k, j, m)
+        if sets:
+            assert verdict == f"set found for m <= {m}"
+            return m, sets[0]
+        assert verdict == f"no set exists for m <= {m}"
+    raise AssertionError(f"no set found for k={k} J={j} up to m=127")
+
+
+def plain_smallest(k, j):
+    """Smallest m by trying every combination of k rows, without the model or the search.
+
+    Each row starts at 0, which changes none of its differences and raises no tap.
+    Mirror images and every order of the rows are all tried.
+    """
+    m = j - 1
+    while True:
+        rows = []
+        for inner in itertools.combinations(range(1, m + 1), j - 1):
+            marks = (0,) + inner
+            differences = [b - a for a, b in itertools.combinations(marks, 2)]
+            if len(set(differences)) == len(differences):
+                rows.append(sum(1 << difference for difference in differences))
+
+        # take rows in index order, each disjoint from the union so far
+        def pick(union, first, left):
+            if not left:
+                return True
+            return any(not rows[index] & union and pick(union | rows[index], index + 1, left - 1)
+                       for index in range(first, len(rows)))
+
+        if pick(0, 0, k):
+            return m
+        m += 1
+
+
 def canonical(taps):
     """Start each row at 0, take the mirror image with the smaller first gap, longest row first."""
     rows = []
@@ -112,3 +157,18 @@ def test_every_set_listed_once(search, k, j, m):
     print(f"k={k} J={j} m={m}: {len(expected)} sets from every combination")
     assert set(sets) == expected
     assert verdict == f"{len(expected)} sets for m <= {m}"
+
+
+@pytest.mark.parametrize("k,j", PLAIN_CASES)
+def test_smallest_scope_against_plain_search(search, k, j):
+    m, found = smallest_by_search(search, k, j)
+    expected = plain_smallest(k, j)
+    print(f"k={k} J={j}: smallest m {m} by the search, {expected} by the plain search")
+    assert m == expected
+    if k == 1:
+        assert m == GOLOMB_LENGTHS[j]
+
+    # check the set found without the model
+    differences = [b - a for row in found for a, b in itertools.combinations(sorted(row), 2)]
+    assert len(found) == k and all(len(row) == j and min(row) == 0 for row in found)
+    assert len(set(differences)) == len(differences) and max(max(row) for row in found) == m
