@@ -68,7 +68,7 @@ def plain_smallest(k, j):
     """Smallest m by trying every combination of k rows, without the model or the search.
 
     Each row starts at 0, which changes none of its differences and raises no tap.
-    Mirror images and every order of the rows are all tried.
+    Both mirror images of every row are tried, and every combination of rows once.
     """
     m = j - 1
     while True:
