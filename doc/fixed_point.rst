@@ -246,8 +246,10 @@ payload bits and blocks in error. They run outside CI, write their tables to
      - met
 
 The fixed-point study kept the starting values (Q = 4, offset 1, scale 12), so
-no intermediate width was widened. The two curves are within 0.01 dB of each
-other from BER 1.7e-2 down to 9e-5.
+no intermediate width was widened. At equal BER the two curves are within
+0.01 dB of each other from BER 1.7e-2 down to 3.7e-4. At 3.6 dB, the lowest
+point (BER 9.4e-5 fixed and 8.1e-5 floating, from 460 and 398 bit errors), the
+gap is 0.02 dB.
 
 The early-termination study measures the fixed schedule's BER 1e-3 point on its
 own noise, with 6,400 blocks at each of 3.0, 3.2 and 3.4 dB. It found 3.241 dB and
