@@ -382,6 +382,57 @@ def record_checks(case, q, cpl_base, cpl_log2):
     case.checks.append({"type": "record_order", "queue": q, "base": cpl_base, "entries": 1 << cpl_log2})
 
 
+# Queue registers read after an abort, and after a halt
+ABORT_CHECKS = (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT)
+HALT_CHECKS = (jm.Q_CTRL, jm.Q_STATUS, jm.Q_DESC_HEAD, jm.Q_CPL_HEAD, jm.Q_DROPPED)
+
+
+def check_queue(case, q, offsets=ABORT_CHECKS):
+    for offset in offsets:
+        case.check(jm.queue_reg(q, offset))
+
+
+def abort_queue(case, q, ctrl=jm.Q_CTRL_ABORT):
+    """Write the abort, wait for the subsystem to settle and read the queue back."""
+    case.write(jm.queue_reg(q, jm.Q_CTRL), ctrl)
+    case.settle()
+    check_queue(case, q)
+
+
+def logged_queue(case, profiles):
+    """Load the profiles from slot 0 on, open queue 0 without interrupts and log every engine call."""
+    bring_up(case)
+    for slot, profile in enumerate(profiles):
+        assert not jm.validate(profile), jm.validate(profile)
+        case.load_profile(slot, profile)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    record_checks(case, 0, cpl_base, 4)
+    case.emit("ENGINE_LOG 1")
+
+
+def store_harq(case, d, sizes, skew, combine_from=None):
+    """Give a decode job a HARQ output buffer, and with combine_from the stored LLRs to add."""
+    d.harq_store = True
+    if combine_from is not None:
+        d.harq_combine = True
+        d.harq_in_addr = combine_from
+    d.harq_out_addr = case.alloc(sizes["harq"], 64, skew)
+    d.harq_len = sizes["harq"]
+    case.allow(d.harq_out_addr, sizes["harq"])
+    return d.harq_out_addr
+
+
+def decode_after_reset(case, profile, q, tag, early=False):
+    case.echo("a decode job from the reset state")
+    bring_up(case)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(q, irq_count=1)
+    record_checks(case, q, cpl_base, 4)
+    case.post(q, [case.decode_job(profile, 0, 2, tag=tag, ebn0=3.5, early=early)])
+    case.settle()
+    case.irq_wait(q, 1)
+
+
 # ---------------------------------------------------------------------------
 # Cases
 # ---------------------------------------------------------------------------
@@ -726,8 +777,7 @@ def case_job_errors(case):
     case.write(jm.queue_reg(2, jm.Q_DESC_TAIL), case.tails[2])
     case.settle()
     case.irq_wait(2, 1)
-    for offset in (jm.Q_CTRL, jm.Q_STATUS, jm.Q_DESC_HEAD, jm.Q_CPL_HEAD, jm.Q_DROPPED):
-        case.check(jm.queue_reg(2, offset))
+    check_queue(case, 2, HALT_CHECKS)
 
     case.echo("failed completion write halts the queue and drops the records behind it")
     cpl3 = case.setup_queue(3, irq_count=1)
@@ -739,8 +789,7 @@ def case_job_errors(case):
     case.post(3, jobs)
     case.settle()
     case.irq_wait(3, 1)
-    for offset in (jm.Q_CTRL, jm.Q_STATUS, jm.Q_DESC_HEAD, jm.Q_CPL_HEAD, jm.Q_DROPPED):
-        case.check(jm.queue_reg(3, offset))
+    check_queue(case, 3, HALT_CHECKS)
 
     case.echo("re-enable the halted queues with one write each and run one job each")
     case.emit("CLEAR_ERR")
@@ -799,10 +848,7 @@ def case_abort(case):
     case.post(0, [case.encode_job(profile, 0, 2, tag=0xAB20), case.encode_job(profile, 0, 2, tag=0xAB21)])
     case.poll(jm.queue_reg(0, jm.Q_DESC_HEAD), case.tails[0], 0xFFFF)
     case.model.hold(0)
-    case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
-    case.settle()
-    for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
-        case.check(jm.queue_reg(0, offset))
+    abort_queue(case, 0, jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
     return 500_000
 
 
@@ -864,23 +910,14 @@ def case_harq_punctured(case):
 
     case.echo("first transmission: decode and store the received LLRs")
     first = case.decode_job(profile, 1, length, tag=0x4A01, ebn0=2.0, early=True, payload=payload)
-    stored = case.alloc(sizes["harq"], 64, 9)
-    first.harq_store = True
-    first.harq_out_addr = stored
-    first.harq_len = sizes["harq"]
-    case.allow(stored, sizes["harq"])
+    stored = store_harq(case, first, sizes, 9)
     case.post(0, [first])
     case.settle()
     case.ack(0)
 
     case.echo("retransmission: combine with the stored LLRs, beside a job of the default profile")
     second = case.decode_job(profile, 1, length, tag=0x4A02, ebn0=2.0, early=True, payload=payload, skew=5)
-    combined = case.alloc(sizes["harq"], 64, 17)
-    second.harq_combine = second.harq_store = True
-    second.harq_in_addr = stored
-    second.harq_out_addr = combined
-    second.harq_len = sizes["harq"]
-    case.allow(combined, sizes["harq"])
+    store_harq(case, second, sizes, 17, combine_from=stored)
     beside = case.decode_job(default_profile(), 0, 3, tag=0x4A03, ebn0=3.5, skew=21)
     case.post(0, [second, beside])
     case.settle()
@@ -1026,8 +1063,7 @@ def case_desc_error_inflight(case):
     case.post(1, others)
     case.settle()
     case.irq_wait(0, 1)
-    for offset in (jm.Q_CTRL, jm.Q_STATUS, jm.Q_DESC_HEAD, jm.Q_CPL_HEAD, jm.Q_DROPPED):
-        case.check(jm.queue_reg(0, offset))
+    check_queue(case, 0, HALT_CHECKS)
     case.check(jm.queue_reg(1, jm.Q_STATUS))
     case.check(jm.queue_reg(1, jm.Q_CPL_HEAD))
 
@@ -1077,12 +1113,9 @@ def case_harq_saturation(case):
     held[::7], held[3::7] = -128, 127
     combine = case.decode_job(profile, 0, length, tag=0x6B02, early=True, skew=7,
                               llr=strong_llr(case, profile, payload, 2.0, 2))
-    combine.harq_combine = combine.harq_store = True
-    combine.harq_in_addr = case.alloc(sizes["harq"], 64, 11)
-    case.load(combine.harq_in_addr, held.tobytes())
-    combine.harq_out_addr = case.alloc(sizes["harq"], 64, 19)
-    combine.harq_len = sizes["harq"]
-    case.allow(combine.harq_out_addr, sizes["harq"])
+    held_addr = case.alloc(sizes["harq"], 64, 11)
+    case.load(held_addr, held.tobytes())
+    store_harq(case, combine, sizes, 19, combine_from=held_addr)
     case.post(0, [combine])
     case.settle()
     combined = np.frombuffer(case.model.expects[-1].harq.expected, np.int8)
@@ -1101,10 +1134,7 @@ def case_harq_store_raw(case):
     case.echo("store without combining a stream that holds -128")
     llr = strong_llr(case, profile, payload, 2.0, 1)
     store = case.decode_job(profile, 0, length, tag=0x6B01, early=True, llr=llr)
-    store.harq_store = True
-    store.harq_out_addr = case.alloc(sizes["harq"], 64, 3)
-    store.harq_len = sizes["harq"]
-    case.allow(store.harq_out_addr, sizes["harq"])
+    store_harq(case, store, sizes, 3)
     case.post(0, [store])
     case.settle()
     assert (np.frombuffer(case.model.expects[-1].harq.expected, np.int8) == -128).any()
@@ -1123,11 +1153,7 @@ def case_harq_retry(case):
     case.echo("first transmission: decode and store")
     first_llr = strong_llr(case, profile, payload, 1.5, 1, lowest=-127)
     first = case.decode_job(profile, 0, length, tag=0x6A01, early=True, llr=first_llr)
-    stored = case.alloc(sizes["harq"], 64, 9)
-    first.harq_store = True
-    first.harq_out_addr = stored
-    first.harq_len = sizes["harq"]
-    case.allow(stored, sizes["harq"])
+    stored = store_harq(case, first, sizes, 9)
     case.post(0, [first])
     case.settle()
     case.ack(0)
@@ -1137,12 +1163,7 @@ def case_harq_retry(case):
     case.allow(cpl_base, 16 * jm.CPL_BYTES)
     second_llr = strong_llr(case, profile, payload, 1.5, 2)
     second = case.decode_job(profile, 0, length, tag=0x6A02, early=True, llr=second_llr, skew=5)
-    combined = case.alloc(sizes["harq"], 64, 17)
-    second.harq_combine = second.harq_store = True
-    second.harq_in_addr = stored
-    second.harq_out_addr = combined
-    second.harq_len = sizes["harq"]
-    case.allow(combined, sizes["harq"])
+    store_harq(case, second, sizes, 17, combine_from=stored)
     lo = second.in_addr + jm.transmission_offsets(profile, length)[3] + 40
     case.emit(f"RDERR {lo:x} {lo + 1:x} 2")
     case.memory.add_read_error(lo, lo + 1)
@@ -1348,10 +1369,7 @@ def case_abort_window(case):
     # while both windows hold target blocks not yet written
     case.echo("abort with both windows holding unfinished target blocks")
     case.wait(1800)
-    case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
-    case.settle()
-    for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
-        case.check(jm.queue_reg(0, offset))
+    abort_queue(case, 0, jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
 
     by_tag = {expect.record.tag: expect for expect in case.model.expects}
     case.checks.append({"type": "stop_in_window", "jobs": [
@@ -1431,14 +1449,7 @@ def case_reset_activity(case):
     after_reset(2, 3)
     case.emit("AXIL_DELAY 2")
 
-    case.echo("a decode job from the reset state")
-    bring_up(case)
-    case.load_profile(0, profile)
-    cpl_base = case.setup_queue(3, irq_count=1)
-    record_checks(case, 3, cpl_base, 4)
-    case.post(3, [case.decode_job(profile, 0, 2, tag=0xC530, ebn0=3.5, early=True)])
-    case.settle()
-    case.irq_wait(3, 1)
+    decode_after_reset(case, profile, 3, 0xC530, early=True)
     return 800_000
 
 
@@ -1525,27 +1536,19 @@ def case_overlap_stops(case):
         record_checks(case, q, base, 4)
     overlaps = []
 
-    case.echo("abort the old job while the next one loads")
-    old, filler, new = overlap_start(case, profile, 0, 1, 0x0D00)
-    case.post(2, [new])
-    wait_first_read(case, new)
-    case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT)
-    case.settle()
-    for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
-        case.check(jm.queue_reg(0, offset))
-    overlaps.append(new.tag)
-
-    case.echo("abort the next job while the old one runs")
-    for q in range(4):
-        case.ack(q)
-    old, filler, new = overlap_start(case, profile, 1, 2, 0x0D10)
-    case.post(3, [new])
-    wait_first_read(case, new)
-    case.write(jm.queue_reg(3, jm.Q_CTRL), jm.Q_CTRL_ABORT)
-    case.settle()
-    for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
-        case.check(jm.queue_reg(3, offset))
-    overlaps.append(new.tag)
+    # Queues of the old job, the filler, the next job and the aborted job
+    aborts = [("abort the old job while the next one loads", (0, 1, 2, 0), 0x0D00),
+              ("abort the next job while the old one runs", (1, 2, 3, 3), 0x0D10)]
+    for index, (text, (old_queue, filler_queue, new_queue, aborted_queue), tag) in enumerate(aborts):
+        case.echo(text)
+        if index:
+            for q in range(4):
+                case.ack(q)
+        old, filler, new = overlap_start(case, profile, old_queue, filler_queue, tag)
+        case.post(new_queue, [new])
+        wait_first_read(case, new)
+        abort_queue(case, aborted_queue)
+        overlaps.append(new.tag)
 
     case.echo("a bus error on the next job's first read")
     for q in range(4):
@@ -1584,14 +1587,7 @@ def case_overlap_reset(case):
     for addr in (jm.REG_CTRL, jm.REG_STATUS, jm.REG_SLOT_BUSY, jm.REG_PROFILE_VALID):
         case.check(addr)
 
-    case.echo("a decode job from the reset state")
-    bring_up(case)
-    case.load_profile(0, profile)
-    cpl_base = case.setup_queue(0, irq_count=1)
-    record_checks(case, 0, cpl_base, 4)
-    case.post(0, [case.decode_job(profile, 0, 2, tag=0x0D40, ebn0=3.5)])
-    case.settle()
-    case.irq_wait(0, 1)
+    decode_after_reset(case, profile, 0, 0x0D40)
     case.checks.append({"type": "overlap", "label": "next job joins a running slot before the reset",
                         "tags": [new.tag], "reset_mark": "reset"})
     return 400_000
@@ -1631,11 +1627,7 @@ def turnover_jobs(case, profile, jobs_per_slot, length, tag_base, harq=False, qu
         if harq:
             stored = case.alloc(sizes["harq"], 64, (index * 3) % 32)
             case.load(stored, held)
-            descriptor.harq_combine = descriptor.harq_store = True
-            descriptor.harq_in_addr = stored
-            descriptor.harq_out_addr = case.alloc(sizes["harq"], 64, (index * 5) % 32)
-            descriptor.harq_len = sizes["harq"]
-            case.allow(descriptor.harq_out_addr, sizes["harq"])
+            store_harq(case, descriptor, sizes, (index * 5) % 32, combine_from=stored)
         jobs[index % queues].append(descriptor)
     for q in range(queues):
         case.setup_queue(q, desc_log2=log2, cpl_log2=log2, irq_count=0, irq=False)
@@ -1647,34 +1639,32 @@ def turnover_jobs(case, profile, jobs_per_slot, length, tag_base, harq=False, qu
     return slots, [d for q in range(queues) for d in jobs[q]]
 
 
-def case_turnover(case, jobs_per_slot=3, length=50):
-    """Three jobs a slot of 50 blocks each, so that job ends and starts fall in the measured span."""
+def turnover_run(case, label, jobs_per_slot, length, tag_base, queues=jm.NUM_QUEUES, harq=False,
+                 dispatch_loss=False, target_gbps=2.0):
+    """Decode jobs of the default profile on every slot against the slow memory, with the rate
+    checks of the turnover interval. The dispatch loss is reported only where asked."""
     profile = default_profile()
     slow_memory_start(case, profile)
-    slots, jobs = turnover_jobs(case, profile, jobs_per_slot, length, 0x7100)
-    case.checks.append({
-        "type": "turnover", "label": "throughput under job turnover", "slots": slots, "jobs_per_slot": jobs_per_slot,
-        "t_len": profile.t_len,
-        "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": 2.0,
-        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag, "in_addr": d.in_addr,
-                    "in_len": d.in_len} for d in jobs],
-    })
+    slots, jobs = turnover_jobs(case, profile, jobs_per_slot, length, tag_base, harq=harq, queues=queues)
+    check = {"type": "turnover", "label": label, "slots": slots, "jobs_per_slot": jobs_per_slot,
+             "t_len": profile.t_len, "payload_bits": profile.payload_bits, "clock_mhz": 425.0,
+             "target_gbps": target_gbps}
+    if dispatch_loss:
+        check["dispatch_loss"] = True
+    check["status"] = [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag, "in_addr": d.in_addr,
+                        "in_len": d.in_len} for d in jobs]
+    case.checks.append(check)
     return 6_000_000
+
+
+def case_turnover(case, jobs_per_slot=3, length=50):
+    """Three jobs a slot of 50 blocks each, so that job ends and starts fall in the measured span."""
+    return turnover_run(case, "throughput under job turnover", jobs_per_slot, length, 0x7100)
 
 
 def case_turnover_short(case):
     """The turnover run with jobs of 12 blocks, four a slot, where job changes weigh most."""
-    profile = default_profile()
-    slow_memory_start(case, profile)
-    slots, jobs = turnover_jobs(case, profile, 4, 12, 0x7600)
-    case.checks.append({
-        "type": "turnover", "label": "throughput under short-job turnover", "slots": slots, "jobs_per_slot": 4,
-        "t_len": profile.t_len,
-        "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": 2.0,
-        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag, "in_addr": d.in_addr,
-                    "in_len": d.in_len} for d in jobs],
-    })
-    return 6_000_000
+    return turnover_run(case, "throughput under short-job turnover", 4, 12, 0x7600)
 
 
 # Chain lengths of the staggered turnover run, taken in turn. Seven lengths against four
@@ -1683,72 +1673,36 @@ def case_turnover_short(case):
 STAGGERED_LENGTHS = (50, 8, 36, 22, 43, 15, 29)
 
 
-def turnover_check(case, profile, label, slots, jobs_per_slot, jobs, dispatch_loss=False):
-    case.checks.append({
-        "type": "turnover", "label": label, "slots": slots, "jobs_per_slot": jobs_per_slot,
-        "t_len": profile.t_len, "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": 2.0,
-        "dispatch_loss": dispatch_loss,
-        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag, "in_addr": d.in_addr,
-                    "in_len": d.in_len} for d in jobs],
-    })
-
-
 def case_turnover_staggered(case, jobs_per_slot=3):
     """The turnover run with chains of seven lengths in turn, so that a next job can be bound to a
     slot with windows to go while another slot frees sooner."""
-    profile = default_profile()
-    slow_memory_start(case, profile)
-    slots, jobs = turnover_jobs(case, profile, jobs_per_slot, STAGGERED_LENGTHS, 0x7800)
-    turnover_check(case, profile, "throughput under staggered turnover", slots, jobs_per_slot, jobs,
-                   dispatch_loss=True)
-    return 6_000_000
+    return turnover_run(case, "throughput under staggered turnover", jobs_per_slot, STAGGERED_LENGTHS, 0x7800,
+                        dispatch_loss=True)
 
 
 def case_turnover_staggered_one_queue(case, jobs_per_slot=3):
     """The staggered turnover run with every job on queue 0. Records are written in ring order,
     so the short jobs that end behind a long one keep their completion buffer entries."""
-    profile = default_profile()
-    slow_memory_start(case, profile)
-    slots, jobs = turnover_jobs(case, profile, jobs_per_slot, STAGGERED_LENGTHS, 0x7E00, queues=1)
-    turnover_check(case, profile, "throughput under staggered one-queue turnover", slots, jobs_per_slot, jobs,
-                   dispatch_loss=True)
-    return 6_000_000
+    return turnover_run(case, "throughput under staggered one-queue turnover", jobs_per_slot, STAGGERED_LENGTHS,
+                        0x7E00, queues=1, dispatch_loss=True)
 
 
 def case_turnover_one_queue(case, jobs_per_slot=2, length=50):
     """The turnover run with every job on queue 0, which may hold 20 of the 32 completion buffer
     entries, so that at most four slots hold a next job at once."""
-    profile = default_profile()
-    slow_memory_start(case, profile)
-    slots, jobs = turnover_jobs(case, profile, jobs_per_slot, length, 0x7A00, queues=1)
-    turnover_check(case, profile, "throughput under one-queue turnover", slots, jobs_per_slot, jobs,
-                   dispatch_loss=True)
-    return 6_000_000
+    return turnover_run(case, "throughput under one-queue turnover", jobs_per_slot, length, 0x7A00, queues=1,
+                        dispatch_loss=True)
 
 
 def case_turnover_short_one_queue(case, jobs_per_slot=3, length=12):
     """The one-queue turnover run with jobs of 12 blocks."""
-    profile = default_profile()
-    slow_memory_start(case, profile)
-    slots, jobs = turnover_jobs(case, profile, jobs_per_slot, length, 0x7C00, queues=1)
-    turnover_check(case, profile, "throughput under one-queue short-job turnover", slots, jobs_per_slot, jobs,
-                   dispatch_loss=True)
-    return 6_000_000
+    return turnover_run(case, "throughput under one-queue short-job turnover", jobs_per_slot, length, 0x7C00,
+                        queues=1, dispatch_loss=True)
 
 
 def case_harq_throughput(case, jobs_per_slot=2, length=24):
     """The turnover run with HARQ combining and storing on every job, reported without a target."""
-    profile = default_profile()
-    slow_memory_start(case, profile)
-    slots, jobs = turnover_jobs(case, profile, jobs_per_slot, length, 0x7400, harq=True)
-    case.checks.append({
-        "type": "turnover", "label": "HARQ throughput", "slots": slots, "jobs_per_slot": jobs_per_slot,
-        "t_len": profile.t_len,
-        "payload_bits": profile.payload_bits, "clock_mhz": 425.0, "target_gbps": None,
-        "status": [{"addr": d.status_addr, "blocks": d.chain_length, "tag": d.tag, "in_addr": d.in_addr,
-                    "in_len": d.in_len} for d in jobs],
-    })
-    return 6_000_000
+    return turnover_run(case, "HARQ throughput", jobs_per_slot, length, 0x7400, harq=True, target_gbps=None)
 
 
 # ---------------------------------------------------------------------------
@@ -2134,8 +2088,7 @@ def case_et_verdict_abort(case):
             case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT)
             case.emit("AXIL_DELAY 2")
             case.settle()
-            for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
-                case.check(jm.queue_reg(0, offset))
+            check_queue(case, 0)
             case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ENABLE)
             case.ack(0)
             stimulus = (f"L {length}, SH_SCHED {sched_of(profile):#010x}, early termination on, {ebn0} dB, noise "
@@ -2291,10 +2244,7 @@ def case_bus_error_running(case):
     case.memory.clear_errors()
     sizes = jm.chain_sizes(profile, 8)
     storing = case.decode_job(profile, 0, 8, tag=0xBE02, ebn0=3.5, early=False, skew=11)
-    storing.harq_store = True
-    storing.harq_out_addr = case.alloc(sizes["harq"], 64, 3)
-    storing.harq_len = sizes["harq"]
-    case.allow(storing.harq_out_addr, sizes["harq"])
+    store_harq(case, storing, sizes, 3)
     lo = storing.harq_out_addr + jm.transmission_offsets(profile, 8, harq=True)[5] + 70
     case.emit(f"WRERR {lo:x} {lo + 1:x} 2")
     case.memory.add_write_error(lo, lo + 1)
@@ -2320,11 +2270,7 @@ def bus_error_case(case, tag, length, kind, error_at, text):
     chain on the other slot of its core and one more, which runs on a second core when
     there is one."""
     profile = default_profile()
-    bring_up(case)
-    case.load_profile(0, profile)
-    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
-    record_checks(case, 0, cpl_base, 4)
-    case.emit("ENGINE_LOG 1")
+    logged_queue(case, (profile,))
 
     case.echo(f"decode {length} blocks with {text}, beside chains of 7 and 8 blocks")
     failing = case.decode_job(profile, 0, length, tag=tag, ebn0=3.5)
@@ -2424,8 +2370,7 @@ def case_abort_job_change(case):
             case.write(jm.queue_reg(aborted_queue, jm.Q_CTRL), jm.Q_CTRL_ABORT)
             case.emit("AXIL_DELAY 2")
             case.settle()
-            for offset in (jm.Q_STATUS, jm.Q_CPL_HEAD, jm.Q_ABORT_COUNT):
-                case.check(jm.queue_reg(aborted_queue, offset))
+            check_queue(case, aborted_queue)
             case.check(jm.REG_SLOT_BUSY)
             case.write(jm.queue_reg(aborted_queue, jm.Q_CTRL), jm.Q_CTRL_ENABLE)
             for q in range(3):
@@ -2467,13 +2412,7 @@ def case_chain_ends_msc2(case):
     smallest = default_profile(msc=2, w=3, t_len=48, ih=3)
     wider = default_profile(msc=2, w=3, t_len=192, ih=2, crc_len=0)
     widest = default_profile(msc=2, w=6, t_len=192, ih=2)
-    bring_up(case)
-    for slot, profile in enumerate((smallest, wider, widest)):
-        assert not jm.validate(profile), jm.validate(profile)
-        case.load_profile(slot, profile)
-    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
-    record_checks(case, 0, cpl_base, 4)
-    case.emit("ENGINE_LOG 1")
+    logged_queue(case, (smallest, wider, widest))
 
     case.echo("chains of one to five blocks, m_sc 2, w 3 at T 48 and T 192, and w 6 at T 192")
     plan = [(0, 1, False), (0, 2, False), (0, 3, True), (0, 5, False), (1, 1, True), (1, 2, False), (1, 4, True),
@@ -2514,13 +2453,7 @@ def case_punctured_zero_weight(case):
     """Punctured parity that leaves checks of zero weight, down to a component with none kept."""
     sparse = default_profile(punct_period=8, punct_mask=(0x01, 0x11))
     upper_only = default_profile(punct_period=1, punct_mask=(0x1, 0x0), crc_len=24)
-    bring_up(case)
-    for slot, profile in enumerate((sparse, upper_only)):
-        assert not jm.validate(profile), jm.validate(profile)
-        case.load_profile(slot, profile)
-    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
-    record_checks(case, 0, cpl_base, 4)
-    case.emit("ENGINE_LOG 1")
+    logged_queue(case, (sparse, upper_only))
 
     case.echo("parity kept at one step in eight, and a lower component with no parity kept")
     plan = [(0, 3, 6.0, False), (0, 2, 7.0, True), (1, 3, 5.0, False), (1, 2, 6.0, True)]
@@ -2553,12 +2486,7 @@ def case_punctured_zero_weight(case):
 def case_noiseless_one_call(case):
     """Noiseless chains: every call finds zero syndromes and changes no decision."""
     profiles = (default_profile(), default_profile(msc=2, w=3, t_len=192, ih=3))
-    bring_up(case)
-    for slot, profile in enumerate(profiles):
-        case.load_profile(slot, profile)
-    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
-    record_checks(case, 0, cpl_base, 4)
-    case.emit("ENGINE_LOG 1")
+    logged_queue(case, profiles)
 
     case.echo("noiseless chains with and without early termination, m_sc 1 and 2")
     plan = [(0, 3, True), (0, 2, False), (1, 3, True), (1, 2, False)]
