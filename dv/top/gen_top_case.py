@@ -1284,7 +1284,9 @@ def zero_votes(case, tags):
         for profile, records in case.model.calls.get(tag, []):
             for record in records:
                 result = run_call(profile, record.channel, record.apriori, record.known, record.parity)
-                zeros += int(((result.flags.vote == 0) & result.flags.written).sum())
+                zero = (result.flags.vote == 0) & result.flags.written
+                assert not np.any(result.flags.e_hat[zero]), f"job {tag:#x}: a vote of zero decided an error"
+                zeros += int(zero.sum())
     return zeros
 
 
@@ -2418,15 +2420,23 @@ def case_chain_ends_msc2(case):
     plan = [(0, 1, False), (0, 2, False), (0, 3, True), (0, 5, False), (1, 1, True), (1, 2, False), (1, 4, True),
             (2, 2, False), (2, 5, True)]
     profiles = (smallest, wider, widest)
-    jobs, notes = [], {}
-    for index, (slot, length, early) in enumerate(plan):
-        profile = profiles[slot]
-        d = case.decode_job(profile, slot, length, tag=0xCE200 + index, ebn0=3.0, early=early, skew=(9 * index) % 32)
-        widths = [min(profile.w, length + profile.msc - t) for t in range(length)]
-        notes[d.tag] = f"T {profile.t_len}, L {length}, window widths {widths}"
-        jobs.append(d)
+    jobs = [case.decode_job(profiles[slot], slot, length, tag=0xCE200 + index, ebn0=3.0, early=early,
+                            skew=(9 * index) % 32)
+            for index, (slot, length, early) in enumerate(plan)]
     case.post(0, jobs)
     case.settle()
+
+    # Count the model's calls on the two end columns, and take each window's width from its calls
+    notes = {}
+    for d, (slot, length, early) in zip(jobs, plan):
+        profile, records = case.model.calls[d.tag][0]
+        ends = [sum(1 for record in records if record.column == column) for column in (length, length + 1)]
+        assert all(ends), f"job {d.tag:#x}: the model made no call on an end column, {ends}"
+        widths = [len({record.column for record in records if record.target == t}) for t in range(length)]
+        assert widths == [min(profile.w, length + profile.msc - t) for t in range(length)], widths
+        notes[d.tag] = (f"T {profile.t_len}, w {profile.w}, L {length}, window widths {widths}, "
+                        f"{ends[0]} and {ends[1]} calls on end columns {length} and {length + 1}")
+        case.echo(f"job {d.tag:#x}: the model's calls hold {ends[0]} and {ends[1]} calls on the end columns")
     calls_seen_check(case, "chain end", jobs, notes)
 
     case.echo("encode chains of one, two and five blocks at T 48")
