@@ -94,7 +94,12 @@ the module signals that a covergroup names from one instance only.
      - ``hnl_core``
      - ``profile_run_cg``: the profile limits in profiles that a slot copied
        for a decode job. Both slots busy, abort and bus-error stops of a running
-       job at the core's stop port, a failed load.
+       job at the core's stop port, a failed load. Three job-change points:
+       ``c_core_next_job`` (a dispatch to a slot that still holds a job),
+       ``c_core_abort_next_job`` (an abort of a slot's next job) and
+       ``c_core_copy_beside_lower_call`` (a slot's permutation copy in a cycle
+       in which a lower-component call of the same slot reads its
+       permutation).
    * - ``hnl_slot_cover``
      - ``hnl_core_slot``
      - A bus error from a load or from a block output write that reaches a slot
@@ -425,9 +430,15 @@ and ``top_verilator_<case>`` runs it in Verilator. The last column names the
 lines of the case's log (``build/top/<case>/sim.log``) that show the case was
 reached and compared with the model.
 
+A case that must reach a rare condition counts it and fails when the count is
+zero. A condition of the model's calls is counted by the generator, which then
+stops with an error and the test fails. A condition of the run is counted by
+the checker or the testbench. The result is also compared with the model, or
+with the rule of :doc:`fixed_point` that the condition tests.
+
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 36 26
+   :widths: 20 16 40 24
 
    * - Case or property
      - Test
@@ -437,67 +448,95 @@ reached and compared with the model.
      - ``top_chain_ends_msc2``, also ``top_profiles`` and
        ``top_abort_window``
      - Chains of 1, 2, 3 and 5 blocks at T = 48 (the smallest block for
-       m_sc = 2) and of 1, 2 and 4 blocks at T = 192, with early termination on
-       and off. Chains of 2 and 5 blocks with w = 6 add windows that narrow at
-       the chain end. Every call is compared with the model, and the calls of
-       each job at the engine are counted against the model's record. Chains
-       of 1, 2 and 5 blocks at T = 48 are also encoded and compared with the
-       model byte for byte.
-     - ``check chain end, job ...``: calls compared and the window width of
-       each target.
+       m_sc = 2) and of 1, 2 and 4 blocks at T = 192, all at w = 3, with early
+       termination on and off. At w = 3 the last window of a chain holds its
+       last block and both end columns, L and L + 1. Chains of 2 and 5 blocks
+       at w = 6 add windows that narrow at the chain end. The generator counts
+       the model's calls on both end columns of every job and fails when a job
+       has none on either. It also takes the width of every window from the
+       model's calls and compares it with min(w, L + m_sc − t). Every call at
+       the engine is compared with the model, and the calls of each job are
+       counted against the model's record. Chains of 1, 2 and 5 blocks at
+       T = 48 are also encoded and compared with the model byte for byte.
+     - ``the model's calls hold N and N calls on the end columns``, and
+       ``check chain end, job ...`` with the calls compared, the window
+       widths and the calls on each end column.
    * - Punctured parity that leaves a check with zero weight
      - ``top_punctured_zero_weight``
      - Parity kept at one step in eight, and a profile that keeps no parity of
-       the lower component, whose extrinsics must all be 0. The generator counts
-       the model's checks whose parity bit was erased, so that their min1 is 0.
+       the lower component. The generator counts the model's checks whose
+       parity bit was erased, so that their min1 is 0, and fails when there
+       are none. It also fails unless every extrinsic of the lower component
+       is 0 where no parity is kept. Every call at the engine is compared with
+       the model, and the calls of each job are counted.
      - ``the model's calls hold N checks of zero weight`` and
        ``check zero-weight checks, job ...``.
    * - Votes that sum to exactly zero decide 0
      - ``top_profiles``
-     - Eight profiles at the limits. The generator counts the written positions
-       of the model's calls whose vote is 0, and the call monitor compares
-       every decision of those calls.
+     - Ten jobs on eight profiles at the limits. The generator runs the
+       model's calls again and counts the written positions whose vote is
+       exactly 0. It fails when there are none, or when one of them decided an
+       error, against the rule of :doc:`fixed_point`. The call monitor
+       compares the decision and extrinsic of every position of every call
+       with the model, and fails a job that the model runs whole and the
+       engine does not.
      - ``the model's calls hold N written positions whose votes sum to zero``,
        and the call monitor line with every listed job whole.
    * - Two slots of one core with different profiles
      - ``top_profiles``
-     - Jobs posted in pairs of different profiles. The run fails unless a job
-       starts beside a job of another profile on its core.
+     - Jobs posted in pairs of different profiles, so that each pair lands on
+       one core. The testbench fails unless a job starts while the other slot
+       of its core holds a job of another profile, and every call of both
+       slots is compared with the model.
      - The call monitor line (``N started beside another profile``).
    * - Abort while a window holds unfinished target blocks
      - ``top_abort_window``, also ``top_overlap_stops`` and
        ``top_et_verdict_abort``
-     - Two chains of eight blocks, one of m_sc = 2 at w = 3, aborted about 1,800
-       cycles after both start. The records, payloads and status words are
-       judged against the model's bounds.
+     - Two chains of eight blocks, one of m_sc = 2 at w = 3, aborted about
+       1,800 cycles after both start. The checker takes the calls that each
+       job had made when the stop reached its slot, and fails unless the stop
+       fell inside the window of a target that was not finished: after a call
+       of that window began and before its last call. The records, payloads
+       and status words are judged against the model's outcome for the calls
+       made.
      - ``check stop of job ... inside a window``: the calls made when the stop
        arrived and the target whose window it met.
    * - A noiseless codeword gives zero syndromes and decodes unchanged
      - ``top_noiseless_one_call``, also ``top_noiseless``
-     - Noiseless chains of m_sc = 1 and 2. The generator confirms that every
-       call of the model sees zero syndromes and changes no decision, so the
-       first call already holds the codeword. The payloads are compared with
-       the source bits, not with the model, and a job with early termination
-       must stop every block after one sweep with its CRC passed.
+     - Noiseless chains of m_sc = 1 and 2. The generator fails unless every
+       call of the model sees zero syndromes and changes no decision, so that
+       the first call already holds the codeword. Every call at the engine is
+       compared with the model. The payloads are compared with the source bits,
+       not with the model, and a job with early termination must stop every
+       block after one sweep with its CRC passed.
      - ``check noiseless job ... decodes its source`` and the per-job call
        counts.
    * - The permutation is a bijection, so each information bit appears once in
        each component stream
      - ``top_perm_once``, also ``top_commit_errors``
      - Forty one-block encodes with CRC off, each of a payload with a single 1,
-       on a permutation with its groups reordered. Each stream must hold one
-       systematic 1 and exactly J ones in the parity of each component.
-       ``commit_errors`` refuses a permutation with a repeated entry with
-       ``ERR_PERM_BIJECTION``.
+       on a permutation with its groups reordered. The positions fall in each
+       of the 25 groups of 16 and at each of the 16 offsets in a group, in both
+       sub-blocks. Each stream must hold one systematic 1 and exactly J ones
+       in the parity of each component, and it is compared with the model byte
+       for byte. ``commit_errors`` refuses a permutation with a repeated entry
+       with ``ERR_PERM_BIJECTION``. The other 360 positions are reached only by
+       the encodes of random payloads, which are compared with the model.
      - ``check each information bit once per component``.
    * - Every job completes exactly once in queue order, and no write leaves a
        job's buffers
-     - Every top-level case
-     - The checker reads each completion ring in write order, and the order
-       checks bound into the job manager and the DMA count every record and
-       burst. The memory model fails the run on a byte written outside the
-       buffers that the case allows, and the guard bytes after every buffer
-       are compared.
+     - Every top-level case, and ``make formal``
+     - The checker reads each completion ring in write order, and the
+       testbench compares every record with the model's. The order checks
+       bound into the job manager fail a record written twice, for no job,
+       with another queue or ring index, ahead of an older job of its queue,
+       or lost (``a_record_once``, ``a_record_fields``, ``a_record_order``,
+       ``a_record_not_lost``). The DMA checks keep every burst inside its
+       request and its 4 KB page. The memory model fails the run on any byte
+       written outside the buffers that the case allows, and the guard bytes
+       after every buffer are compared. ``job_once``, ``job_order``,
+       ``dma_wr_bounds``, ``dma_wr_strobe`` and ``dma_wr_realign`` prove the
+       same rules at the ports of the job manager and the DMA (:doc:`formal`).
      - ``check record order, queue ...``, ``completion records checked`` and
        ``bytes match``.
    * - Abort of the queue of one of the two jobs that share a slot
