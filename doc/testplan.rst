@@ -514,14 +514,12 @@ with the rule of :doc:`fixed_point` that the condition tests.
    * - The permutation is a bijection, so each information bit appears once in
        each component stream
      - ``top_perm_once``, also ``top_commit_errors``
-     - Forty one-block encodes with CRC off, each of a payload with a single 1,
-       on a permutation with its groups reordered. The positions fall in each
-       of the 25 groups of 16 and at each of the 16 offsets in a group, in both
-       sub-blocks. Each stream must hold one systematic 1 and exactly J ones
-       in the parity of each component, and it is compared with the model byte
-       for byte. ``commit_errors`` refuses a permutation with a repeated entry
-       with ``ERR_PERM_BIJECTION``. The other 360 positions are reached only by
-       the encodes of random payloads, which are compared with the model.
+     - One-block encodes with CRC off on a permutation with its groups
+       reordered, one for each of the 400 payload positions, each of a payload
+       with a single 1 at that position. Each stream must hold one systematic 1
+       and exactly J ones in the parity of each component, and it is compared
+       with the model byte for byte. ``commit_errors`` refuses a permutation
+       with a repeated entry with ``ERR_PERM_BIJECTION``.
      - ``check each information bit once per component``.
    * - Every job completes exactly once in queue order, and no write leaves a
        job's buffers

@@ -2533,7 +2533,8 @@ def case_noiseless_one_call(case):
 
 
 def case_perm_once(case):
-    """Weight-one payloads: each information bit must reach each component encoder once."""
+    """Weight-one payloads at every position: each information bit must reach each component
+    encoder once."""
     profile = regrouped_permutation(default_profile(crc_len=0), 37)
     assert not jm.validate(profile)
     bring_up(case)
@@ -2541,8 +2542,7 @@ def case_perm_once(case):
     cpl_base = case.setup_queue(1, irq_count=0, irq=False)
     record_checks(case, 1, cpl_base, 4)
 
-    # Positions in every group of 16 and in both sub-blocks
-    positions = sorted({(17 * i + 5 * (i // 16)) % profile.payload_bits for i in range(40)})
+    positions = list(range(profile.payload_bits))
     case.echo(f"encode {len(positions)} one-block payloads, each with a single 1")
     jobs = []
     for index, position in enumerate(positions):
@@ -2569,7 +2569,7 @@ def case_perm_once(case):
         entries.append({"tag": d.tag, "position": position, "out_addr": d.out_addr, "out_len": d.out_len})
     case.checks.append({"type": "perm_once", "t_len": profile.t_len, "n_par": n_par, "j": profile.j,
                         "offsets": [int(o) for o in offsets], "jobs": entries})
-    return 400_000
+    return 1_000_000
 
 
 CASES = {
