@@ -34,7 +34,7 @@ that is not written yet says so.
      - ``make test-engine`` (back-to-back calls of two slots, default against k = 4,
        J = 6, m = 63); ``make synth SYNTH_TOPS=hnl_engine`` (240.8 ps in the timing
        report, with the window selects copied); ``make pnr PNR_TOPS=hnl_engine``
-       (631 ps at WC after layout, before the copies)
+       (618.9 ps at WC after layout, with the copies)
    * - R2
      - With both calls writing ê, a bit whose two component votes disagree flips twice
        per exchange, and the no-change stop almost never fires.
@@ -95,8 +95,8 @@ that is not written yet says so.
      - ``make study-et`` (model); per-block call counts, sweeps and stop reasons of the
        chosen profile on 50-block chains in both slots in ``make test-core``
    * - R9
-     - The only 1R1W macros are 128 rows deep, so the planned EXT and SYS arrays took
-       268 macros per core.
+     - The 1R1W macros are at most 128 rows deep, so the planned EXT and SYS arrays
+       took 268 macros per core.
      - Area
      - Several entries per 64-bit word with the bit write mask, PAR as a wide one-port
        memory. 53 macros per core.
