@@ -89,6 +89,9 @@ PCC codeword of its own, and nothing would couple.
 Column position p feeds component stream p mod k at time step p div k. Each column has
 ceil(T/k) information steps and m tail steps of zeros, so each component produces
 N = ceil(T/k)+m parity bits per column (213 for the default profile).
+The m tail steps (km zero bits) return every stream's register to zero. The
+reference document's termination by ν = k(m+1) zeros (section 1) would add
+one more step, whose parity is zero for any data, so that step is not sent.
 
 Decoding
 --------
