@@ -6,17 +6,15 @@ import concurrent.futures
 import csv
 import os
 import shutil
-import signal
 import subprocess
 import sys
 import threading
-import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 from mutant_table import ROOT, WAIVER_COLUMNS, TableError, read_rows, read_table, relative  # noqa: E402
-
-COPIED = ["rtl", "dv", "tools", "lint", "syn", "pnr", "formal", "Makefile"]
+from tree_runs import COPIED, child_environment, copy_tree, run_command  # noqa: E402
 MAX_WAIVERS = 2
 RESULT_COLUMNS = ["id", "unit", "file", "line", "operator", "test", "status", "seconds", "detail"]
 TIMEOUT_EXIT = "exit 124"
@@ -41,14 +39,6 @@ class RunError(Exception):
 def say(message):
     with print_lock:
         print(message, flush=True)
-
-
-def child_environment():
-    """Environment for a nested make, free of the calling make's job server and flags."""
-    environment = dict(os.environ)
-    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
-        environment.pop(name, None)
-    return environment
 
 
 def processors():
@@ -109,37 +99,6 @@ class JobSlots:
             return function(item)
         finally:
             self.give(token)
-
-
-def run_command(command, folder, limit, log):
-    """Run a command in its own process group; return (exit code or None on time-out, seconds)."""
-    start = time.monotonic()
-    log.write(f"$ {' '.join(command)}\n")
-    log.flush()
-    process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
-                               env=child_environment(), start_new_session=True)
-    try:
-        code = process.wait(timeout=limit)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        code = None
-    return code, time.monotonic() - start
-
-
-def copy_tree(source, target):
-    if target.exists():
-        shutil.rmtree(target)
-    target.mkdir(parents=True)
-    ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
-    for name in COPIED:
-        path = source / name
-        if path.is_dir():
-            shutil.copytree(path, target / name, ignore=ignore, symlinks=True)
-        elif path.is_file():
-            shutil.copy2(path, target / name)
-        else:
-            raise RunError(f"{relative(path)} is missing")
 
 
 def expand_list(folder, list_path, seen=None):

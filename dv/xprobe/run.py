@@ -3,17 +3,14 @@
 
 import argparse
 import csv
-import os
 import re
-import shutil
-import signal
-import subprocess
 import sys
-import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-COPIED = ["rtl", "dv", "tools", "lint", "syn", "pnr", "formal", "Makefile"]
+sys.path.insert(0, str(ROOT / "dv" / "common"))
+from tree_runs import copy_tree, run_command  # noqa: E402
+
 COLUMNS = ["id", "test", "options", "file", "old", "new", "log", "check", "note"]
 ERROR_LINE = re.compile(r"^(ERROR|FATAL|%Error)\b")
 
@@ -44,27 +41,6 @@ def read_table(path):
     return rows
 
 
-def child_environment():
-    """Environment for a nested make, free of the calling make's job server and flags."""
-    environment = dict(os.environ)
-    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
-        environment.pop(name, None)
-    return environment
-
-
-def copy_tree(target):
-    if target.exists():
-        shutil.rmtree(target)
-    target.mkdir(parents=True)
-    ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
-    for name in COPIED:
-        path = ROOT / name
-        if path.is_dir():
-            shutil.copytree(path, target / name, ignore=ignore, symlinks=True)
-        else:
-            shutil.copy2(path, target / name)
-
-
 def plant(tree, row):
     """Replace the row's old text, which must occur exactly once in its file."""
     path = tree / row["file"]
@@ -88,22 +64,13 @@ def first_error(log):
 def run_probe(row, out, limit):
     """Run one planted unknown; return (caught, detail)."""
     tree = out / row["id"]
-    copy_tree(tree)
+    copy_tree(ROOT, tree)
     plant(tree, row)
     command = ["make", "test", f"TESTS={row['test']}", "JOBS=1"] + row["options"].split()
-    start = time.monotonic()
     with open(out / f"{row['id']}.log", "w") as log:
-        log.write(f"$ {' '.join(command)}\n")
-        log.flush()
-        process = subprocess.Popen(command, cwd=tree, stdout=log, stderr=subprocess.STDOUT,
-                                   env=child_environment(), start_new_session=True)
-        try:
-            code = process.wait(timeout=limit)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return False, f"timed out after {limit} s"
-    seconds = time.monotonic() - start
+        code, seconds = run_command(command, tree, limit, log)
+    if code is None:
+        return False, f"timed out after {limit} s"
     if code == 0:
         return False, f"the test passed ({seconds:.0f} s)"
     line = first_error(tree / row["log"])
