@@ -39,3 +39,11 @@
       .o_rvalid(rvalid),
       .i_rready(rready)
   );
+
+  // Fail the phase on any protocol fault that the memory saw
+  function automatic void check_bus_faults(string name);
+    if (u_mem.errors != 0) begin
+      fail($sformatf("%s: %0d protocol faults seen by the memory", name, u_mem.errors));
+      u_mem.errors = 0;
+    end
+  endfunction

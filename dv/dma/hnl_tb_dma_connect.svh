@@ -1,5 +1,11 @@
-// Connections of the DMA's block, bounds, AXI4 and idle ports
+// Connections of the DMA's read, block, bounds, AXI4 and idle ports
 
+      .i_rd_req_valid(rd_req_valid),
+      .o_rd_req_ready(rd_req_ready),
+      .i_rd_req(rd_req),
+      .o_rd_data_valid(rd_data_valid),
+      .i_rd_data_ready(rd_data_ready),
+      .o_rd_data(rd_data),
       .i_blk_req_valid(blk_req_valid),
       .o_blk_req_ready(blk_req_ready),
       .i_blk_req(blk_req),

@@ -50,13 +50,7 @@ module tb_dma;
   logic clk;
   logic rst_n;
 
-  // Read clients
-  logic rd_req_valid[NUM_RD_CLIENTS];
-  logic rd_req_ready[NUM_RD_CLIENTS];
-  hnl_dma_req_t rd_req[NUM_RD_CLIENTS];
-  logic rd_data_valid[NUM_RD_CLIENTS];
-  logic rd_data_ready[NUM_RD_CLIENTS];
-  hnl_dma_rdata_t rd_data[NUM_RD_CLIENTS];
+  `include "hnl_tb_dma_nets.svh"
 
   // Write ports as the testbench sees them: three direct clients, then the cores
   logic wr_req_valid[WR_PORTS];
@@ -77,24 +71,6 @@ module tb_dma;
   hnl_dma_wdata_t direct_data[NUM_WR_DIRECT];
   logic direct_resp_valid[NUM_WR_DIRECT];
   hnl_dma_wresp_t direct_resp[NUM_WR_DIRECT];
-  logic blk_req_valid[CORES];
-  logic blk_req_ready[CORES];
-  hnl_dma_wreq_t blk_req[CORES];
-  logic blk_data_valid[CORES];
-  logic blk_data_ready[CORES];
-  hnl_dma_wdata_t blk_data[CORES];
-  logic blk_resp_valid[CORES];
-  hnl_dma_wresp_t blk_resp[CORES];
-
-  // Bounds table writes
-  logic bounds_wr_valid;
-  logic [JOB_ID_W-1:0] bounds_wr_job;
-  hnl_wbuf_e bounds_wr_buf;
-  hnl_bounds_t bounds_wr;
-
-  // AXI4
-  `include "hnl_tb_axi_nets.svh"
-  logic dma_idle;
 
   // Testbench state
   rd_req_t rd_todo[NUM_RD_CLIENTS][$];
@@ -110,10 +86,7 @@ module tb_dma;
   byte unsigned expect_mem[longint];
   int ready_percent;
   int valid_percent;
-  int failures;
-  int phase_failures;
-  int phases_passed;
-  int phases_failed;
+  `include "hnl_tb_phase.svh"
   int reads_checked;
   int writes_checked;
   int seed_counter;
@@ -182,12 +155,6 @@ module tb_dma;
   ) u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
-      .i_rd_req_valid(rd_req_valid),
-      .o_rd_req_ready(rd_req_ready),
-      .i_rd_req(rd_req),
-      .o_rd_data_valid(rd_data_valid),
-      .i_rd_data_ready(rd_data_ready),
-      .o_rd_data(rd_data),
       .i_wr_req_valid(direct_req_valid),
       .o_wr_req_ready(direct_req_ready),
       .i_wr_req(direct_req),
@@ -204,12 +171,6 @@ module tb_dma;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-
-  function automatic void fail(string message);
-    failures++;
-    phase_failures++;
-    $display("ERROR %0t: %s", $time, message);
-  endfunction
 
   function automatic byte unsigned data_byte(int seed, int index);
     int mixed;
@@ -492,16 +453,6 @@ module tb_dma;
     bounds_wr = '0;
   endtask
 
-  task automatic apply_reset(int cycles);
-    rst_n = 1'b0;
-    @(negedge clk);
-    repeat (cycles) begin
-      @(negedge clk);
-      check_quiet();
-    end
-    rst_n = 1'b1;
-  endtask
-
   // Nothing is accepted or offered while the DMA is in reset
   function automatic void check_quiet();
     logic busy;
@@ -590,19 +541,9 @@ module tb_dma;
   endtask
 
   task automatic finish_phase(string name);
-    if (u_mem.errors != 0) begin
-      fail($sformatf("%s: %0d protocol faults seen by the memory", name, u_mem.errors));
-      u_mem.errors = 0;
-    end
-    if (phase_failures == 0) begin
-      phases_passed++;
-      $display("PASS %s (reads %0d, writes %0d, max outstanding %0d reads %0d writes)", name,
-               reads_checked, writes_checked, u_mem.max_reads_seen, u_mem.max_writes_seen);
-    end else begin
-      phases_failed++;
-      $display("FAIL %s (%0d errors)", name, phase_failures);
-    end
-    phase_failures = 0;
+    check_bus_faults(name);
+    close_phase(name, $sformatf("reads %0d, writes %0d, max outstanding %0d reads %0d writes", reads_checked,
+                                writes_checked, u_mem.max_reads_seen, u_mem.max_writes_seen));
     reads_checked = 0;
     writes_checked = 0;
     u_mem.max_reads_seen = 0;
@@ -1013,11 +954,7 @@ module tb_dma;
     run_held("held response, core port", '{NUM_WR_DIRECT + 2}, 8, 7, 2, 1'b1, 1'b0);
     run_held("held response, all clients", '{0, 1, 2, NUM_WR_DIRECT}, 5, 1, 3, 1'b1, 1'b0);
 
-    $display("tb_dma: %0d passed, %0d failed", phases_passed, phases_failed);
-    if (failures != 0) begin
-      $error("tb_dma: %0d errors", failures);
-    end
-    $finish;
+    finish_test("tb_dma");
   end
 
 endmodule

@@ -66,12 +66,7 @@ module tb_fe;
   logic fe_idle;
 
   // DMA clients
-  logic rd_req_valid[NUM_RD_CLIENTS];
-  logic rd_req_ready[NUM_RD_CLIENTS];
-  hnl_dma_req_t rd_req[NUM_RD_CLIENTS];
-  logic rd_data_valid[NUM_RD_CLIENTS];
-  logic rd_data_ready[NUM_RD_CLIENTS];
-  hnl_dma_rdata_t rd_data[NUM_RD_CLIENTS];
+  `include "hnl_tb_dma_nets.svh"
   logic wr_req_valid[NUM_WR_DIRECT];
   logic wr_req_ready[NUM_WR_DIRECT];
   hnl_dma_wreq_t wr_req[NUM_WR_DIRECT];
@@ -80,22 +75,6 @@ module tb_fe;
   hnl_dma_wdata_t wr_data[NUM_WR_DIRECT];
   logic wr_resp_valid[NUM_WR_DIRECT];
   hnl_dma_wresp_t wr_resp[NUM_WR_DIRECT];
-  logic blk_req_valid[CORES];
-  logic blk_req_ready[CORES];
-  hnl_dma_wreq_t blk_req[CORES];
-  logic blk_data_valid[CORES];
-  logic blk_data_ready[CORES];
-  hnl_dma_wdata_t blk_data[CORES];
-  logic blk_resp_valid[CORES];
-  hnl_dma_wresp_t blk_resp[CORES];
-  logic bounds_wr_valid;
-  logic [JOB_ID_W-1:0] bounds_wr_job;
-  hnl_wbuf_e bounds_wr_buf;
-  hnl_bounds_t bounds_wr;
-  logic dma_idle;
-
-  // AXI4
-  `include "hnl_tb_axi_nets.svh"
 
   // Parsed case
   ctx_item_t ctx_list[MAX_ROUNDS][CORES][$];
@@ -115,10 +94,7 @@ module tb_fe;
   int max_outstanding;
   int par_ready_percent;
   int round;
-  int failures;
-  int phase_failures;
-  int phases_passed;
-  int phases_failed;
+  `include "hnl_tb_phase.svh"
   longint cycle;
   longint first_load_cycle;
   longint last_done_cycle;
@@ -203,12 +179,6 @@ module tb_fe;
   ) u_dma (
       .i_clk(clk),
       .i_rst_n(rst_n),
-      .i_rd_req_valid(rd_req_valid),
-      .o_rd_req_ready(rd_req_ready),
-      .i_rd_req(rd_req),
-      .o_rd_data_valid(rd_data_valid),
-      .i_rd_data_ready(rd_data_ready),
-      .o_rd_data(rd_data),
       .i_wr_req_valid(wr_req_valid),
       .o_wr_req_ready(wr_req_ready),
       .i_wr_req(wr_req),
@@ -225,12 +195,6 @@ module tb_fe;
   // ---------------------------------------------------------------------------
   // Case file
   // ---------------------------------------------------------------------------
-
-  function automatic void fail(string message);
-    failures++;
-    phase_failures++;
-    $display("ERROR %0t: %s", $time, message);
-  endfunction
 
   function automatic int sys_key(int core, int slot, int row);
     return (core << 11) | (slot << 10) | row;
@@ -496,16 +460,6 @@ module tb_fe;
     bounds_wr = '0;
   endtask
 
-  task automatic apply_reset(int cycles);
-    rst_n = 1'b0;
-    @(negedge clk);
-    repeat (cycles) begin
-      @(negedge clk);
-      check_quiet();
-    end
-    rst_n = 1'b1;
-  endtask
-
   function automatic void check_quiet();
     logic busy;
     busy = 1'b0;
@@ -590,18 +544,8 @@ module tb_fe;
   endtask
 
   task automatic finish_phase(string name);
-    if (u_mem.errors != 0) begin
-      fail($sformatf("%s: %0d protocol faults seen by the memory", name, u_mem.errors));
-      u_mem.errors = 0;
-    end
-    if (phase_failures == 0) begin
-      phases_passed++;
-      $display("PASS %s (%0d loads, %0d SYS rows, %0d PAR words)", name, loads_done, sys_seen, par_seen);
-    end else begin
-      phases_failed++;
-      $display("FAIL %s (%0d errors)", name, phase_failures);
-    end
-    phase_failures = 0;
+    check_bus_faults(name);
+    close_phase(name, $sformatf("%0d loads, %0d SYS rows, %0d PAR words", loads_done, sys_seen, par_seen));
     loads_done = 0;
     sys_seen = 0;
     par_seen = 0;
@@ -714,11 +658,7 @@ module tb_fe;
     run_case("periods", periods_case, 0);
     finish_phase("periods");
 
-    $display("tb_fe: %0d passed, %0d failed", phases_passed, phases_failed);
-    if (failures != 0) begin
-      $error("tb_fe: %0d errors", failures);
-    end
-    $finish;
+    finish_test("tb_fe");
   end
 
 endmodule
