@@ -1,5 +1,6 @@
 """Study helpers"""
 
+import argparse
 import multiprocessing
 import os
 import sys
@@ -57,6 +58,16 @@ def simulate(task):
     return counts
 
 
+def study_parser(description):
+    """Options that every study takes: output folder, workers and the size of a task."""
+    parser = argparse.ArgumentParser(description=description)
+    parser.add_argument("--out", default="build/model")
+    parser.add_argument("--workers", type=int, default=2)
+    parser.add_argument("--chain", type=int, default=50, help="blocks per chain")
+    parser.add_argument("--batch", type=int, default=32, help="chains per task")
+    return parser
+
+
 def run_tasks(tasks, workers):
     """Run the tasks in order on a pool, reporting progress every tenth of the way."""
     results = []
@@ -89,3 +100,12 @@ def crossing(points, level=1e-3):
 
 def chain_rate(profile, chain_length):
     return ChainLayout(profile, chain_length).rate
+
+
+def report(summary, path, verdict):
+    """Write and print the summary line; any verdict but PASS ends the run with status 1."""
+    with open(path, "w") as out:
+        out.write(summary + "\n")
+    print(summary)
+    if verdict != "PASS":
+        raise SystemExit(1)

@@ -1,12 +1,11 @@
 """Early termination study"""
 
-import argparse
 import csv
 import itertools
 import os
 import time
 
-from common import add_counts, crossing, run_tasks
+from common import add_counts, crossing, report, run_tasks, study_parser
 
 from hnlmodel import QUANT_GAIN, default_profile
 from hnlmodel.decoder import SCOPE_NEXT, SCOPE_TARGET, SCOPE_WINDOW, StopRule
@@ -137,11 +136,7 @@ def write_csv(path, rows):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Calls and block errors with early termination.")
-    parser.add_argument("--out", default="build/model")
-    parser.add_argument("--workers", type=int, default=2)
-    parser.add_argument("--chain", type=int, default=50, help="blocks per chain")
-    parser.add_argument("--batch", type=int, default=32, help="chains per task")
+    parser = study_parser("Calls and block errors with early termination.")
     parser.add_argument("--batches", type=int, default=60, help="tasks of a full-size run")
     parser.add_argument("--ebn0", type=float, default=None, help="BER 1e-3 point, measured when not given")
     parser.add_argument("--grid", default="3.0,3.2,3.4")
@@ -212,11 +207,7 @@ def main():
                f"{row['errors']} block errors against {fixed['block_errors']} fixed "
                f"(ratio {row['ratio']:.3f} against {ERROR_RATIO_TARGET}), {row['blocks']} blocks: {verdict} "
                f"({time.time() - start:.0f} s)")
-    with open(os.path.join(args.out, "study_et.txt"), "w") as out:
-        out.write(summary + "\n")
-    print(summary)
-    if verdict != "PASS":
-        raise SystemExit(1)
+    report(summary, os.path.join(args.out, "study_et.txt"), verdict)
 
 
 if __name__ == "__main__":

@@ -1,11 +1,10 @@
 """Fixed-point against floating-point study"""
 
-import argparse
 import csv
 import os
 import time
 
-from common import add_counts, crossing, run_tasks
+from common import add_counts, crossing, report, run_tasks, study_parser
 
 from hnlmodel import QUANT_GAIN, default_profile
 
@@ -32,11 +31,7 @@ def measure(profile, gain, grid, chain_length, batch, batches, workers, label):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="BER of the fixed-point and floating-point decoders.")
-    parser.add_argument("--out", default="build/model")
-    parser.add_argument("--workers", type=int, default=2)
-    parser.add_argument("--chain", type=int, default=50, help="blocks per chain")
-    parser.add_argument("--batch", type=int, default=32, help="chains per task")
+    parser = study_parser("BER of the fixed-point and floating-point decoders.")
     parser.add_argument("--batches", type=int, default=8, help="tasks per Eb/N0 point")
     parser.add_argument("--gain", type=float, default=QUANT_GAIN)
     parser.add_argument("--grid", default="2.6,2.8,3.0,3.2,3.4,3.6")
@@ -64,11 +59,7 @@ def main():
                f"gap {gap:+.3f} dB against {TARGET_DB} dB: {verdict} "
                f"(gain {args.gain}, offset {profile.offset}, scale {profile.scale}/16, "
                f"{time.time() - start:.0f} s)")
-    with open(os.path.join(args.out, "study_fixed.txt"), "w") as out:
-        out.write(summary + "\n")
-    print(summary)
-    if verdict != "PASS":
-        raise SystemExit(1)
+    report(summary, os.path.join(args.out, "study_fixed.txt"), verdict)
 
 
 if __name__ == "__main__":

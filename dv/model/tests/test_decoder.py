@@ -1,25 +1,19 @@
 """Decoder schedule tests"""
 
+import functools
 import os
 import time
 
 import numpy as np
 
-from hnlmodel import Channel, Decoder, buffer_rows, decode, default_profile, encode, front_end, run_call
+from hnlmodel import Channel, Decoder, buffer_rows, decode, default_profile, encode, run_call
 from hnlmodel import constants as pkg
 from hnlmodel.dump import read_calls, write_calls
+from chains import chain as coded_chain
 from reference import reference_call
 
 
-def chain(profile, chain_length, ebn0_db, seed, noiseless=False):
-    rng = np.random.default_rng(seed)
-    payload = rng.integers(0, 2, (chain_length, profile.payload_bits), dtype=np.uint8)
-    codeword = encode(profile, payload)
-    if noiseless:
-        stream = np.where(codeword.bits, -31, 31)
-    else:
-        stream = Channel(ebn0_db, codeword.layout.rate).transmit(codeword.bits, f"decoder-test/{seed}")
-    return payload, codeword, front_end(profile, chain_length, stream)
+chain = functools.partial(coded_chain, stream="decoder-test")
 
 
 def expected_order(profile, chain_length, sweeps):

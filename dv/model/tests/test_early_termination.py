@@ -1,25 +1,21 @@
 """Early termination tests"""
 
+import functools
+
 import numpy as np
 import pytest
 
-from hnlmodel import Channel, Decoder, default_profile, encode, front_end
+from hnlmodel import Decoder, default_profile
 from hnlmodel import constants as pkg
 from hnlmodel.crc import crc_bits
 from hnlmodel.decoder import SCOPE_NEXT, SCOPE_TARGET, SCOPE_WINDOW, StopRule
 
+from chains import chain as coded_chain
+
 CHOSEN = dict(min_sweeps=1, change_window=1, crc_next=1, first_reverse=1)
 
 
-def chain(profile, chain_length, ebn0_db, seed, noiseless=False):
-    rng = np.random.default_rng(seed)
-    payload = rng.integers(0, 2, (chain_length, profile.payload_bits), dtype=np.uint8)
-    codeword = encode(profile, payload)
-    if noiseless:
-        stream = np.where(codeword.bits, -31, 31)
-    else:
-        stream = Channel(ebn0_db, codeword.layout.rate).transmit(codeword.bits, f"et-test/{seed}")
-    return payload, front_end(profile, chain_length, stream)
+chain = functools.partial(coded_chain, stream="et-test")
 
 
 def crc_passes(profile, bits):
@@ -85,7 +81,7 @@ def expected_stops(profile, rule, chain_length, decoder_input, records):
 
 
 def check_against_records(profile, chain_length, ebn0_db, seed, rule=None, noiseless=False):
-    payload, decoder_input = chain(profile, chain_length, ebn0_db, seed, noiseless)
+    payload, _, decoder_input = chain(profile, chain_length, ebn0_db, seed, noiseless)
     decoder = Decoder(profile, chain_length, rule=rule)
     result = decoder.decode(decoder_input.systematic, decoder_input.parity, early=True, dump=True)
     stops, sweeps = expected_stops(profile, decoder.rule, chain_length, decoder_input, result.records)
@@ -180,7 +176,7 @@ def subblock_of(profile):
 @pytest.mark.parametrize("msc,w", [(1, 2), (1, 3), (2, 3)])
 def test_lower_calls_write_only_window_blocks(msc, w):
     profile = chosen_profile(msc=msc, w=w, t_len=128)
-    _, decoder_input = chain(profile, 6, 3.0, 80 + 10 * msc + w)
+    _, _, decoder_input = chain(profile, 6, 3.0, 80 + 10 * msc + w)
     decoder = Decoder(profile, 6)
     result = decoder.decode(decoder_input.systematic, decoder_input.parity, early=True, dump=True)
     subblock, _ = subblock_of(profile)
@@ -202,7 +198,7 @@ def test_next_block_crc_reads_h_at_last_subblock(msc):
     """With w = m_sc+1, block t+1 still holds h at positions Pi(p), p in its last sub-block."""
     profile = chosen_profile(msc=msc, w=msc + 1, t_len=96)
     chain_length = 4
-    _, decoder_input = chain(profile, chain_length, 2.5, 90 + msc)
+    _, _, decoder_input = chain(profile, chain_length, 2.5, 90 + msc)
     decoder = Decoder(profile, chain_length)
     result = decoder.decode(decoder_input.systematic, decoder_input.parity, early=True, dump=True)
     subblock, start = subblock_of(profile)
@@ -229,7 +225,7 @@ def test_next_block_crc_reads_h_at_last_subblock(msc):
 def test_first_reverse_needs_early_termination():
     plain = default_profile(t_len=128)
     reverse = default_profile(t_len=128, **CHOSEN)
-    _, decoder_input = chain(plain, 5, 3.0, 95)
+    _, _, decoder_input = chain(plain, 5, 3.0, 95)
     runs = [Decoder(p, 5).decode(decoder_input.systematic, decoder_input.parity, early=False, dump=True)
             for p in (plain, reverse)]
     assert np.array_equal(runs[0].x_hat, runs[1].x_hat)
@@ -244,7 +240,7 @@ def test_first_reverse_needs_early_termination():
 def test_verdict_records_follow_the_windows(msc, ebn0_db):
     profile = chosen_profile(msc=msc, w=msc + 2)
     chain_length = 8
-    _, decoder_input = chain(profile, chain_length, ebn0_db, 100 + msc)
+    _, _, decoder_input = chain(profile, chain_length, ebn0_db, 100 + msc)
     result = Decoder(profile, chain_length).decode(decoder_input.systematic, decoder_input.parity, early=True,
                                                    dump=True)
     ends = np.cumsum(result.calls[0])
@@ -270,7 +266,7 @@ def test_stop_in_a_verdict_writes_only_the_windows_it_ends():
     from hnlmodel import job_model as jm
     profile = chosen_profile()
     chain_length = 6
-    _, decoder_input = chain(profile, chain_length, 3.741, 110)
+    _, _, decoder_input = chain(profile, chain_length, 3.741, 110)
     result = Decoder(profile, chain_length).decode(decoder_input.systematic, decoder_input.parity, early=True,
                                                    dump=True)
     calls = result.calls[0].tolist()
