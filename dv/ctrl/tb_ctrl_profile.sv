@@ -198,20 +198,19 @@ module tb_ctrl_profile;
     end
   endfunction
 
+  // Set the first four tap delays of one generator
+  function automatic void set_taps(ref hnl_profile_t p, input int generator, input int delays[4]);
+    for (int a = 0; a < 4; a++) p.taps[generator][a] = TAP_W'(delays[a]);
+  endfunction
+
   function automatic hnl_profile_t default_profile();
     hnl_profile_t p;
     p = '0;
     p.k = 3'd2;
     p.m = 6'd13;
     p.j = 3'd4;
-    p.taps[0][0] = 6'd0;
-    p.taps[0][1] = 6'd3;
-    p.taps[0][2] = 6'd4;
-    p.taps[0][3] = 6'd12;
-    p.taps[1][0] = 6'd0;
-    p.taps[1][1] = 6'd2;
-    p.taps[1][2] = 6'd7;
-    p.taps[1][3] = 6'd13;
+    set_taps(p, 0, '{0, 3, 4, 12});
+    set_taps(p, 1, '{0, 2, 7, 13});
     p.msc = 2'd1;
     p.w = 3'd3;
     p.t_len = 11'd400;
@@ -814,12 +813,7 @@ module tb_ctrl_profile;
       if (n == 7) begin
         p.j = 3'd4;
         p.m = 6'd7;
-        for (int i = 0; i < generators; i++) begin
-          p.taps[i][0] = TAP_W'(0);
-          p.taps[i][1] = TAP_W'(1 + i % 3);
-          p.taps[i][2] = TAP_W'(4);
-          p.taps[i][3] = TAP_W'(7);
-        end
+        for (int i = 0; i < generators; i++) set_taps(p, i, '{0, 1 + i % 3, 4, 7});
       end
       make_perm(int'(p.t_len), perm);
       commit_version(slot, p, perm, version);
@@ -1022,14 +1016,8 @@ module tb_ctrl_profile;
     add_case("range before repeat", p, 0, COMMIT_ERR_TAP_RANGE, 1);
     p = base;
     p.k = 3'd4;
-    p.taps[3][0] = 6'd5;
-    p.taps[3][1] = 6'd6;
-    p.taps[3][2] = 6'd7;
-    p.taps[3][3] = 6'd7;
-    p.taps[2][0] = 6'd1;
-    p.taps[2][1] = 6'd2;
-    p.taps[2][2] = 6'd3;
-    p.taps[2][3] = 6'd4;
+    set_taps(p, 3, '{5, 6, 7, 7});
+    set_taps(p, 2, '{1, 2, 3, 4});
     add_case("repeat in generator 3", p, 0, COMMIT_ERR_TAP_REPEAT, 3);
     add_case("entry equal to T", base, 1, COMMIT_ERR_PERM_RANGE, 37);
     add_case("entry 1023", base, 2, COMMIT_ERR_PERM_RANGE, 399);
