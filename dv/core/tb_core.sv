@@ -183,7 +183,8 @@ module tb_core;
   int job_seq;
   bit dispatch_lock;
 
-  task automatic read_hex(string path, ref int values[$], input int bits);
+  // Read one hex word a line, sign-extending words narrower than 32 bits
+  task automatic read_hex(string path, ref int values[$], input int bits = 32);
     int fd;
     int value;
     values.delete();
@@ -195,16 +196,6 @@ module tb_core;
       if (bits < 32 && value >= (1 << (bits - 1))) value -= (1 << bits);
       values.push_back(value);
     end
-    $fclose(fd);
-  endtask
-
-  task automatic read_unsigned(string path, ref int values[$]);
-    int fd;
-    int value;
-    values.delete();
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", path);
-    while ($fscanf(fd, "%h", value) == 1) values.push_back(value);
     $fclose(fd);
   endtask
 
@@ -284,12 +275,12 @@ module tb_core;
     payload_bytes[slot] = int'(field(slot, "payload_bits")) / 8;
     early[slot] = field(slot, "early") != 0;
 
-    read_unsigned({folder, "perm.hex"}, perm[slot]);
+    read_hex({folder, "perm.hex"}, perm[slot]);
     read_hex({folder, "sys.hex"}, sys_llr[slot], 8);
     read_hex({folder, "par.hex"}, par_llr[slot], 8);
-    read_unsigned({folder, "calls.hex"}, call_words[slot]);
-    read_unsigned({folder, "payload.hex"}, payload_expected[slot]);
-    read_unsigned({folder, "status.hex"}, words);
+    read_hex({folder, "calls.hex"}, call_words[slot]);
+    read_hex({folder, "payload.hex"}, payload_expected[slot]);
+    read_hex({folder, "status.hex"}, words);
     status_expected[slot].delete();
     foreach (words[i]) status_expected[slot].push_back(longint'(unsigned'(words[i])));
 
