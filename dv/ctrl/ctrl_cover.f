@@ -1,3 +1,4 @@
++incdir+dv/common
 dv/ctrl/hnl_commit_cover.sv
 dv/ctrl/hnl_queue_cover.sv
 dv/ctrl/hnl_fetch_cover.sv
