@@ -182,6 +182,23 @@ def statement_end(tokens, depth):
     return False, depth
 
 
+def header_end(tokens, depth, saw_paren, first_line):
+    """Track a module, function or task header; return (ended, depth, saw_paren).
+
+    A header with a port or argument list ends at the first ';' at depth 0 after
+    the list opens. One without a list must end on its own first line.
+    """
+    for token in tokens:
+        if token.text in OPENERS:
+            depth += 1
+            saw_paren = saw_paren or token.text == "("
+        elif token.text in CLOSERS:
+            depth -= 1
+        elif token.text == ";" and depth == 0 and (saw_paren or first_line):
+            return True, depth, saw_paren
+    return False, depth, saw_paren
+
+
 def line_words(tokens, skip_names):
     words = set()
     for token in tokens:
@@ -214,7 +231,6 @@ class FileScan:
         mode = None
         depth = 0
         saw_paren = False
-        header_line = -1
         until_word = None
         block_level = 0
         in_assertion = False
@@ -269,15 +285,9 @@ class FileScan:
                     mode = "after_assertion" if in_assertion else None
                 continue
             if mode == "header":
-                for token in tokens:
-                    if token.text in OPENERS:
-                        depth += 1
-                        saw_paren = saw_paren or token.text == "("
-                    elif token.text in CLOSERS:
-                        depth -= 1
-                    elif token.text == ";" and depth == 0 and (saw_paren or index == header_line):
-                        mode = None
-                        break
+                ended, depth, saw_paren = header_end(tokens, depth, saw_paren, False)
+                if ended:
+                    mode = None
                 continue
             if mode == "until":
                 self.assertion[index] = in_assertion
@@ -322,16 +332,8 @@ class FileScan:
                              if token.kind == "name" and position + 1 < len(tokens)
                              and tokens[position + 1].text in ("(", ";")]
                     function_name = names[0].text if names else None
-                mode, depth, saw_paren, header_line = "header", 0, False, index
-                for token in tokens:
-                    if token.text in OPENERS:
-                        depth += 1
-                        saw_paren = saw_paren or token.text == "("
-                    elif token.text in CLOSERS:
-                        depth -= 1
-                    elif token.text == ";" and depth == 0:
-                        mode = None
-                        break
+                ended, depth, saw_paren = header_end(tokens, 0, False, True)
+                mode = None if ended else "header"
                 continue
             if first.text == "endfunction":
                 if function_start is not None and function_name is not None:
