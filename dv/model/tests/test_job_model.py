@@ -79,6 +79,16 @@ class Bench:
                                    out_len=sizes["decode_out"], status_len=sizes["decode_status"])
         return descriptor, llr
 
+    def run_harq_job(self, q, descriptor, stored):
+        """Combine the job's input with stored LLRs, store the sums, and run the job to its end."""
+        descriptor.harq_combine = descriptor.harq_store = True
+        descriptor.harq_in_addr = self.alloc(len(stored))
+        descriptor.harq_out_addr = self.alloc(len(stored))
+        descriptor.harq_len = len(stored)
+        self.memory.write(descriptor.harq_in_addr, stored.tobytes())
+        self.post(q, [descriptor])
+        self.model.settle()
+
     def record(self, q, index):
         queue = self.model.queues[q]
         addr = queue.cpl_base + (index % (1 << queue.cpl_size)) * jm.CPL_BYTES
@@ -277,13 +287,7 @@ def test_harq_store_and_combine(bench):
     bench.queue(0)
     descriptor, llr = bench.decode_job(profile, 2)
     stored = bench.rng.integers(-100, 100, sizes["harq"]).astype(np.int8)
-    descriptor.harq_combine = descriptor.harq_store = True
-    descriptor.harq_in_addr = bench.alloc(sizes["harq"])
-    descriptor.harq_out_addr = bench.alloc(sizes["harq"])
-    descriptor.harq_len = sizes["harq"]
-    bench.memory.write(descriptor.harq_in_addr, stored.tobytes())
-    bench.post(0, [descriptor])
-    bench.model.settle()
+    bench.run_harq_job(0, descriptor, stored)
     expected = front_end(profile, 2, llr, stored).harq
     written = np.frombuffer(bench.memory.read(descriptor.harq_out_addr, sizes["harq"]), np.int8)
     assert np.array_equal(written, expected)
@@ -300,13 +304,7 @@ def test_harq_sum_saturates_symmetrically(bench):
     descriptor, _ = bench.decode_job(profile, 1, llr=llr)
     stored = np.full(sizes["harq"], -128, np.int8)
     stored[1::2] = 127
-    descriptor.harq_combine = descriptor.harq_store = True
-    descriptor.harq_in_addr = bench.alloc(sizes["harq"])
-    descriptor.harq_out_addr = bench.alloc(sizes["harq"])
-    descriptor.harq_len = sizes["harq"]
-    bench.memory.write(descriptor.harq_in_addr, stored.tobytes())
-    bench.post(0, [descriptor])
-    bench.model.settle()
+    bench.run_harq_job(0, descriptor, stored)
     written = np.frombuffer(bench.memory.read(descriptor.harq_out_addr, sizes["harq"]), np.int8).astype(int)
     assert written.min() == -127 and written.max() == 127
     assert written[0] == -127 and written[2] == -127 and written[3] == 127
