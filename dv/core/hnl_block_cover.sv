@@ -30,7 +30,7 @@ module hnl_block_cover
   // sample(), because Verilator reads a covergroup's module signals from one
   // instance only, and the top level has one instance per core.
   covergroup block_status_cg with function sample (hnl_out_block_t block);
-    stop: coverpoint block.stop {
+    stop_reason: coverpoint block.stop {
       bins all_sweeps = {BLK_STOP_ALL_SWEEPS};
       bins crc_pass = {BLK_STOP_CRC};
       bins no_change = {BLK_STOP_NO_CHANGE};

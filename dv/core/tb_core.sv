@@ -16,6 +16,7 @@ module tb_core;
   logic rst_n;
   longint cycle;
   int errors;
+  bit measuring;
 
   // Core ports
   logic [NUM_SLOTS-1:0] dispatch_valid;
@@ -1037,7 +1038,6 @@ module tb_core;
   // Engine busy fraction while both slots decode
   // ---------------------------------------------------------------------------
 
-  bit measuring;
   longint first_call_cycle;
   longint last_call_cycle;
   int measured_calls;
