@@ -13,6 +13,7 @@
 module hnl_fv_dma_rd
   import hnl_pkg::*;
   import hnl_dma_pkg::*;
+  import hnl_fv_dma_pkg::*;
 (
     input logic i_clk,
 
@@ -36,7 +37,7 @@ module hnl_fv_dma_rd
   localparam int COUNT_W = 6;
   localparam int OPEN_W = 10;
   localparam int END_W = AXI_ADDR_W + 1;
-  localparam int AR_DEPTH = 2;
+  localparam int AR_DEPTH = ADDR_DEPTH;
   localparam int AR_PTR_W = $clog2(AR_DEPTH);
   localparam int META_PTR_W = $clog2(RD_META_DEPTH);
 
@@ -105,31 +106,26 @@ module hnl_fv_dma_rd
   logic ar_fire;
   logic r_fire;
   logic r_end;
-  logic [NUM_RD_CLIENTS-1:0][COUNT_W-1:0] bus_open_r;
+  logic [NUM_RD_CLIENTS-1:0][COUNT_W-1:0] bus_open;
   logic [NUM_RD_CLIENTS-1:0][OPEN_W-1:0] beats_open_r;
-  logic [COUNT_W-1:0] bus_total_r;
-  logic [NUM_RD_CLIENTS-1:0][COUNT_W-1:0] req_open_r;
+  logic [COUNT_W-1:0] bus_total;
+  int bus_sum;
+  logic [NUM_RD_CLIENTS-1:0][COUNT_W-1:0] req_open;
 
   assign ar_fire = arvalid && i_arready;
   assign r_fire = i_rvalid && rready;
   assign r_end = r_fire && i_rlast;
 
+  // Count each client's beats between the address and the data
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      bus_open_r <= '0;
       beats_open_r <= '0;
-      bus_total_r <= '0;
-      req_open_r <= '0;
     end else begin
       for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
-        bus_open_r[c] <= bus_open_r[c] + COUNT_W'(ar_fire && arid == AXI_ID_W'(c))
-            - COUNT_W'(r_end && i_rid == AXI_ID_W'(c));
         beats_open_r[c] <= beats_open_r[c]
             + ((ar_fire && arid == AXI_ID_W'(c)) ? OPEN_W'(arlen) + 1'b1 : '0)
             - OPEN_W'(r_fire && i_rid == AXI_ID_W'(c));
-        req_open_r[c] <= req_open_r[c] + COUNT_W'(req_fire[c]) - COUNT_W'(last_fire[c]);
       end
-      bus_total_r <= bus_total_r + COUNT_W'(ar_fire) - COUNT_W'(r_end);
     end
   end
 
@@ -139,10 +135,10 @@ module hnl_fv_dma_rd
   a_env_read_issued :
   assume property (@(posedge i_clk) !rst_n || !i_rvalid
       || (int'(i_rid) < NUM_RD_CLIENTS && beats_open_r[i_rid[RD_CLIENT_W-1:0]] != '0
-          && (!i_rlast || bus_open_r[i_rid[RD_CLIENT_W-1:0]] != '0)));
+          && (!i_rlast || bus_open[i_rid[RD_CLIENT_W-1:0]] != '0)));
 
   // View the address buffer as a list, oldest first
-  hnl_axi_addr_t [AR_DEPTH-1:0] ar_list;
+  addr_list_t ar_list;
   logic [AR_DEPTH-1:0] ar_held;
 
   for (genvar k = 0; k < AR_DEPTH; k++) begin : g_ar_list
@@ -169,41 +165,43 @@ module hnl_fv_dma_rd
   always_ff @(posedge i_clk) client <= client;
 
   // Reset, legal requests and the followed request's beats
-  logic [NUM_RD_CLIENTS-1:0][AXI_ADDR_W-1:0] req_addr;
-  logic [NUM_RD_CLIENTS-1:0][XFER_LEN_W-1:0] req_bytes;
-
-  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_req_fields
-    assign req_addr[c]  = i_req[c].addr;
-    assign req_bytes[c] = i_req[c].bytes;
-  end
-
   hnl_fv_dma_track #(
-      .CLIENTS(NUM_RD_CLIENTS)
+      .CLIENTS(NUM_RD_CLIENTS),
+      .COUNT_W(COUNT_W),
+      .REQ_T  (hnl_dma_req_t)
   ) u_track (
       .i_clk(i_clk),
       .o_rst_n(rst_n),
       .o_enable(enable),
       .i_req_valid(i_req_valid),
-      .i_req_addr(req_addr),
-      .i_req_bytes(req_bytes),
+      .i_req(i_req),
+      .i_req_fire(req_fire),
+      .i_req_done(last_fire),
+      .o_req_open(req_open),
       .i_pick(pick),
-      .i_pick_addr(i_req[client].addr),
-      .i_pick_bytes(i_req[client].bytes),
+      .i_pick_client(client),
       .o_pick_end(),
       .o_span_first(span_first),
       .o_span_beats(span_beats),
       .o_span_end(span_end),
+      .i_burst_fire(ar_fire),
+      .i_burst_id(arid),
       .i_burst_addr(araddr),
       .i_burst_len(arlen),
-      .o_burst_end(ar_end)
+      .o_burst_end(ar_end),
+      .i_end_fire(r_end),
+      .i_end_id(i_rid),
+      .o_bus_open(bus_open),
+      .o_bus_total(bus_total),
+      .o_bus_sum(bus_sum)
   );
 
   // An idle client has nothing open, nothing on the bus and no burst in the
   // address buffer. The last three follow from the first, and are named here
   // so that the proof of the bursts need not show it.
-  assign pick = i_pick && !armed_r && req_fire[client] && req_open_r[client] == '0
-      && bus_open_r[client] == '0 && beats_open_r[client] == '0 && idle_clients[client]
-      && ar_beats(int'(client), AR_DEPTH) == 0;
+  assign pick = i_pick && !armed_r && req_fire[client] && req_open[client] == '0
+      && bus_open[client] == '0 && beats_open_r[client] == '0 && idle_clients[client]
+      && addr_beats(ar_list, ar_held, AXI_ID_W'(client), AR_DEPTH) == 0;
   assign tracked_ar = armed_r && ar_fire && arid == AXI_ID_W'(client) && seen_r < span_beats;
 
   // Count the request's own beats as their bursts are sent and as they
@@ -233,10 +231,6 @@ module hnl_fv_dma_rd
     end
   end
 
-  function automatic int least(int a, int b);
-    return (a < b) ? a : b;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
@@ -244,21 +238,19 @@ module hnl_fv_dma_rd
 `ifdef HNL_FV_PAGE
   // Every burst is beat aligned, at most 16 beats long and inside one 4 KB page
   p_ar_page :
-  assert property (@(posedge i_clk) !rst_n || !arvalid
-      || (araddr[BEAT_LSB-1:0] == '0 && int'(arlen) < AXI_MAX_BEATS
-          && int'(araddr[11:0]) + (int'(arlen) + 1) * BEAT_BYTES <= PAGE_BYTES));
+  assert property (@(posedge i_clk) !rst_n || !arvalid || burst_in_page(araddr, arlen));
 `endif
 
 `ifdef HNL_FV_LIMIT
   // At most 16 reads between the address and the last beat
   p_read_limit :
-  assert property (@(posedge i_clk) !rst_n || int'(bus_total_r) <= AXI_MAX_READS);
+  assert property (@(posedge i_clk) !rst_n || int'(bus_total) <= AXI_MAX_READS);
 `endif
 
 `ifdef HNL_FV_MATCH
   // A client gets a last beat only for a request it made
   p_read_answer_open :
-  assert property (@(posedge i_clk) !rst_n || !last_fire[client] || req_open_r[client] != '0);
+  assert property (@(posedge i_clk) !rst_n || !last_fire[client] || req_open[client] != '0);
 
   // A followed read's last beat waits for bursts over all of its beats and
   // for all of their data
@@ -283,18 +275,6 @@ module hnl_fv_dma_rd
   assert property (@(posedge i_clk) !rst_n || (int'(u_rd.u_ar_fifo.count_r) <= AR_DEPTH
       && u_rd.u_ar_fifo.wr_ptr_r == AR_PTR_W'(u_rd.u_ar_fifo.rd_ptr_r + u_rd.u_ar_fifo.count_r)));
 
-  // Beats a client has waiting in the address buffer, in total and ahead of each entry
-  function automatic int ar_beats(int c, int upto);
-    int sum;
-    sum = 0;
-    for (int k = 0; k < AR_DEPTH; k++) begin
-      if (k < upto && ar_held[k] && int'(ar_list[k].id) == c) begin
-        sum += int'(ar_list[k].len) + 1;
-      end
-    end
-    return sum;
-  endfunction
-
 `ifdef HNL_FV_SPLIT
   // A client's unsent bursts start on a beat, and there is one at least
   for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_split_client
@@ -316,9 +296,7 @@ module hnl_fv_dma_rd
   for (genvar k = 0; k < AR_DEPTH; k++) begin : g_page_ar
     a_inv_ar_entry :
     assert property (@(posedge i_clk) !rst_n || !ar_held[k]
-        || (ar_list[k].addr[BEAT_LSB-1:0] == '0 && int'(ar_list[k].len) < AXI_MAX_BEATS
-            && int'(ar_list[k].addr[11:0]) + (int'(ar_list[k].len) + 1) * BEAT_BYTES
-               <= PAGE_BYTES));
+        || burst_in_page(ar_list[k].addr, ar_list[k].len));
   end
 `endif
 
@@ -330,21 +308,12 @@ module hnl_fv_dma_rd
 
   // The engine counts the bus reads, the addresses not yet sent and a registered last beat
   a_inv_outstanding :
-  assert property (@(posedge i_clk) !rst_n || int'(u_rd.outstanding_r) == int'(bus_total_r)
+  assert property (@(posedge i_clk) !rst_n || int'(u_rd.outstanding_r) == int'(bus_total)
       + int'(u_rd.u_ar_fifo.count_r) + int'(u_rd.r_valid_r && u_rd.r_last_r));
   a_inv_outstanding_range :
   assert property (@(posedge i_clk) !rst_n || int'(u_rd.outstanding_r) <= AXI_MAX_READS);
   a_inv_bus_total :
-  assert property (@(posedge i_clk) !rst_n || int'(bus_total_r) == bus_sum());
-
-  function automatic int bus_sum();
-    int sum;
-    sum = 0;
-    for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
-      sum += int'(bus_open_r[c]);
-    end
-    return sum;
-  endfunction
+  assert property (@(posedge i_clk) !rst_n || int'(bus_total) == bus_sum);
 `endif
 
 `ifdef HNL_FV_MATCH
@@ -386,12 +355,13 @@ module hnl_fv_dma_rd
       registered = int'(u_rd.r_valid_r && u_rd.r_id_r == AXI_ID_W'(c));
 
       // Beats granted and not yet taken by the realigner
-      waiting = occupancy + registered + int'(beats_open_r[c]) + ar_beats(c, AR_DEPTH);
+      waiting = occupancy + registered + int'(beats_open_r[c])
+          + addr_beats(ar_list, ar_held, AXI_ID_W'(c), AR_DEPTH);
     end
 
     // Every open request is in the descriptor FIFO, in the realigner, or has its last output pending
     a_inv_requests :
-    assert property (@(posedge i_clk) !rst_n || !here || int'(req_open_r[c]) == meta_count
+    assert property (@(posedge i_clk) !rst_n || !here || int'(req_open[c]) == meta_count
         + int'(u_rd.g_client[c].u_client.u_realign.meta_valid_r) + tail);
 
     // Credits and beats on their way add up to the buffer
@@ -478,7 +448,7 @@ module hnl_fv_dma_rd
     int ahead;
 
     assign follow = armed_r && client == RD_CLIENT_W'(c);
-    assign ahead = int'(seen_r) + ar_beats(c, AR_DEPTH);
+    assign ahead = int'(seen_r) + addr_beats(ar_list, ar_held, AXI_ID_W'(c), AR_DEPTH);
 
     // Until all of its bursts are granted, the request owns the client's split
     a_inv_follow_split :
@@ -493,7 +463,7 @@ module hnl_fv_dma_rd
     for (genvar k = 0; k < AR_DEPTH; k++) begin : g_follow_ar
       int start;
 
-      assign start = int'(seen_r) + ar_beats(c, k);
+      assign start = int'(seen_r) + addr_beats(ar_list, ar_held, AXI_ID_W'(c), k);
 
       a_inv_follow_ar :
       assert property (@(posedge i_clk) !rst_n || !(follow && ar_held[k]

@@ -13,6 +13,7 @@
 module hnl_fv_dma_wr
   import hnl_pkg::*;
   import hnl_dma_pkg::*;
+  import hnl_fv_dma_pkg::*;
 (
     input logic i_clk,
 
@@ -147,34 +148,18 @@ module hnl_fv_dma_wr
 
   logic aw_fire;
   logic b_fire;
-  logic [IDS-1:0][COUNT_W-1:0] bus_open_r;
-  logic [COUNT_W-1:0] bus_total_r;
-  logic [NUM_WR_ENGINE-1:0][COUNT_W-1:0] req_open_r;
+  logic [IDS-1:0][COUNT_W-1:0] bus_open;
+  logic [COUNT_W-1:0] bus_total;
+  int bus_sum;
+  logic [NUM_WR_ENGINE-1:0][COUNT_W-1:0] req_open;
 
   assign aw_fire = awvalid && i_awready;
   assign b_fire = i_bvalid && bready;
 
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      bus_open_r <= '0;
-      bus_total_r <= '0;
-      req_open_r <= '0;
-    end else begin
-      for (int id = 0; id < IDS; id++) begin
-        bus_open_r[id] <= bus_open_r[id] + COUNT_W'(aw_fire && awid == AXI_ID_W'(id))
-            - COUNT_W'(b_fire && i_bid == AXI_ID_W'(id));
-      end
-      for (int c = 0; c < NUM_WR_ENGINE; c++) begin
-        req_open_r[c] <= req_open_r[c] + COUNT_W'(req_fire[c]) - COUNT_W'(answer[c]);
-      end
-      bus_total_r <= bus_total_r + COUNT_W'(aw_fire) - COUNT_W'(b_fire);
-    end
-  end
-
   // Memory answers only an ID with a burst open. The write data channel is
   // left free, so a response may come before the burst's data.
   a_env_write_issued :
-  assume property (@(posedge i_clk) !rst_n || !i_bvalid || bus_open_r[i_bid] != '0);
+  assume property (@(posedge i_clk) !rst_n || !i_bvalid || bus_open[i_bid] != '0);
 
   // ---------------------------------------------------------------------------
   // Followed bounds entry and request: one client, picked while it has nothing open
@@ -236,37 +221,40 @@ module hnl_fv_dma_wr
   logic [END_W-1:0] span_end;
 
   // Reset, legal requests and the followed request's beats
-  logic [NUM_WR_ENGINE-1:0][AXI_ADDR_W-1:0] req_addr;
-  logic [NUM_WR_ENGINE-1:0][XFER_LEN_W-1:0] req_bytes;
-
-  for (genvar c = 0; c < NUM_WR_ENGINE; c++) begin : g_req_fields
-    assign req_addr[c]  = i_req[c].addr;
-    assign req_bytes[c] = i_req[c].bytes;
-  end
-
   hnl_fv_dma_track #(
-      .CLIENTS(NUM_WR_ENGINE)
+      .CLIENTS(NUM_WR_ENGINE),
+      .IDS    (IDS),
+      .COUNT_W(COUNT_W),
+      .REQ_T  (hnl_dma_wreq_t)
   ) u_track (
       .i_clk(i_clk),
       .o_rst_n(rst_n),
       .o_enable(enable),
       .i_req_valid(i_req_valid),
-      .i_req_addr(req_addr),
-      .i_req_bytes(req_bytes),
+      .i_req(i_req),
+      .i_req_fire(req_fire),
+      .i_req_done(answer),
+      .o_req_open(req_open),
       .i_pick(pick),
-      .i_pick_addr(i_req[client].addr),
-      .i_pick_bytes(i_req[client].bytes),
+      .i_pick_client(client),
       .o_pick_end(pick_end),
       .o_span_first(span_first),
       .o_span_beats(span_beats),
       .o_span_end(span_end),
+      .i_burst_fire(aw_fire),
+      .i_burst_id(awid),
       .i_burst_addr(awaddr),
       .i_burst_len(awlen),
-      .o_burst_end(aw_end)
+      .o_burst_end(aw_end),
+      .i_end_fire(b_fire),
+      .i_end_id(i_bid),
+      .o_bus_open(bus_open),
+      .o_bus_total(bus_total),
+      .o_bus_sum(bus_sum)
   );
 
-  assign pick = i_pick && !armed_r && req_fire[client] && req_open_r[client] == '0
-      && bus_open_r[client_id] == '0 && !bounds_hit && u_wr.client_idle[client]
+  assign pick = i_pick && !armed_r && req_fire[client] && req_open[client] == '0
+      && bus_open[client_id] == '0 && !bounds_hit && u_wr.client_idle[client]
       && i_req[client].job_id == job && i_req[client].buffer == buffer;
   assign shadow_limit = {1'b0, shadow_base_r} + {{(END_W - 32) {1'b0}}, shadow_bytes_r};
 
@@ -340,15 +328,13 @@ module hnl_fv_dma_wr
 `ifdef HNL_FV_PAGE
   // Every burst is beat aligned, at most 16 beats long and inside one 4 KB page
   p_aw_page :
-  assert property (@(posedge i_clk) !rst_n || !awvalid
-      || (awaddr[BEAT_LSB-1:0] == '0 && int'(awlen) < AXI_MAX_BEATS
-          && int'(awaddr[11:0]) + (int'(awlen) + 1) * BEAT_BYTES <= PAGE_BYTES));
+  assert property (@(posedge i_clk) !rst_n || !awvalid || burst_in_page(awaddr, awlen));
 `endif
 
 `ifdef HNL_FV_LIMIT
   // At most 8 writes between the address and the response
   p_write_limit :
-  assert property (@(posedge i_clk) !rst_n || int'(bus_total_r) <= AXI_MAX_WRITES);
+  assert property (@(posedge i_clk) !rst_n || int'(bus_total) <= AXI_MAX_WRITES);
 `endif
 
 `ifdef HNL_FV_MATCH
@@ -396,7 +382,7 @@ module hnl_fv_dma_wr
       end
     end
 
-    assign waiting = aw_beats_count(client_id) + int'(bus_open_r[client_id])
+    assign waiting = aw_beats_count(client_id) + int'(bus_open[client_id])
         + int'(u_wr.b_valid_r && u_wr.b_id_r == client_id)
         + int'(u_wr.g_client[c].u_client.u_b_fifo.count_r);
 
@@ -462,18 +448,18 @@ module hnl_fv_dma_wr
       || ({1'b0, awaddr} >= {1'b0, span_first} && aw_end <= span_end));
   p_write_no_burst_refused :
   assert property (@(posedge i_clk) !rst_n
-      || !(armed_r && !inside_r && aw_fire && awid == client_id && req_open_r[client] == 1));
+      || !(armed_r && !inside_r && aw_fire && awid == client_id && req_open[client] == 1));
 `endif
 
   // ---------------------------------------------------------------------------
   // Invariants
   // ---------------------------------------------------------------------------
 
-  localparam int AW_DEPTH = 2;
+  localparam int AW_DEPTH = ADDR_DEPTH;
   localparam int AW_PTR_W = $clog2(AW_DEPTH);
 
   // View the address buffer as a list, oldest first
-  hnl_axi_addr_t [AW_DEPTH-1:0] aw_list;
+  addr_list_t aw_list;
   logic [AW_DEPTH-1:0] aw_held;
 
   for (genvar k = 0; k < AW_DEPTH; k++) begin : g_aw_list
@@ -541,8 +527,8 @@ module hnl_fv_dma_wr
     a_inv_split_size :
     assert property (@(posedge i_clk) !rst_n || !u_wr.g_client[c].u_client.split_valid_r
         || int'(u_wr.g_client[c].u_client.burst_beats_r)
-           == ((int'(u_wr.g_client[c].u_client.split_left_r) < int'(u_wr.g_client[c].u_client.to_block))
-               ? int'(u_wr.g_client[c].u_client.split_left_r) : int'(u_wr.g_client[c].u_client.to_block)));
+           == least(int'(u_wr.g_client[c].u_client.split_left_r),
+                    int'(u_wr.g_client[c].u_client.to_block)));
   end
 `endif
 
@@ -550,30 +536,19 @@ module hnl_fv_dma_wr
   for (genvar k = 0; k < AW_DEPTH; k++) begin : g_page_aw
     a_inv_aw_entry :
     assert property (@(posedge i_clk) !rst_n || !aw_held[k]
-        || (aw_list[k].addr[BEAT_LSB-1:0] == '0 && int'(aw_list[k].len) < AXI_MAX_BEATS
-            && int'(aw_list[k].addr[11:0]) + (int'(aw_list[k].len) + 1) * BEAT_BYTES
-               <= PAGE_BYTES));
+        || burst_in_page(aw_list[k].addr, aw_list[k].len));
   end
 `endif
 
 `ifdef HNL_FV_LIMIT
   // The engine counts the bus writes, the addresses not yet sent and a registered response
   a_inv_outstanding :
-  assert property (@(posedge i_clk) !rst_n || int'(u_wr.outstanding_r) == int'(bus_total_r)
+  assert property (@(posedge i_clk) !rst_n || int'(u_wr.outstanding_r) == int'(bus_total)
       + int'(u_wr.u_aw_fifo.count_r) + int'(u_wr.b_valid_r));
   a_inv_outstanding_range :
   assert property (@(posedge i_clk) !rst_n || int'(u_wr.outstanding_r) <= AXI_MAX_WRITES);
   a_inv_bus_total :
-  assert property (@(posedge i_clk) !rst_n || int'(bus_total_r) == bus_sum());
-
-  function automatic int bus_sum();
-    int sum;
-    sum = 0;
-    for (int id = 0; id < IDS; id++) begin
-      sum += int'(bus_open_r[id]);
-    end
-    return sum;
-  endfunction
+  assert property (@(posedge i_clk) !rst_n || int'(bus_total) == bus_sum);
 `endif
 
 `ifdef HNL_FV_BOUNDS
@@ -659,7 +634,7 @@ module hnl_fv_dma_wr
     // the left side smaller, so this holds with one.
     a_inv_bursts_expected :
     assert property (@(posedge i_clk) !rst_n || !here
-        || aw_beats_count(client_id) + int'(bus_open_r[client_id])
+        || aw_beats_count(client_id) + int'(bus_open[client_id])
            + int'(u_wr.b_valid_r && u_wr.b_id_r == client_id)
            + int'(u_wr.g_client[c].u_client.u_b_fifo.count_r)
            <= nonoob_count(pending_list, pending_held));
@@ -747,7 +722,7 @@ module hnl_fv_dma_wr
 
     // Its bursts in the address buffer lie inside it and come first;
     // a refused request has none while it is its client's only one
-    assign aw_count = aw_beats(client_id, AW_DEPTH);
+    assign aw_count = addr_beats(aw_list, aw_held, client_id, AW_DEPTH);
 
     // A refused request has a single expected response, and only the request being
     // split can have its last burst still to come
@@ -764,7 +739,7 @@ module hnl_fv_dma_wr
     // response of its last burst or being answered
     a_inv_requests :
     assert property (@(posedge i_clk) !rst_n || !here
-        || (int'(req_open_r[c]) == int'(u_wr.g_client[c].u_client.req_valid_r)
+        || (int'(req_open[c]) == int'(u_wr.g_client[c].u_client.req_valid_r)
             + int'(u_wr.g_client[c].u_client.u_split_meta_fifo.count_r)
             + int'(u_wr.g_client[c].u_client.split_valid_r)
             + lasts_before(pending_list, pending_held, WR_RESP_DEPTH)
@@ -773,14 +748,14 @@ module hnl_fv_dma_wr
                 || int'(u_wr.g_client[c].u_client.u_split_meta_fifo.count_r) < WR_META_DEPTH)));
 
     a_inv_follow_open :
-    assert property (@(posedge i_clk) !rst_n || !follow_here || req_open_r[c] != '0);
+    assert property (@(posedge i_clk) !rst_n || !follow_here || req_open[c] != '0);
     a_inv_follow_granted :
     assert property (@(posedge i_clk) !rst_n || !(follow_here && inside_r)
         || (granted_r < span_beats ? int'(seen_r) + aw_count == int'(granted_r)
                                 : int'(seen_r) + aw_count >= int'(span_beats)));
     a_inv_follow_refused :
-    assert property (@(posedge i_clk) !rst_n || !(follow_here && !inside_r && req_open_r[c] == 1)
-        || (aw_count == 0 && bus_open_r[client_id] == '0
+    assert property (@(posedge i_clk) !rst_n || !(follow_here && !inside_r && req_open[c] == 1)
+        || (aw_count == 0 && bus_open[client_id] == '0
             && !(u_wr.g_client[c].u_client.split_valid_r && !u_wr.g_client[c].u_client.split_oob_r)
             && (!checked_r || (!u_wr.g_client[c].u_client.req_valid_r
                 && int'(u_wr.g_client[c].u_client.u_split_meta_fifo.count_r)
@@ -790,7 +765,7 @@ module hnl_fv_dma_wr
     for (genvar k = 0; k < AW_DEPTH; k++) begin : g_follow_aw
       int start;
 
-      assign start = int'(seen_r) + aw_beats(client_id, k);
+      assign start = int'(seen_r) + addr_beats(aw_list, aw_held, client_id, k);
 
       a_inv_follow_aw :
       assert property (@(posedge i_clk) !rst_n || !(follow_here && inside_r && aw_held[k]
@@ -835,18 +810,6 @@ module hnl_fv_dma_wr
       end
     end
     return count;
-  endfunction
-
-  // Beats an ID has waiting in the address buffer, in total and ahead of an entry
-  function automatic int aw_beats(logic [AXI_ID_W-1:0] id, int upto);
-    int sum;
-    sum = 0;
-    for (int k = 0; k < AW_DEPTH; k++) begin
-      if (k < upto && aw_held[k] && aw_list[k].id == id) begin
-        sum += int'(aw_list[k].len) + 1;
-      end
-    end
-    return sum;
   endfunction
 
 `ifdef HNL_FV_STROBE
@@ -1238,7 +1201,7 @@ module hnl_fv_dma_wr
 
   function automatic logic [NUM_WR_ENGINE-1:0] open_clients();
     for (int c = 0; c < NUM_WR_ENGINE; c++) begin
-      open_clients[c] = req_open_r[c] != '0;
+      open_clients[c] = req_open[c] != '0;
     end
   endfunction
 
