@@ -69,8 +69,8 @@ dma_wr_match_cover: read_slang -D HNL_FV_MATCH_COVER -f dma.f hnl_fv_dma_track.s
 dma_wr_room_fault: read_slang -D HNL_FV_ROOM -D HNL_FV_ROOM_STEER -D HNL_FV_ROOM_DIRECT -f fault.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_wr_room: read_slang -D HNL_FV_ROOM -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
 dma_wr_bounds: read_slang -D HNL_FV_BOUNDS -f dma.f hnl_fv_dma_track.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
-dma_wr_strobe: read_slang -D HNL_FV_STROBE -D HNL_FV_REALIGN_CUT -f dma.f hnl_fv_dma_track.sv hnl_fv_realign_rules.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
-dma_wr_realign: read_slang -f dma.f hnl_fv_realign_rules.sv hnl_fv_realign.sv --top hnl_fv_realign
+dma_wr_strobe: read_slang -D HNL_FV_STROBE -D HNL_FV_REALIGN_CUT -f dma.f hnl_fv_dma_track.sv hnl_realign_rules_pkg.svh hnl_fv_realign_rules.sv hnl_fv_dma_wr.sv --top hnl_fv_dma_wr
+dma_wr_realign: read_slang -f dma.f hnl_realign_rules_pkg.svh hnl_fv_realign_rules.sv hnl_fv_realign.sv --top hnl_fv_realign
 dma_rd_page: prep -top hnl_fv_dma_rd
 dma_rd_limit: prep -top hnl_fv_dma_rd
 dma_rd_match: prep -top hnl_fv_dma_rd
@@ -104,5 +104,6 @@ dma_wr_room_fault: cutpoint hnl_fv_dma_wr/t:$mem_v2 hnl_fv_dma_wr/*u_table* %i
 hnl_fv_dma_track.sv
 hnl_fv_dma_rd.sv
 hnl_fv_dma_wr.sv
+../dv/common/hnl_realign_rules_pkg.svh
 hnl_fv_realign_rules.sv
 hnl_fv_realign.sv

@@ -969,12 +969,12 @@ module hnl_fv_dma_wr
 
   logic taken_r;
   logic rules_pick;
-  logic [hnl_fv_realign_pkg::OWED_W-1:0] rules_owed;
+  logic [hnl_realign_rules_pkg::OWED_W-1:0] rules_owed;
   logic rules_armed;
   hnl_realign_meta_t rules_meta;
-  logic [hnl_fv_realign_pkg::OWED_W-1:0] rules_ahead;
-  logic [hnl_fv_realign_pkg::INDEX_W-1:0] rules_index;
-  logic [hnl_fv_realign_pkg::INDEX_W-1:0] rules_beats;
+  logic [hnl_realign_rules_pkg::OWED_W-1:0] rules_ahead;
+  logic [hnl_realign_rules_pkg::INDEX_W-1:0] rules_index;
+  logic [hnl_realign_rules_pkg::INDEX_W-1:0] rules_beats;
 
   // Follow the accepted request's descriptor into the realigner
   assign rules_pick = armed_r && accepted_r && !taken_r;
@@ -1150,7 +1150,7 @@ module hnl_fv_dma_wr
       a_inv_data_meta_entry :
       assert property (@(posedge i_clk) !rst_n || !here
           || k >= int'(u_wr.g_client[c].u_client.u_data_meta_fifo.count_r)
-          || hnl_fv_realign_pkg::meta_legal(meta));
+          || hnl_realign_rules_pkg::meta_legal(meta));
     end
 
     a_inv_data_meta_fifo :

@@ -3,7 +3,7 @@
 module hnl_fv_realign
   import hnl_pkg::*;
   import hnl_dma_pkg::*;
-  import hnl_fv_realign_pkg::*;
+  import hnl_realign_rules_pkg::*;
 (
     input logic i_clk,
 

@@ -1,10 +1,17 @@
 // DMA write strobe checks
 
+// A netlist keeps no write client to bind the checks into, so a netlist run
+// leaves them out. Their rules package needs the DMA package, which a netlist
+// run does not read.
+`ifndef HNL_TB_NETLIST
+
 `include "hnl_tb_check.svh"
+`include "hnl_realign_rules_pkg.svh"
 
 module hnl_wr_strobe_checks
   import hnl_pkg::*;
   import hnl_dma_pkg::*;
+  import hnl_realign_rules_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -32,7 +39,11 @@ module hnl_wr_strobe_checks
 );
 
   localparam int END_W = AXI_ADDR_W + 1;
-  localparam int MAX_IN_BEATS = 1 << (XFER_LEN_W - BEAT_LSB);
+
+  typedef struct packed {
+    hnl_realign_meta_t meta;
+    logic [INDEX_W-1:0] index;
+  } owed_t;
 
   typedef struct packed {
     logic [END_W-1:0] first;
@@ -40,16 +51,6 @@ module hnl_wr_strobe_checks
     int beats;
     int index;
   } run_t;
-
-  // Byte range of a descriptor, counted from its first bus beat
-  function automatic run_t meta_run(hnl_realign_meta_t meta);
-    run_t run;
-    run.beats = int'(meta.in_beats) + int'(meta.flush);
-    run.first = END_W'(meta.head);
-    run.last_end = END_W'((run.beats - 1) * BEAT_BYTES) + END_W'(meta.tail);
-    run.index = 0;
-    return run;
-  endfunction
 
   // Byte range of a request, counted from the bus beat that holds its first byte
   function automatic run_t request_run(hnl_dma_wreq_t req);
@@ -72,32 +73,19 @@ module hnl_wr_strobe_checks
     end
   endfunction
 
-  // A descriptor that a write client can send
-  function automatic logic meta_legal(hnl_realign_meta_t meta);
-    return !meta.skip_first && meta.rot == LANE_IDX_W'(0) - meta.head
-        && meta.tail != '0 && int'(meta.tail) <= BEAT_BYTES
-        && meta.in_beats != '0 && int'(meta.in_beats) <= MAX_IN_BEATS
-        && (meta.drop ? !meta.flush : meta.flush == (int'(meta.tail) <= int'(meta.head)));
-  endfunction
-
-  run_t out_open[$];
+  owed_t out_open[$];
   run_t w_open[$];
-  logic [AXI_STRB_W-1:0] out_strobes;
+  logic [AXI_STRB_W-1:0] out_strb;
   logic out_wrong;
   logic out_unowed;
   logic idle_owing;
   logic w_wrong;
   logic w_orphan;
-  int out_beats = 0;
-  int w_beats = 0;
+  int out_checked = 0;
+  int w_checked = 0;
 
   // Strobes that the client makes of the realigner's output beat
-  always_comb begin
-    for (int lane = 0; lane < BEAT_BYTES; lane++) begin
-      out_strobes[lane] = lane >= (i_out_first ? int'(i_out_head) : 0)
-          && lane < (i_out_last ? int'(i_out_tail) : BEAT_BYTES);
-    end
-  end
+  assign out_strb = out_strobes(i_out_first, i_out_last, i_out_head, i_out_tail);
 
   // Follow every descriptor through the realigner and every accepted request to the W channel
   always_ff @(posedge i_clk) begin
@@ -113,7 +101,7 @@ module hnl_wr_strobe_checks
       if (i_out_valid) begin
         if (out_open.size() == 0) begin
           out_unowed <= 1'b1;
-        end else if (`HNL_DIFFERS(out_strobes, run_lanes(out_open[0]))) begin
+        end else if (`HNL_DIFFERS(out_strb, range_strobes(out_open[0].meta, out_open[0].index))) begin
           out_wrong <= 1'b1;
         end
       end
@@ -121,21 +109,21 @@ module hnl_wr_strobe_checks
         idle_owing <= 1'b1;
       end
       if (i_out_valid && i_out_ready && out_open.size() != 0) begin
-        out_beats++;
+        out_checked++;
         out_open[0].index++;
-        if (out_open[0].index == out_open[0].beats) begin
+        if (out_open[0].index == out_beats(out_open[0].meta)) begin
           void'(out_open.pop_front());
         end
       end
       if (i_meta_valid && i_meta_ready && !i_meta.drop) begin
-        out_open.push_back(meta_run(i_meta));
+        out_open.push_back('{meta: i_meta, index: '0});
       end
 
       if (i_w_pop) begin
         if (w_open.size() == 0) begin
           w_orphan <= 1'b1;
         end else begin
-          w_beats++;
+          w_checked++;
           if (`HNL_DIFFERS(i_w_beat.strb, run_lanes(w_open[0]))) begin
             w_wrong <= 1'b1;
           end
@@ -152,7 +140,7 @@ module hnl_wr_strobe_checks
   end
 
   // Report what was followed
-  final $display("%m: %0d realigned beats and %0d W beats checked", out_beats, w_beats);
+  final $display("%m: %0d realigned beats and %0d W beats checked", out_checked, w_checked);
 
   // Assertions
   a_known :
@@ -205,3 +193,5 @@ bind hnl_dma_wr_client hnl_wr_strobe_checks u_strobe_checks (
     .i_w_pop(i_w_pop),
     .i_w_beat(o_w_beat)
 );
+
+`endif
