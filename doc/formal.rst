@@ -50,8 +50,12 @@ Proofs
 The harnesses follow one item chosen by the solver, which covers every item
 because the choice is free: a client, a bounds table entry, a job and a
 realigner's descriptor picked by free inputs at the moment they start. The
-read and write engine harnesses take their reset, the request rules and the
-followed request's beats from one shared module, ``hnl_fv_dma_track``.
+read and write engine harnesses take their reset, the request rules, the
+counts of open requests and open bursts, and the followed request's beats
+from one shared module, ``hnl_fv_dma_track``. The package beside it in
+``formal/hnl_fv_dma_track.sv`` (``hnl_fv_dma_pkg``) holds the page rule of a
+burst and the beats that an ID has waiting in the address buffer, which both
+harnesses use.
 
 .. list-table::
    :header-rows: 1
@@ -172,7 +176,10 @@ proved rules on the outputs of the followed client's realigner.
 Both harnesses take these rules from one module, ``hnl_fv_realign_rules``,
 so that the rules that one proof assumes are the same text that the other
 asserts. The define ``HNL_FV_REALIGN_CUT`` only swaps ``assert`` and
-``assume``.
+``assume``. The module takes the descriptor rule and the strobes of a beat
+from the package ``hnl_realign_rules_pkg`` in
+``dv/common/hnl_realign_rules_pkg.svh``, which the simulation checks of the
+write clients include too (see Simulation).
 
 .. list-table::
    :header-rows: 1
@@ -374,16 +381,19 @@ At the end of a run each reports how much it followed: over the cases of
 ``dv/dma/hnl_wr_strobe_checks.sv`` binds ``hnl_wr_strobe_checks`` into every
 write client. It follows every descriptor through the realigner rather than
 one, and checks the four realigner rules on every beat (``a_realign_meta``,
-``a_realign_strobes``, ``a_realign_owed`` and ``a_realign_idle``). It also
-follows every accepted request to the client's W port and checks that every
-beat strobes exactly its request's bytes in that beat (``a_w_strobes``),
-which covers ``p_write_first_strobes`` and ``p_write_last_strobes`` up to the
-engine's W buffer. Its expected strobes come from the request's address and
-length. The checks run in every part of ``make test TESTS=dma`` and in the
-top-level tests. Over the three parts of ``make test TESTS=dma`` they checked
-18,856 realigned beats and 18,684 W beats, and over the cases of
-``make test TESTS=top`` 9,206 realigned beats and 9,205 W beats, with no
-assertion failing.
+``a_realign_strobes``, ``a_realign_owed`` and ``a_realign_idle``). The
+descriptor rule and the expected strobes of a realigned beat are the
+functions of ``hnl_realign_rules_pkg`` that the proofs use, so the two cannot
+drift apart. It also follows every accepted request to the client's W port
+and checks that every beat strobes exactly its request's bytes in that beat
+(``a_w_strobes``), which covers ``p_write_first_strobes`` and
+``p_write_last_strobes`` up to the engine's W buffer. Its expected strobes
+come from the request's address and length. The checks run in every part of
+``make test TESTS=dma`` and in the top-level tests. A netlist run leaves
+them out, because a netlist keeps no write client to bind them into. Over
+the three parts of ``make test TESTS=dma`` they checked 18,856 realigned
+beats and 18,684 W beats, and over the cases of ``make test TESTS=top``
+9,206 realigned beats and 9,205 W beats, with no assertion failing.
 
 
 Results
