@@ -400,11 +400,12 @@ Results
 -------
 
 The figures come from one run of ``make formal JOBS=2`` on the present tree,
-on a shared machine of eight cores whose load average stayed between 8 and
-15. The run took 652 s of wall time and printed 14 passed, 0 failed and 0
-known issues. The bounded ``dma_wr_match`` counts as passed because it is
-listed with its reason. The processor time is the elapsed process time that
-sby reports, and the wall time is the one that ``make formal`` prints.
+on a shared machine of eight cores whose load average stayed between 10 and
+19, with simulation builds running beside it. The run took about 950 s of
+wall time and printed 14 passed, 0 failed and 0 known issues. The bounded
+``dma_wr_match`` counts as passed because it is listed with its reason. The
+processor time is the elapsed process time that sby reports, and the wall
+time is the one that ``make formal`` prints.
 
 .. list-table::
    :header-rows: 1
@@ -420,97 +421,97 @@ sby reports, and the wall time is the one that ``make formal`` prints.
      - pass
      - unbounded
      - smtbmc yices
-     - 3 s
-     - 5 s
+     - 4 s
+     - 9 s
    * - ``dma_rd_limit``
      - pass
      - unbounded
      - smtbmc yices
-     - 3 s
      - 4 s
+     - 9 s
    * - ``dma_rd_match``
      - pass
      - unbounded
      - smtbmc bitwuzla
-     - 190 s
-     - 193 s
+     - 208 s
+     - 451 s
    * - ``dma_rd_inside``
      - pass
      - unbounded
      - smtbmc bitwuzla
      - 159 s
-     - 161 s
+     - 337 s
    * - ``dma_wr_page``
+     - pass
+     - unbounded
+     - smtbmc bitwuzla
+     - 9 s
+     - 26 s
+   * - ``dma_wr_limit``
+     - pass
+     - unbounded
+     - smtbmc bitwuzla
+     - 11 s
+     - 28 s
+   * - ``dma_wr_match``
+     - pass, listed
+     - depth 24
+     - abc bmc3
+     - 63 s
+     - 136 s
+   * - ``dma_wr_room``
+     - pass
+     - unbounded
+     - smtbmc bitwuzla
+     - 16 s
+     - 40 s
+   * - ``dma_wr_bounds``
+     - pass
+     - unbounded
+     - smtbmc bitwuzla
+     - 205 s
+     - 325 s
+   * - ``dma_wr_strobe``
+     - pass
+     - unbounded
+     - smtbmc bitwuzla
+     - 186 s
+     - 279 s
+   * - ``dma_wr_realign``
      - pass
      - unbounded
      - smtbmc bitwuzla
      - 11 s
      - 13 s
-   * - ``dma_wr_limit``
-     - pass
-     - unbounded
-     - smtbmc bitwuzla
-     - 10 s
-     - 11 s
-   * - ``dma_wr_match``
-     - pass, listed
-     - depth 24
-     - abc bmc3
-     - 73 s
-     - 76 s
-   * - ``dma_wr_room``
-     - pass
-     - unbounded
-     - smtbmc bitwuzla
-     - 17 s
-     - 21 s
-   * - ``dma_wr_bounds``
-     - pass
-     - unbounded
-     - smtbmc bitwuzla
-     - 247 s
-     - 267 s
-   * - ``dma_wr_strobe``
-     - pass
-     - unbounded
-     - smtbmc bitwuzla
-     - 217 s
-     - 237 s
-   * - ``dma_wr_realign``
-     - pass
-     - unbounded
-     - smtbmc bitwuzla
-     - 12 s
-     - 14 s
    * - ``job_once``
      - pass
      - unbounded
      - smtbmc bitwuzla
-     - 136 s
-     - 146 s
+     - 109 s
+     - 117 s
    * - ``job_order``
      - pass
      - unbounded
      - smtbmc bitwuzla
-     - 136 s
-     - 146 s
+     - 105 s
+     - 112 s
    * - ``job_bound``
      - pass
      - unbounded
      - smtbmc yices
-     - 6 s
-     - 6 s
+     - 5 s
+     - 4 s
 
-The processor times of the fourteen proofs add up to 1,220 s, and
-``make formal JOBS=2`` took 652 s of wall time.
-Every proof stayed well inside its own limit of 900 s: the longest,
-``dma_wr_bounds``, took 267 s. The two parts of the strobe proof took 14 s
-and 237 s. Before the split, ``dma_wr_strobe`` had not decided its induction
+The processor times of the fourteen proofs add up to 1,095 s, and
+``make formal JOBS=2`` took about 950 s of wall time. Every proof stayed
+inside its own limit of 900 s: the longest, ``dma_rd_match``, took 451 s of
+wall time under that load. The two parts of the strobe proof took 13 s and
+279 s. Before the split, ``dma_wr_strobe`` had not decided its induction
 step at the 600 s limit of a listed proof. With the realigner cut out but
 the beat buffer's RAM still checked at every entry, it had not decided after
 900 s, on the same machine at a load average near 18.
 
 The cover run of ``make formal-cover`` on the same tree reached all three of
-its cover statements at depth 24 (steps 14, 20 and 21) in 539 s of processor
-time and 585 s of wall time. The bounded ``dma_wr_match`` took 73 s of
-processor time in the run above.
+its cover statements at depth 24 (steps 14, 20 and 21) in 432 s of processor
+time and 432 s of wall time, at a load average between 4 and 8. The bounded
+``dma_wr_match`` took 63 s of processor time in the run above.
