@@ -375,8 +375,9 @@ counted only in cycles in which the completion port is not stalled and fewer
 than four records are open, which matches the prompt DMA of the proof. The
 checks run in every case of ``make test TESTS=top`` and ``top_verilator``.
 At the end of a run each reports how much it followed: over the cases of
-``make test TESTS=top`` that was 112 completion records, 1,782 bursts and
-1,306 client answers, with no assertion failing.
+``make test TESTS=top`` (the 33 cases of ``TOP_CASES``) that was 905
+completion records, 13,924 bursts and 9,825 client answers, with no assertion
+failing.
 
 ``dv/dma/hnl_wr_strobe_checks.sv`` binds ``hnl_wr_strobe_checks`` into every
 write client. It follows every descriptor through the realigner rather than
@@ -393,7 +394,7 @@ come from the request's address and length. The checks run in every part of
 them out, because a netlist keeps no write client to bind them into. Over
 the three parts of ``make test TESTS=dma`` they checked 18,856 realigned
 beats and 18,684 W beats, and over the cases of ``make test TESTS=top``
-9,206 realigned beats and 9,205 W beats, with no assertion failing.
+12,129 realigned beats and 12,128 W beats, with no assertion failing.
 
 
 Results
