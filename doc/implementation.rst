@@ -5,7 +5,7 @@ The subsystem is synthesized at the ASAP7 slow corner (SS, RVT cells) with one
 425 MHz clock (2,353 ps) and every macro. Layout runs unit by unit, and for the
 top with one core as a whole, at the slow (WC) and fast (BC) corners with the
 stock OpenROAD flow, and each routed netlist is proved equal to its RTL. The
-figures of the present RTL are in the table at the end of this page, each with
+figures of the release RTL are in the table at the end of this page, each with
 the make target that measured it.
 
 Running the flow
@@ -311,10 +311,10 @@ What was not run
 Results
 -------
 
-Every row is of the present RTL, with the constraints of ``syn/`` and the
+Every row is of the release 1.0 RTL, with the constraints of ``syn/`` and the
 settings of ``pnr/config.mk`` as they stand: the macros turned and moved for
 their pins, rows 5 µm from their sides and M5 blocked over the register
-files' pin gaps. The layouts ran with two or three threads (``PNR_JOBS``) on a
+files' pin gaps. The layouts ran with three threads (``PNR_JOBS``) on a
 shared machine whose eight processors also ran tests, so run times are
 wall-clock times on that machine. A layout's time counts its synthesis, the
 flow, the sign-off and the equivalence check. The target for every layout is
@@ -339,7 +339,7 @@ attempts that missed are named in their rows.
        (``u_outbox.units_r`` and ``u_outbox.tags_r``, down to -16.5 ps). The
        window select path into ``u_syndrome.groups_r`` reads 4.4 ps. Not laid
        out.
-     - about 11 min on six threads
+     - 12 min 28 s on four threads
      - ``make synth``
    * - ``hnl_engine``
      - Synthesis: 160,641 cells, 15,717 flops, 0 macros, setup slack 127 ps by
@@ -347,7 +347,7 @@ attempts that missed are named in their rows.
        23,318 µm² of cells on a die of 269.8 µm, setup and hold slack 618.9 and
        52.3 ps at WC, 965.3 and 19.5 ps at BC, 0 unrouted nets, 0 router DRC
        violations, equivalent.
-     - 13 min 39 s in all, two threads
+     - 8 min 41 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_engine``
    * - ``hnl_core``
      - Synthesis: 310,130 cells, 37,235 flops, 58 macros, setup slack 16 ps by
@@ -362,11 +362,11 @@ attempts that missed are named in their rows.
        select copies, left 9 DRC violations (end-of-line and metal spacing,
        and one short to a power stripe) at the M4 pins of the E1 banks 6 and
        8 and the E2 bank 11.
-     - 1 min 33 s synthesis, 26 min 29 s in all, three threads (81 min for
-       the first attempt)
+     - 1 min 14 s synthesis, 30 min 37 s in all, three threads (81 min
+       for the first attempt)
      - ``make pnr PNR_TOPS=hnl_core``
    * - ``hnl_dma``
-     - Synthesis of the present RTL: 106,286 cells, 26,211 flops, 22 macros,
+     - Synthesis of the release RTL: 106,286 cells, 26,211 flops, 22 macros,
        setup slack 14 ps by the estimate and 393.3 ps in the timing report.
        Layout with the macro settings of ``pnr/config.mk`` as they stand:
        134,172 cells, 23,171 µm² of cells on a die of 311.3 µm, setup and hold
@@ -380,7 +380,7 @@ attempts that missed are named in their rows.
        the bounds table's second register file, where a via came down on the
        M5 track just inside the macro edge. The fourth added that blockage,
        which the core and the one-core top already used.
-     - 12 s synthesis, 5 min 23 s in all, three threads
+     - 22 s synthesis, 7 min 3 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_dma``
    * - ``hnl_front_end``
      - Synthesis: 54,290 cells, 11,087 flops, 0 macros, setup slack 137 ps by
@@ -388,7 +388,7 @@ attempts that missed are named in their rows.
        8,215 µm² of cells on a die of 161.3 µm, setup and hold slack 526.9 and
        40.0 ps at WC, 996.7 and 13.9 ps at BC, 0 unrouted nets, 0 router DRC
        violations, equivalent.
-     - 3 min 56 s in all, two threads
+     - 2 min 46 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_front_end``
    * - ``hnl_encoder``
      - Synthesis: 77,118 cells, 13,505 flops, 1 macro, setup slack 18 ps by the
@@ -396,7 +396,7 @@ attempts that missed are named in their rows.
        µm² of cells on a die of 205.6 µm, setup and hold slack 582.5 and 45.2 ps
        at WC, 1,357.3 and 15.3 ps at BC, 0 unrouted nets, 0 router DRC
        violations, equivalent.
-     - 4 min 57 s in all, two threads
+     - 3 min 45 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_encoder``
    * - ``hnl_job_mgr``
      - Synthesis: 58,420 cells, 13,260 flops, 0 macros, setup slack 27 ps by the
@@ -404,7 +404,7 @@ attempts that missed are named in their rows.
        µm² of cells on a die of 169.3 µm, setup and hold slack 213.9 and 32.3 ps
        at WC, 780.4 and 6.2 ps at BC, 0 unrouted nets, 0 router DRC violations,
        equivalent.
-     - 3 min 52 s in all, two threads
+     - 3 min 17 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_job_mgr``
    * - ``hnl_profile_store``
      - Synthesis: 24,033 cells, 5,821 flops, 15 macros, setup slack 36 ps by the
@@ -412,7 +412,7 @@ attempts that missed are named in their rows.
        macro settings: 28,897 cells, 8,024 µm² of cells on a die of 163.2 µm,
        setup and hold slack 854 and 44.5 ps at WC, 1,123 and 19 ps at BC, 0
        unrouted nets, 0 router DRC violations, equivalent.
-     - 6 s synthesis, 3 min 36 s in all, three threads
+     - 4 s synthesis, 2 min 40 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_profile_store``
    * - ``hnl_regs``
      - Synthesis: 681 cells, 189 flops, 0 macros, setup slack 1,084 ps by the
@@ -420,7 +420,7 @@ attempts that missed are named in their rows.
        of cells on a die of 22.1 µm, setup and hold slack 1,259.8 and 25.3 ps at
        WC, 1,317.5 and 17.2 ps at BC, 0 unrouted nets, 0 router DRC violations,
        equivalent.
-     - 59 s in all, two threads
+     - 56 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_regs``
    * - ``hnl_power_ctrl``
      - Synthesis: 350 cells, 56 flops, 0 macros, setup slack 1,078 ps by the
@@ -428,7 +428,7 @@ attempts that missed are named in their rows.
        of cells on a die of 15.8 µm, setup and hold slack 1,226.3 and 50.2 ps at
        WC, 1,306.3 and 38.9 ps at BC, 0 unrouted nets, 0 router DRC violations,
        equivalent.
-     - 1 min 0 s in all, two threads
+     - 56 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_power_ctrl``
    * - ``hnl_scpcc_top_1core``
      - Synthesis: 578,414 cells, 112,766 µm², 98,691 flops, 96 macros (58 in
@@ -444,27 +444,27 @@ attempts that missed are named in their rows.
        them) at the pins and power stripes of four register files: two SYS
        banks of the core, read client 2's data FIFO in the DMA and the profile
        store's permutation memory (setup slack after global routing 87.3 ps).
-     - 2 min 26 s synthesis, 35 min 55 s in all, three threads (78 min for
-       the first attempt)
+     - 2 min 15 s synthesis, 29 min 52 s in all, three threads (78 min
+       for the first attempt)
      - ``make pnr PNR_TOPS=hnl_scpcc_top_1core``
-   * - ``hnl_scpcc_top_1core``, synthesis of the present RTL
+   * - ``hnl_scpcc_top_1core``, synthesis of the release RTL
      - 578,414 cells, 112,766 µm², 98,691 flops, 96 macros, setup slack 27 ps by
        the estimate and -15.8 ps in the timing report, from
        ``u_queue_regs.cpl_size_r`` into ``u_cpl_writer.ring_addr_r`` in the job
        manager, whose logic the engine's select copies did not change. The run
        before them read 45.3 ps.
-     - about 4 min on two threads
+     - 3 min 32 s on three threads
      - ``make synth SYNTH_TOPS=hnl_scpcc_top_1core``
    * - ``hnl_scpcc_top_1core``, netlist from reset
-     - Pass on the netlist of the present RTL: every valid, ready and interrupt
+     - Pass on the netlist of the release RTL: every valid, ready and interrupt
        output known through 200 cycles after 8 cycles of reset from unknown
        values.
-     - 11 s
+     - 7 s
      - ``make netlist-reset``
    * - ``hnl_scpcc_top_1core``, netlist decode
-     - Pass on the netlist of the present RTL, with the memory model that
+     - Pass on the netlist of the release RTL, with the memory model that
        refuses unknown write bytes: three decode jobs of ``decode_default`` in
        10,604 cycles, 12,088 output bytes, the records and the interrupt as the
        model gives. The per-call monitor is off on a netlist.
-     - about 2 min
+     - 42 s
      - ``make netlist-decode``
