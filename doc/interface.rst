@@ -278,7 +278,8 @@ copies it with its permutation into the slot.
      - ``SH_SCHED``
      - RW
      - [2:0] I_V, [7:4] I_H, [11:8] minimum sweeps for early termination, [12] change
-       window, [13] CRC next, [14] first sweep reverse, [19:16] min-sum offset, [28:24]
+       window, [13] CRC next, [14] first sweep reverse, [15] decision feedback
+       (``fixed_point.rst``, Decision feedback), [19:16] min-sum offset, [28:24]
        extrinsic scale (value/16)
    * - 0x010C
      - ``SH_PUNCT``

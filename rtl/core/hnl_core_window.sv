@@ -177,6 +177,7 @@ module hnl_core_window
     cand_nxt.engine.m = i_profile.fields.m;
     cand_nxt.engine.j = i_profile.fields.j;
     cand_nxt.engine.taps = i_profile.fields.taps;
+    cand_nxt.engine.feedback = i_profile.fields.feedback;
     cand_nxt.engine.offset = i_profile.fields.offset;
     cand_nxt.engine.scale = i_profile.fields.scale;
     cand_nxt.engine.t_len = i_profile.fields.t_len;

@@ -401,7 +401,7 @@ module hnl_profile_check
   logic unused_shadow;
   assign unused_shadow = ^{i_shadow.iv, i_shadow.offset, i_shadow.scale, i_shadow.crc_poly,
                            i_shadow.crc_init, i_shadow.change_window, i_shadow.crc_next,
-                           i_shadow.first_reverse, o_derived.n_par, o_derived.kept,
+                           i_shadow.first_reverse, i_shadow.feedback, o_derived.n_par, o_derived.kept,
                            o_derived.par_words};
 
   a_groups_in_order :

@@ -182,6 +182,7 @@ module hnl_profile_store
         read_value[SH_SCHED_CHANGE_WINDOW_BIT] = shadow_r.change_window;
         read_value[SH_SCHED_CRC_NEXT_BIT] = shadow_r.crc_next;
         read_value[SH_SCHED_FIRST_REVERSE_BIT] = shadow_r.first_reverse;
+        read_value[SH_SCHED_FEEDBACK_BIT] = shadow_r.feedback;
         read_value[SH_SCHED_OFFSET_LSB+:OFFSET_W] = shadow_r.offset;
         read_value[SH_SCHED_SCALE_LSB+:SCALE_W] = shadow_r.scale;
       end
@@ -261,6 +262,7 @@ module hnl_profile_store
         shadow_nxt.change_window = merged[SH_SCHED_CHANGE_WINDOW_BIT];
         shadow_nxt.crc_next = merged[SH_SCHED_CRC_NEXT_BIT];
         shadow_nxt.first_reverse = merged[SH_SCHED_FIRST_REVERSE_BIT];
+        shadow_nxt.feedback = merged[SH_SCHED_FEEDBACK_BIT];
         shadow_nxt.offset = merged[SH_SCHED_OFFSET_LSB+:OFFSET_W];
         shadow_nxt.scale = merged[SH_SCHED_SCALE_LSB+:SCALE_W];
       end

@@ -88,6 +88,7 @@ module hnl_engine_ctrl
     ctx.slot = call.slot;
     ctx.comp = call.comp;
     ctx.k = call.k;
+    ctx.feedback = call.feedback;
     ctx.offset = call.offset;
     ctx.scale = call.scale;
     ctx.t_len = call.t_len;

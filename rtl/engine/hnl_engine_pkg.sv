@@ -105,6 +105,7 @@ package hnl_engine_pkg;
     logic slot;
     hnl_comp_e comp;
     logic [K_W-1:0] k;
+    logic feedback;
     logic [OFFSET_W-1:0] offset;
     logic [SCALE_W-1:0] scale;
     logic [T_W-1:0] t_len;
