@@ -54,6 +54,8 @@ module hnl_core_output
 
   localparam int ROWS_PER_BEAT = AXI_DATA_W / LANES;
   localparam int TAG_COUNT_W = $clog2(WRITE_TAGS + 1);
+  localparam int DATA_GROUP_W = 32;
+  localparam int DATA_GROUPS = AXI_DATA_W / DATA_GROUP_W;
 
   hnl_output_state_e state_r;
   logic slot_r;
@@ -79,6 +81,16 @@ module hnl_core_output
   logic [AXI_DATA_W-1:0] beat_r;
   logic beat_full;
   logic rows_done;
+  logic [XHAT_ROW_W-1:0] rd_row_r;
+
+  // The beat's row writes are decoded as the rows are read, so that each row of the beat
+  // loads from a flop of its own
+  logic [ROWS_PER_BEAT-1:0] beat_write_r;
+
+  // One copy of the status flag per 32 bits of write data. Synthesis would join equal
+  // registers and put the whole beat back on one select net, so the copies are kept.
+  (* keep *) logic [DATA_GROUPS-1:0] status_data_r;
+  logic [AXI_DATA_W-1:0] status_word;
 
   // Responses
   logic tags_ready;
@@ -110,7 +122,7 @@ module hnl_core_output
     o_rd_valid = '0;
     o_rd_valid[slot_r] = reading;
   end
-  assign o_rd_row = block_r.xhat_base + XHAT_ROW_W'(row_r);
+  assign o_rd_row = rd_row_r;
   assign row_bits = i_rd_bits[slot_r];
 
   // Fold each arriving row into the CRC and the beat
@@ -136,19 +148,28 @@ module hnl_core_output
       crc_pass_r <= 1'b0;
       finish_r <= 1'b0;
       beat_r <= '0;
+      rd_row_r <= '0;
+      beat_write_r <= '0;
+      status_data_r <= '0;
     end else begin
       data_valid_r <= reading;
       finish_r <= rows_done;
+      for (int row = 0; row < ROWS_PER_BEAT; row++) begin
+        beat_write_r[row] <= reading && (LANE_W'(row_r) == LANE_W'(row)) && (row_r < payload_rows);
+      end
       if (reading) begin
         row_r <= row_r + 1'b1;
+        rd_row_r <= rd_row_r + 1'b1;
         data_row_r <= row_r;
         data_kind_r <= row_kind(row_r, block_r.payload_bits);
       end
       if (data_valid_r) begin
         crc_r <= crc_nxt;
         received_r <= received_nxt;
-        if (data_row_r < payload_rows) begin
-          beat_r[LANE_W'(data_row_r)*LANES+:LANES] <= payload_part(row_bits, data_kind_r);
+      end
+      for (int row = 0; row < ROWS_PER_BEAT; row++) begin
+        if (beat_write_r[row]) begin
+          beat_r[row*LANES+:LANES] <= payload_part(row_bits, data_kind_r);
         end
       end
 
@@ -165,6 +186,7 @@ module hnl_core_output
             turn_r <= !pick_slot;
             block_r <= i_block[pick_slot];
             row_r <= '0;
+            rd_row_r <= i_block[pick_slot].xhat_base;
             received_r <= '0;
             crc_pass_r <= 1'b0;
           end
@@ -209,11 +231,13 @@ module hnl_core_output
         O_STATUS_REQUEST: begin
           if (i_wr_req_ready && tags_ready) begin
             state_r <= O_STATUS_DATA;
+            status_data_r <= '1;
           end
         end
         O_STATUS_DATA: begin
           if (i_wr_data_ready) begin
             state_r <= O_IDLE;
+            status_data_r <= '0;
           end
         end
         default: state_r <= O_IDLE;
@@ -242,16 +266,16 @@ module hnl_core_output
 
   // Data beats
   assign o_wr_data_valid = (state_r == O_SEND) || (state_r == O_STATUS_DATA);
+  assign status_word =
+      AXI_DATA_W'(blk_status_word(crc_result, block_r.stop, block_r.sweeps, block_r.calls));
+
   always_comb begin
     o_wr_data = '0;
-    if (state_r == O_STATUS_DATA) begin
-      o_wr_data.data =
-          AXI_DATA_W'(blk_status_word(crc_result, block_r.stop, block_r.sweeps, block_r.calls));
-      o_wr_data.last = 1'b1;
-    end else begin
-      o_wr_data.data = beat_r;
-      o_wr_data.last = (beat_end_r == payload_rows);
+    for (int group = 0; group < DATA_GROUPS; group++) begin
+      o_wr_data.data[group*DATA_GROUP_W+:DATA_GROUP_W] = status_data_r[group]
+          ? status_word[group*DATA_GROUP_W+:DATA_GROUP_W] : beat_r[group*DATA_GROUP_W+:DATA_GROUP_W];
     end
+    o_wr_data.last = status_data_r[0] || (beat_end_r == payload_rows);
   end
 
   // Track responses in request order
@@ -310,6 +334,22 @@ module hnl_core_output
   end
 
   // Assertions
+  a_status_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      status_data_r == {DATA_GROUPS{state_r == O_STATUS_DATA}})
+  else $error("%m: status flag copies disagree with the state");
+
+  a_row_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_row_r == block_r.xhat_base + XHAT_ROW_W'(row_r))
+  else $error("%m: row address %0d is not the block's base plus its row", rd_row_r);
+
+  a_beat_row_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_write_r == ((data_valid_r && (data_row_r < payload_rows))
+      ? ROWS_PER_BEAT'(1) << LANE_W'(data_row_r) : '0))
+  else $error("%m: beat row write differs from the row in flight");
+
   a_lookahead_fold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) data_valid_r |-> crc_nxt == crc_row(
       crc_r, row_bits, data_kind_r, block_r.crc_poly
