@@ -105,7 +105,7 @@ module hnl_engine_outbox
       row_tags[unit].slot = i_slot;
       row_tags[unit].comp = i_comp;
       row_tags[unit].last = (call_left == CALL_UNITS_W'(append)) && (unit + 1 == int'(append));
-      row_k[unit] = (i_k == K_W'(unit + 1));
+      row_k[unit] = i_valid && (i_k == K_W'(unit + 1));
     end
   end
 
