@@ -77,7 +77,9 @@ module hnl_core_write
 
   assign o_tag_pop = i_out_valid;
 
-  // Route each lane to the bank its position lives in
+  // Route each lane to the bank its position lives in. The bank words load in every cycle,
+  // because only a valid beat reads them, and an enable would put the engine's output valid
+  // on every one of their flops.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w1_valid_r <= 1'b0;
@@ -86,12 +88,6 @@ module hnl_core_write
       w1_last_r <= 1'b0;
       w1_xhat_enable_r <= 1'b0;
       w1_target_r <= 1'b0;
-      w1_written_r <= '0;
-      w1_addr_r <= '0;
-      w1_entry_r <= '0;
-      w1_ext_r <= '0;
-      w1_xhat_r <= '0;
-      w1_xhat_row_r <= '0;
     end else begin
       w1_valid_r <= i_out_valid;
       if (i_out_valid) begin
@@ -100,30 +96,42 @@ module hnl_core_write
         w1_last_r <= i_out.last;
         w1_xhat_enable_r <= i_tag.xhat_enable;
         w1_target_r <= i_tag.target;
-        for (int bank = 0; bank < BANKS; bank++) begin
-          logic [ROW_OFFSET_W-1:0] offset;
-          logic [EXT_W-1:0] ext;
-          logic written;
-          logic xhat;
-          offset = '0;
-          ext = '0;
-          written = 1'b0;
-          xhat = 1'b0;
-          for (int lane = 0; lane < LANES; lane++) begin
-            if (i_tag.perm[lane][LANE_W-1:0] == LANE_W'(bank)) begin
-              offset = offset | i_tag.perm[lane][PERM_W-1:LANE_W];
-              ext = ext | i_out.ext[lane];
-              written = written | i_out.written[lane];
-              xhat = xhat | i_out.xhat[lane];
-            end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w1_written_r <= '0;
+      w1_addr_r <= '0;
+      w1_entry_r <= '0;
+      w1_ext_r <= '0;
+      w1_xhat_r <= '0;
+      w1_xhat_row_r <= '0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        logic [ROW_OFFSET_W-1:0] offset;
+        logic [EXT_W-1:0] ext;
+        logic written;
+        logic xhat;
+        offset = '0;
+        ext = '0;
+        written = 1'b0;
+        xhat = 1'b0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (i_tag.perm[lane][LANE_W-1:0] == LANE_W'(bank)) begin
+            offset = offset | i_tag.perm[lane][PERM_W-1:LANE_W];
+            ext = ext | i_out.ext[lane];
+            written = written | i_out.written[lane];
+            xhat = xhat | i_out.xhat[lane];
           end
-          w1_written_r[bank] <= written;
-          w1_addr_r[bank] <= i_tag.word_base + WORD_ADDR_W'(offset[ROW_OFFSET_W-1:ENTRY_W]);
-          w1_entry_r[bank] <= offset[ENTRY_W-1:0];
-          w1_ext_r[bank] <= ext;
-          w1_xhat_r[bank] <= xhat;
-          w1_xhat_row_r[bank] <= i_tag.xhat_base + XHAT_ROW_W'(offset);
         end
+        w1_written_r[bank] <= written;
+        w1_addr_r[bank] <= i_tag.word_base + WORD_ADDR_W'(offset[ROW_OFFSET_W-1:ENTRY_W]);
+        w1_entry_r[bank] <= offset[ENTRY_W-1:0];
+        w1_ext_r[bank] <= ext;
+        w1_xhat_r[bank] <= xhat;
+        w1_xhat_row_r[bank] <= i_tag.xhat_base + XHAT_ROW_W'(offset);
       end
     end
   end
