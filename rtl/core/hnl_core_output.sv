@@ -123,7 +123,7 @@ module hnl_core_output
     o_rd_valid[slot_r] = reading;
   end
   assign o_rd_row = rd_row_r;
-  assign row_bits = i_rd_bits[slot_r];
+  assign row_bits = i_rd_bits[0] | i_rd_bits[1];
 
   // Fold each arriving row into the CRC and the beat
   assign crc_nxt = crc_row_lookahead(crc_r, row_bits, data_kind_r, block_r.crc_poly, lookahead_r);
@@ -334,6 +334,10 @@ module hnl_core_output
   end
 
   // Assertions
+  a_other_slot_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_bits[!slot_r] == '0)
+  else $error("%m: the slot not being read returns a row");
+
   a_status_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       status_data_r == {DATA_GROUPS{state_r == O_STATUS_DATA}})

@@ -59,7 +59,8 @@ module hnl_core_xhat
     end
   end
 
-  // Read whole rows a cycle after the request
+  // Read whole rows a cycle after the request. An output row reads as zero in the cycle after
+  // no request, so that the output unit can merge the two slots' rows without a select.
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < CHECK_BLOCKS; port++) begin
       if (i_check_valid[port]) begin
@@ -68,10 +69,8 @@ module hnl_core_xhat
         end
       end
     end
-    if (i_output_valid) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        output_bits_r[bank] <= row_bit(bits_r[bank], i_output_row);
-      end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      output_bits_r[bank] <= i_output_valid && row_bit(bits_r[bank], i_output_row);
     end
   end
 
