@@ -271,9 +271,12 @@ module hnl_core_output
 
   always_comb begin
     o_wr_data = '0;
+    o_wr_data.data = beat_r;
     for (int group = 0; group < DATA_GROUPS; group++) begin
-      o_wr_data.data[group*DATA_GROUP_W+:DATA_GROUP_W] = status_data_r[group]
-          ? status_word[group*DATA_GROUP_W+:DATA_GROUP_W] : beat_r[group*DATA_GROUP_W+:DATA_GROUP_W];
+      if (status_data_r[group]) begin
+        o_wr_data.data[group*DATA_GROUP_W+:DATA_GROUP_W] =
+            status_word[group*DATA_GROUP_W+:DATA_GROUP_W];
+      end
     end
     o_wr_data.last = status_data_r[0] || (beat_end_r == payload_rows);
   end

@@ -140,6 +140,8 @@ module hnl_engine_outbox
     end
   end
 
+  // Take every row without an enable, because an enable would put the vote's row valid on all
+  // of the held row's flops
   always_ff @(posedge i_clk) begin
     held_results_r <= i_results;
     for (int unit = 0; unit < OUT_UNITS; unit++) begin
@@ -163,8 +165,14 @@ module hnl_engine_outbox
       emit_r <= '0;
       out_valid_r <= 1'b0;
     end else begin
-      tags_r <= tags_nxt;
-      fill_r <= fill_nxt;
+      for (int unit = 0; unit < OUT_UNITS; unit++) begin
+        if (emit_r[unit*UNIT_GROUPS] || (place_r[unit*UNIT_GROUPS] != '0)) begin
+          tags_r[unit] <= tags_nxt[unit];
+        end
+      end
+      if (emit || append != '0) begin
+        fill_r <= fill_nxt;
+      end
       held_tags_r <= row_tags;
       held_k_r <= {ROW_GROUPS{row_k}};
       place_r <= place_nxt;
