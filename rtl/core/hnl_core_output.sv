@@ -56,11 +56,20 @@ module hnl_core_output
   localparam int TAG_COUNT_W = $clog2(WRITE_TAGS + 1);
   localparam int DATA_GROUP_W = 32;
   localparam int DATA_GROUPS = AXI_DATA_W / DATA_GROUP_W;
+  localparam int BLOCK_BITS = $bits(hnl_out_block_t);
+  localparam int BLOCK_GROUPS = (BLOCK_BITS + DATA_GROUP_W - 1) / DATA_GROUP_W;
 
   hnl_output_state_e state_r;
   logic slot_r;
-  logic turn_r;
   hnl_out_block_t block_r;
+
+  // One copy of the idle state and of the slot turn per 32 bits of the block register, so
+  // that the take of a block does not select on one net across the whole register.
+  // Synthesis would join equal registers, so the copies are kept.
+  (* keep *) logic [BLOCK_GROUPS-1:0] idle_r;
+  (* keep *) logic [BLOCK_GROUPS-1:0] turn_r;
+  logic [BLOCK_GROUPS-1:0] group_pick;
+  logic [BLOCK_GROUPS-1:0] group_slot;
 
   // Row reads
   logic [GROUP_W-1:0] payload_rows;
@@ -109,10 +118,29 @@ module hnl_core_output
 
   // Take finished blocks, alternating between the slots
   assign pick = (state_r == O_IDLE) && (i_block_valid != '0);
-  assign pick_slot = (i_block_valid[0] && i_block_valid[1]) ? turn_r : i_block_valid[1];
+  assign pick_slot = (i_block_valid[0] && i_block_valid[1]) ? turn_r[0] : i_block_valid[1];
   always_comb begin
     o_block_ready = '0;
     o_block_ready[pick_slot] = pick;
+  end
+
+  always_comb begin
+    for (int group = 0; group < BLOCK_GROUPS; group++) begin
+      group_pick[group] = idle_r[group] && (i_block_valid != '0);
+      group_slot[group] = (i_block_valid[0] && i_block_valid[1]) ? turn_r[group] : i_block_valid[1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      block_r <= '0;
+    end else begin
+      for (int bit_index = 0; bit_index < BLOCK_BITS; bit_index++) begin
+        if (group_pick[bit_index/DATA_GROUP_W]) begin
+          block_r[bit_index] <= i_block[group_slot[bit_index/DATA_GROUP_W]][bit_index];
+        end
+      end
+    end
   end
 
   // Read rows of the current beat, or the CRC rows after the payload
@@ -135,8 +163,8 @@ module hnl_core_output
     if (!i_rst_n) begin
       state_r <= O_IDLE;
       slot_r <= 1'b0;
-      turn_r <= 1'b0;
-      block_r <= '0;
+      turn_r <= '0;
+      idle_r <= '1;
       row_r <= '0;
       beat_end_r <= '0;
       data_valid_r <= 1'b0;
@@ -183,8 +211,8 @@ module hnl_core_output
           if (pick) begin
             state_r <= O_PAYLOAD_REQUEST;
             slot_r <= pick_slot;
-            turn_r <= !pick_slot;
-            block_r <= i_block[pick_slot];
+            idle_r <= '0;
+            turn_r <= {BLOCK_GROUPS{!pick_slot}};
             row_r <= '0;
             rd_row_r <= i_block[pick_slot].xhat_base;
             received_r <= '0;
@@ -237,10 +265,14 @@ module hnl_core_output
         O_STATUS_DATA: begin
           if (i_wr_data_ready) begin
             state_r <= O_IDLE;
+            idle_r <= '1;
             status_data_r <= '0;
           end
         end
-        default: state_r <= O_IDLE;
+        default: begin
+          state_r <= O_IDLE;
+          idle_r <= '1;
+        end
       endcase
     end
   end
@@ -340,6 +372,11 @@ module hnl_core_output
   a_other_slot_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_bits[!slot_r] == '0)
   else $error("%m: the slot not being read returns a row");
+
+  a_take_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      idle_r == {BLOCK_GROUPS{state_r == O_IDLE}} && turn_r == {BLOCK_GROUPS{turn_r[0]}})
+  else $error("%m: idle or turn copies disagree");
 
   a_status_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
