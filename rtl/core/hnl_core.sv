@@ -160,7 +160,7 @@ module hnl_core
   logic [BANKS-1:0] xhat_wr_bit;
   logic [NUM_SLOTS-1:0][BANKS-1:0] xhat_old;
   logic [NUM_SLOTS-1:0] output_rd_valid;
-  logic [XHAT_ROW_W-1:0] output_rd_row;
+  logic [NUM_SLOTS-1:0][XHAT_ROW_W-1:0] output_rd_row;
   logic [NUM_SLOTS-1:0][LANES-1:0] output_rd_bits;
   logic [LANES-1:0] load_xhat;
 
@@ -259,7 +259,7 @@ module hnl_core
         .i_check_row(check_rd_row[slot]),
         .o_check_bits(check_rd_bits[slot]),
         .i_output_valid(output_rd_valid[slot]),
-        .i_output_row(output_rd_row),
+        .i_output_row(output_rd_row[slot]),
         .o_output_bits(output_rd_bits[slot])
     );
 

@@ -13,9 +13,9 @@ module hnl_core_output
     output logic           [NUM_SLOTS-1:0] o_block_ready,
 
     // Decision store rows
-    output logic [ NUM_SLOTS-1:0]            o_rd_valid,
-    output logic [XHAT_ROW_W-1:0]            o_rd_row,
-    input  logic [ NUM_SLOTS-1:0][LANES-1:0] i_rd_bits,
+    output logic [NUM_SLOTS-1:0]                 o_rd_valid,
+    output logic [NUM_SLOTS-1:0][XHAT_ROW_W-1:0] o_rd_row,
+    input  logic [NUM_SLOTS-1:0][     LANES-1:0] i_rd_bits,
 
     // Block output write port
     output logic           o_wr_req_valid,
@@ -90,7 +90,10 @@ module hnl_core_output
   logic [AXI_DATA_W-1:0] beat_r;
   logic beat_full;
   logic rows_done;
-  logic [XHAT_ROW_W-1:0] rd_row_r;
+
+  // The row address is held once for each slot's decision store, and its select tree
+  // reaches every row of the store, so the copies are kept
+  (* keep *) logic [NUM_SLOTS-1:0][XHAT_ROW_W-1:0] rd_row_r;
 
   // The beat's row writes are decoded as the rows are read, so that each row of the beat
   // loads from a flop of its own
@@ -187,8 +190,10 @@ module hnl_core_output
       end
       if (reading) begin
         row_r <= row_r + 1'b1;
-        rd_row_r <= rd_row_r + 1'b1;
-        data_row_r <= row_r;
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          rd_row_r[slot] <= rd_row_r[slot] + 1'b1;
+        end
+        data_row_r  <= row_r;
         data_kind_r <= row_kind(row_r, block_r.payload_bits);
       end
       if (data_valid_r) begin
@@ -214,7 +219,7 @@ module hnl_core_output
             idle_r <= '0;
             turn_r <= {BLOCK_GROUPS{!pick_slot}};
             row_r <= '0;
-            rd_row_r <= i_block[pick_slot].xhat_base;
+            rd_row_r <= {NUM_SLOTS{i_block[pick_slot].xhat_base}};
             received_r <= '0;
             crc_pass_r <= 1'b0;
           end
@@ -271,7 +276,7 @@ module hnl_core_output
         end
         default: begin
           state_r <= O_IDLE;
-          idle_r <= '1;
+          idle_r  <= '1;
         end
       endcase
     end
@@ -298,8 +303,9 @@ module hnl_core_output
 
   // Data beats
   assign o_wr_data_valid = (state_r == O_SEND) || (state_r == O_STATUS_DATA);
-  assign status_word =
-      AXI_DATA_W'(blk_status_word(crc_result, block_r.stop, block_r.sweeps, block_r.calls));
+  assign status_word = AXI_DATA_W'(blk_status_word(
+      crc_result, block_r.stop, block_r.sweeps, block_r.calls
+  ));
 
   always_comb begin
     o_wr_data = '0;
@@ -385,8 +391,8 @@ module hnl_core_output
 
   a_row_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_row_r == block_r.xhat_base + XHAT_ROW_W'(row_r))
-  else $error("%m: row address %0d is not the block's base plus its row", rd_row_r);
+      rd_row_r == {NUM_SLOTS{block_r.xhat_base + XHAT_ROW_W'(row_r)}})
+  else $error("%m: row address %0d is not the block's base plus its row", rd_row_r[0]);
 
   a_beat_row_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -240,14 +240,18 @@ module hnl_engine_outbox
 
   a_k_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      held_k_r == {ROW_GROUPS{held_k_r[0]}} && $onehot0(held_k_r[0]))
+      held_k_r == {ROW_GROUPS{held_k_r[0]}} && $onehot0(
+      held_k_r[0]
+  ))
   else $error("%m: copies of the held row's k disagree");
 
   for (genvar unit = 0; unit < OUT_UNITS; unit++) begin : g_place_checks
     a_unit_places :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         place_r[unit*UNIT_GROUPS+:UNIT_GROUPS] == {UNIT_GROUPS{place_r[unit*UNIT_GROUPS]}}
-        && $onehot0(place_r[unit*UNIT_GROUPS]))
+        && $onehot0(
+        place_r[unit*UNIT_GROUPS]
+    ))
     else $error("%m: unit %0d has two places", unit);
   end
 
