@@ -162,6 +162,110 @@ change these units.
        drove the whole window of a tap (75 and 82 loads on its two
        polarities in ``hnl_core``) and left the full-size timing report at
        -45.0 ps.
+   * - Engine output gearbox (``hnl_engine_outbox``)
+     - The vote's row is held for one cycle (``held_results_r``) and read in
+       place from there, so the beat leaves in the same cycle as before. The
+       places of its units, its k and the emit flag are registered beside it
+       in one copy per group of four lanes (``place_r``, ``held_k_r``,
+       ``emit_r``), and the output valid in a copy of its own
+       (``out_valid_r``), all with the attribute ``keep``. No register of
+       the vote stage and no fill compare selects across the buffer.
+   * - Engine input gearbox (``hnl_engine_gearbox``)
+     - The gearbox keeps its own fill level beside the control's, in one copy
+       per group of four lanes (``fill_r``), and the parity word pointers in
+       one copy per group of four steps (``par_wr_ptr_r``, ``par_rd_ptr_r``),
+       with the attribute ``keep``. An assertion compares the fill copies
+       with the control's level in every cycle.
+   * - Output unit (``hnl_core_output``)
+     - The row writes of a beat are decoded as the rows are read
+       (``beat_write_r``), the decision store's row address is a register
+       (``rd_row_r``), and the flag that puts the status word on the write
+       data is held in one copy per 32 bits (``status_data_r``, ``keep``). A
+       decision store returns zero in the cycle after it was not read, so the
+       two slots' rows are merged by OR and the slot select is off the CRC
+       fold.
+   * - Write path bank words (``hnl_core_write``)
+     - The bank words load in every cycle, because only a valid beat reads
+       them and an enable put the engine's output valid on some 450 flops.
+       The outbox's held row loads in every cycle for the same reason.
+
+The copies and decodes of the last four rows were placed where the netlist of
+``make synth SYNTH_TOPS=hnl_core`` showed a register of these units, or a
+register that feeds them, whose value reaches many flops in one cycle through
+select logic. The table gives, for each register, the flops that its value
+reaches within one cycle and the most loads on one net on the way, in that
+netlist before and after the change. A register with copies is given for its
+worst copy. The flop counts include the registers that a select chooses
+between, so a held copy still reaches every flop of its lanes.
+
+.. list-table:: Fan-out of the select registers in ``hnl_core`` (flops reached, widest net)
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Register
+     - Before
+     - After
+   * - Vote context into the outbox (``u_vote.ctx_r``, last stage)
+     - 602, 214
+     - 119, 17
+   * - Vote row flags into the outbox (``u_vote.row_r``, last stage)
+     - 601, 75
+     - 118, 17
+   * - Outbox fill level (``u_outbox.fill_r``)
+     - 1,425, 432
+     - 73, 17
+   * - Outbox units left in the call (``u_outbox.left_r``)
+     - 601, 75
+     - 86, 17
+   * - Outbox unit places, 16 copies (``u_outbox.place_r``)
+     - none
+     - 184, 52
+   * - Outbox held k, 8 copies (``u_outbox.held_k_r``)
+     - none
+     - 432, 37
+   * - Outbox emit flag, 16 copies (``u_outbox.emit_r``)
+     - none
+     - 38, 52
+   * - Outbox output valid (``u_outbox.out_valid_r``)
+     - none
+     - 386, 178
+   * - Control fill level (``u_ctrl.in_fill_r``)
+     - 704, 180
+     - 740, 59
+   * - Gearbox fill level, 12 copies (``u_gearbox.fill_r``)
+     - none
+     - 104, 59
+   * - Gearbox parity write pointer, 8 copies (``u_gearbox.par_wr_ptr_r``)
+     - 385, 170
+     - 49, 26
+   * - Gearbox parity read pointer, 2 copies (``u_gearbox.par_rd_ptr_r``)
+     - 57, 48
+     - 29, 25
+   * - Output unit state (``u_output.state_r``)
+     - 973, 256
+     - 831, 72
+   * - Output unit slot turn, 6 copies (``u_output.turn_r``)
+     - 401, 183
+     - 260, 72
+   * - Output unit slot (``u_output.slot_r``)
+     - 525, 104
+     - 221, 66
+   * - Output unit row in flight (``u_output.data_valid_r``, ``data_row_r``)
+     - 358 and 295, 31
+     - 102 and 39, 55
+   * - Output unit block (``u_output.block_r``)
+     - 268, 104
+     - 122, 26
+   * - Output unit decision row address, 2 copies (``u_output.rd_row_r``)
+     - none (an adder of ``block_r`` and ``row_r``, 104)
+     - 25, 82
+
+The control's fill level still reaches the input gearbox through the input
+ready and the take of a beat, and the control's issue flags reach it through
+the consumed unit count, because both are formed in the control. The output
+valid drives the pop of the write address queue. The row address copies
+drive the read select of a decision store of 320 rows, whose widest net is
+that of its lowest address bit.
 
 Layout
 ------
