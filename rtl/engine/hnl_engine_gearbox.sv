@@ -38,8 +38,8 @@ module hnl_engine_gearbox
   logic [UNIT_W-1:0] fill_nxt;
 
   // The fill level and the parity pointers are held here once per group of four lanes or
-  // steps, so that no control register selects across the whole buffer. Synthesis would
-  // join equal registers, so the copies are kept.
+  // steps, so that neither the control's fill level nor one pointer flop selects across a
+  // whole buffer. Synthesis would join equal registers, so the copies are kept.
   (* keep *) logic [IN_GROUPS-1:0][UNIT_W-1:0] fill_r;
   (* keep *) logic [WORD_GROUPS-1:0] par_wr_ptr_r;
   (* keep *) logic [ROW_GROUPS-1:0] par_rd_ptr_r;
