@@ -13,6 +13,7 @@ rtl/engine/hnl_engine_member.sv
 rtl/engine/hnl_engine_syndrome.sv
 rtl/engine/hnl_engine_check.sv
 rtl/engine/hnl_engine_message.sv
+rtl/engine/hnl_engine_feedback.sv
 rtl/engine/hnl_engine_vote.sv
 rtl/engine/hnl_engine_outbox.sv
 rtl/engine/hnl_engine.sv

@@ -65,6 +65,7 @@ module hnl_engine
   hnl_eng_ctx_t message_ctx;
   logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] messages;
   hnl_eng_member_row_t message_members;
+  hnl_eng_fb_sels_t feedback_sels;
 
   // Results, whose row and context the output gearbox reads only in part
   /* verilator lint_off UNUSEDSIGNAL */
@@ -178,7 +179,8 @@ module hnl_engine
       .o_row         (message_row),
       .o_ctx         (message_ctx),
       .o_messages    (messages),
-      .o_members     (message_members)
+      .o_members     (message_members),
+      .o_feedback_sels(feedback_sels)
   );
 
   hnl_engine_vote u_vote (
@@ -188,6 +190,7 @@ module hnl_engine
       .i_ctx     (message_ctx),
       .i_messages(messages),
       .i_members (message_members),
+      .i_feedback_sels(feedback_sels),
       .o_row     (result_row),
       .o_ctx     (result_ctx),
       .o_results (results),

@@ -14,13 +14,15 @@ module hnl_engine_message
     output hnl_eng_row_t o_row,
     output hnl_eng_ctx_t o_ctx,
     output logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] o_messages,
-    output hnl_eng_member_row_t o_members
+    output hnl_eng_member_row_t o_members,
+    output hnl_eng_fb_sels_t o_feedback_sels
 );
 
   hnl_eng_row_t row_r;
   hnl_eng_ctx_t ctx_r;
   logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] messages_r;
   hnl_eng_member_row_t members_r;
+  hnl_eng_fb_sels_t feedback_sels_r;
 
   logic [HIST_ROWS-1:0][CHECK_ROW_BITS-1:0] slots;
   logic [NUM_TAPS-1:0][ROW_STEPS-1:0][CHECK_BITS-1:0] tap_checks;
@@ -108,10 +110,19 @@ module hnl_engine_message
     end
   end
 
+  // Decode the feedback selects at the call's first row, which reaches this stage at least one
+  // cycle before its first vote row and after the previous call's last vote row
+  always_ff @(posedge i_clk) begin
+    if (i_row.valid && i_row.first) begin
+      feedback_sels_r <= feedback_selects(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay);
+    end
+  end
+
   assign o_row = row_r;
   assign o_ctx = ctx_r;
   assign o_messages = messages_r;
   assign o_members = members_r;
+  assign o_feedback_sels = feedback_sels_r;
 
   // Assertions
   a_vote_rows_known :

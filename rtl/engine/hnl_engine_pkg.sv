@@ -26,6 +26,11 @@ package hnl_engine_pkg;
   // Register copies of each window select, each driving two steps of its window
   localparam int SEL_COPIES = 4;
 
+  // Feedback syndrome register of m+8 check positions, read through a window of two rows
+  localparam int FB_POSITIONS = M_MAX + ROW_STEPS;
+  localparam int FB_PADDED = ROW_STEPS * (ROW_STEPS + 1);
+  localparam int FB_WINDOW = 2 * ROW_STEPS;
+
   // Gearbox units of eight positions
   localparam int UNIT_LANES = 8;
   localparam int UNIT_W = 4;
@@ -131,6 +136,25 @@ package hnl_engine_pkg;
 
   typedef hnl_eng_result_t [ROW_STEPS-1:0][K_MAX-1:0] hnl_eng_result_row_t;
 
+  // One-hot feedback select of one tap: the row and rotation of its delay, all zero on an
+  // unused tap or in a definite call
+  typedef struct packed {
+    logic [ROW_STEPS-1:0] row;
+    logic [ROW_STEPS-1:0] rotate;
+  } hnl_eng_fb_sel_t;
+
+  typedef hnl_eng_fb_sel_t [NUM_TAPS-1:0] hnl_eng_fb_sels_t;
+
+  // Vote of one position after feedback
+  typedef struct packed {
+    logic known_zero;
+    logic hard;
+    logic error;
+    logic signed [SUM_W-1:0] sum;
+  } hnl_eng_vote_t;
+
+  typedef hnl_eng_vote_t [ROW_STEPS-1:0][K_MAX-1:0] hnl_eng_vote_row_t;
+
   // Output unit tag
   typedef struct packed {
     logic slot;
@@ -228,6 +252,21 @@ package hnl_engine_pkg;
       merged.min2 = (b.min2 <= a.min1) ? b.min2 : a.min1;
     end
     return merged;
+  endfunction
+
+  // Decode the call's tap delays into feedback selects
+  function automatic hnl_eng_fb_sels_t feedback_selects(
+      logic feedback, logic [NUM_TAPS-1:0] tap_valid,
+      logic [NUM_TAPS-1:0][TAP_W-1:0] tap_delay);
+    hnl_eng_fb_sels_t selects;
+    selects = '0;
+    for (int tap = 0; tap < NUM_TAPS; tap++) begin
+      if (feedback && tap_valid[tap]) begin
+        selects[tap].row[tap_delay[tap][TAP_W-1:ROT_W]] = 1'b1;
+        selects[tap].rotate[tap_delay[tap][ROT_W-1:0]] = 1'b1;
+      end
+    end
+    return selects;
   endfunction
 
   // Register copies of every window select agree

@@ -10,55 +10,69 @@ module hnl_engine_vote
     input  hnl_eng_ctx_t                                                         i_ctx,
     input  logic                [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] i_messages,
     input  hnl_eng_member_row_t                                                  i_members,
+    input  hnl_eng_fb_sels_t                                                     i_feedback_sels,
     output hnl_eng_row_t                                                         o_row,
     output hnl_eng_ctx_t                                                         o_ctx,
     output hnl_eng_result_row_t                                                  o_results,
     output logic                                                                 o_busy
 );
 
-  localparam int SUM_STAGE = 0;
-  localparam int PRODUCT_STAGE = 1;
-  localparam int RESULT_STAGE = 2;
-  localparam int NUM_STAGES = 3;
+  localparam int PRODUCT_STAGE = 0;
+  localparam int RESULT_STAGE = 1;
+  localparam int NUM_STAGES = 2;
   localparam int ROUND = 1 << (SCALE_FRAC - 1);
 
-  typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic signed [REL_W-1:0] rel_t;
+  // The scale multiply is split over two stages at this bit of the scale
+  localparam int SCALE_SPLIT = 3;
+  localparam int LOW_W = SUM_W + SCALE_SPLIT;
+  localparam int HIGH_W = SUM_W + SCALE_W - SCALE_SPLIT;
+
   typedef logic signed [PROD_W-1:0] product_t;
+  typedef logic signed [LOW_W-1:0] low_t;
+  typedef logic signed [HIGH_W-1:0] high_t;
 
   hnl_eng_row_t row_r[NUM_STAGES];
   hnl_eng_ctx_t ctx_r[NUM_STAGES];
 
-  // One copy of the call's scale for the four multipliers of each step. Synthesis would join
-  // equal registers and put all 32 multipliers back on one net, so the copies are kept.
-  (* keep *) logic [ROW_STEPS-1:0][SCALE_W-1:0] scale_r;
+  // One copy of the call's scale for each multiplier. Synthesis would join equal registers and
+  // put all 32 multipliers back on one net, so the copies are kept.
+  (* keep *) logic [ROW_STEPS-1:0][K_MAX-1:0][SCALE_W-1:0] scale_r;
 
-  sum_t [ROW_STEPS-1:0][K_MAX-1:0] sum_r;
-  rel_t [ROW_STEPS-1:0][K_MAX-1:0] rel_r;
-  logic [ROW_STEPS-1:0][K_MAX-1:0] hard_sum_r;
-  logic [ROW_STEPS-1:0][K_MAX-1:0] known_zero_sum_r;
-
-  product_t [ROW_STEPS-1:0][K_MAX-1:0] product_r;
+  low_t [ROW_STEPS-1:0][K_MAX-1:0] low_r;
+  high_t [ROW_STEPS-1:0][K_MAX-1:0] high_r;
   logic [ROW_STEPS-1:0][K_MAX-1:0] error_r;
-  logic [ROW_STEPS-1:0][K_MAX-1:0] hard_product_r;
-  logic [ROW_STEPS-1:0][K_MAX-1:0] known_zero_product_r;
+  logic [ROW_STEPS-1:0][K_MAX-1:0] hard_r;
+  logic [ROW_STEPS-1:0][K_MAX-1:0] known_zero_r;
 
   hnl_eng_result_row_t results_r;
 
-  sum_t [ROW_STEPS-1:0][K_MAX-1:0] sums;
-  rel_t [ROW_STEPS-1:0][K_MAX-1:0] rels;
-  product_t [ROW_STEPS-1:0][K_MAX-1:0] products;
-  logic [ROW_STEPS-1:0][K_MAX-1:0] errors;
+  hnl_eng_row_t feedback_row;
+  hnl_eng_ctx_t feedback_ctx;
+  hnl_eng_vote_row_t votes;
+  low_t [ROW_STEPS-1:0][K_MAX-1:0] lows;
+  high_t [ROW_STEPS-1:0][K_MAX-1:0] highs;
   hnl_eng_result_row_t results;
   hnl_eng_row_t [NUM_STAGES-1:0] stage_in;
   hnl_eng_ctx_t [NUM_STAGES-1:0] stage_ctx;
 
-  // Chain the row and context through the three stages
-  assign stage_in[SUM_STAGE] = i_row;
-  assign stage_in[PRODUCT_STAGE] = row_r[SUM_STAGE];
+  // Correct the message signs and decide each row
+  hnl_engine_feedback u_feedback (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_row     (i_row),
+      .i_ctx     (i_ctx),
+      .i_messages(i_messages),
+      .i_members (i_members),
+      .i_sels    (i_feedback_sels),
+      .o_row     (feedback_row),
+      .o_ctx     (feedback_ctx),
+      .o_votes   (votes)
+  );
+
+  // Chain the row and context through the two stages after feedback
+  assign stage_in[PRODUCT_STAGE] = feedback_row;
   assign stage_in[RESULT_STAGE] = row_r[PRODUCT_STAGE];
-  assign stage_ctx[SUM_STAGE] = i_ctx;
-  assign stage_ctx[PRODUCT_STAGE] = ctx_r[SUM_STAGE];
+  assign stage_ctx[PRODUCT_STAGE] = feedback_ctx;
   assign stage_ctx[RESULT_STAGE] = ctx_r[PRODUCT_STAGE];
 
   for (genvar stage = 0; stage < NUM_STAGES; stage++) begin : g_stage
@@ -77,69 +91,48 @@ module hnl_engine_vote
     end
   end
 
-  // Sum the J messages and restore the member reliability
+  // Load the scale copies while the call's first row is in the feedback stage
+  always_ff @(posedge i_clk) begin
+    if (i_row.valid && i_row.first) begin
+      scale_r <= {(ROW_STEPS * K_MAX) {i_ctx.scale}};
+    end
+  end
+
+  // Multiply the message sum by the two parts of the scale
   always_comb begin
     for (int step = 0; step < ROW_STEPS; step++) begin
       for (int stream = 0; stream < K_MAX; stream++) begin
-        sums[step][stream] = (SUM_W'(signed'(i_messages[step][stream][0]))
-            + SUM_W'(signed'(i_messages[step][stream][1])))
-            + (SUM_W'(signed'(i_messages[step][stream][2]))
-            + SUM_W'(signed'(i_messages[step][stream][3])))
-            + (SUM_W'(signed'(i_messages[step][stream][4]))
-            + SUM_W'(signed'(i_messages[step][stream][5])));
-        rels[step][stream] = i_members[step][stream].sign
-            ? -REL_W'(i_members[step][stream].mag) : REL_W'(i_members[step][stream].mag);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (stage_in[SUM_STAGE].valid && stage_in[SUM_STAGE].first) begin
-      scale_r <= {ROW_STEPS{i_ctx.scale}};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (stage_in[SUM_STAGE].valid) begin
-      sum_r <= sums;
-      rel_r <= rels;
-      for (int step = 0; step < ROW_STEPS; step++) begin
-        for (int stream = 0; stream < K_MAX; stream++) begin
-          hard_sum_r[step][stream] <= i_members[step][stream].hard;
-          known_zero_sum_r[step][stream] <= i_members[step][stream].known_zero;
-        end
-      end
-    end
-  end
-
-  // Vote and scale the message sum
-  always_comb begin
-    sum_t vote;
-    for (int step = 0; step < ROW_STEPS; step++) begin
-      for (int stream = 0; stream < K_MAX; stream++) begin
-        vote = SUM_W'(rel_r[step][stream]) + sum_r[step][stream];
-        errors[step][stream] = vote[VOTE_W-1];
-        products[step][stream] = PROD_W'(sum_r[step][stream]) * signed'({1'b0, scale_r[step]});
+        lows[step][stream] = LOW_W'(votes[step][stream].sum)
+            * signed'({1'b0, scale_r[step][stream][SCALE_SPLIT-1:0]});
+        highs[step][stream] = HIGH_W'(votes[step][stream].sum)
+            * signed'({1'b0, scale_r[step][stream][SCALE_W-1:SCALE_SPLIT]});
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (stage_in[PRODUCT_STAGE].valid) begin
-      product_r <= products;
-      error_r <= errors;
-      hard_product_r <= hard_sum_r;
-      known_zero_product_r <= known_zero_sum_r;
+      low_r <= lows;
+      high_r <= highs;
+      for (int step = 0; step < ROW_STEPS; step++) begin
+        for (int stream = 0; stream < K_MAX; stream++) begin
+          error_r[step][stream] <= votes[step][stream].error;
+          hard_r[step][stream] <= votes[step][stream].hard;
+          known_zero_r[step][stream] <= votes[step][stream].known_zero;
+        end
+      end
     end
   end
 
-  // Round, saturate and return to the bit domain
+  // Join the two parts, round, saturate and return to the bit domain
   always_comb begin
+    product_t product;
     product_t rounded;
     logic signed [EXT_W-1:0] extrinsic;
     for (int step = 0; step < ROW_STEPS; step++) begin
       for (int stream = 0; stream < K_MAX; stream++) begin
-        rounded = (product_r[step][stream] + PROD_W'(ROUND)) >>> SCALE_FRAC;
+        product = PROD_W'(low_r[step][stream]) + (PROD_W'(high_r[step][stream]) <<< SCALE_SPLIT);
+        rounded = (product + PROD_W'(ROUND)) >>> SCALE_FRAC;
         if (rounded > PROD_W'(EXT_MAX)) begin
           extrinsic = EXT_W'(EXT_MAX);
         end else if (rounded < -PROD_W'(EXT_MAX)) begin
@@ -147,10 +140,10 @@ module hnl_engine_vote
         end else begin
           extrinsic = EXT_W'(rounded);
         end
-        results[step][stream].written = !known_zero_product_r[step][stream];
-        results[step][stream].xhat = hard_product_r[step][stream] ^ error_r[step][stream];
-        results[step][stream].ext = hard_product_r[step][stream] ? -extrinsic : extrinsic;
-        if (known_zero_product_r[step][stream]) begin
+        results[step][stream].written = !known_zero_r[step][stream];
+        results[step][stream].xhat = hard_r[step][stream] ^ error_r[step][stream];
+        results[step][stream].ext = hard_r[step][stream] ? -extrinsic : extrinsic;
+        if (known_zero_r[step][stream]) begin
           results[step][stream] = '0;
         end
       end
@@ -166,7 +159,7 @@ module hnl_engine_vote
   assign o_row = row_r[RESULT_STAGE];
   assign o_ctx = ctx_r[RESULT_STAGE];
   assign o_results = results_r;
-  assign o_busy = row_r[SUM_STAGE].valid || row_r[PRODUCT_STAGE].valid || row_r[RESULT_STAGE].valid;
+  assign o_busy = feedback_row.valid || row_r[PRODUCT_STAGE].valid || row_r[RESULT_STAGE].valid;
 
   // Assertions
   a_unused_taps_silent :
@@ -177,7 +170,7 @@ module hnl_engine_vote
 
   a_scale_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      row_r[SUM_STAGE].valid |-> scale_r == {ROW_STEPS{ctx_r[SUM_STAGE].scale}})
+      feedback_row.valid |-> scale_r == {(ROW_STEPS * K_MAX) {feedback_ctx.scale}})
   else $error("%m: scale copies disagree with the call context");
 
   a_results_known :
