@@ -66,6 +66,7 @@ module hnl_engine
   logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] messages;
   hnl_eng_member_row_t message_members;
   hnl_eng_fb_sels_t feedback_sels;
+  hnl_eng_fb_taps_t feedback_taps;
 
   // Results, whose row and context the output gearbox reads only in part
   /* verilator lint_off UNUSEDSIGNAL */
@@ -180,7 +181,8 @@ module hnl_engine
       .o_ctx         (message_ctx),
       .o_messages    (messages),
       .o_members     (message_members),
-      .o_feedback_sels(feedback_sels)
+      .o_feedback_sels(feedback_sels),
+      .o_feedback_taps(feedback_taps)
   );
 
   hnl_engine_vote u_vote (
@@ -191,6 +193,7 @@ module hnl_engine
       .i_messages(messages),
       .i_members (message_members),
       .i_feedback_sels(feedback_sels),
+      .i_feedback_taps(feedback_taps),
       .o_row     (result_row),
       .o_ctx     (result_ctx),
       .o_results (results),

@@ -15,7 +15,8 @@ module hnl_engine_message
     output hnl_eng_ctx_t o_ctx,
     output logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] o_messages,
     output hnl_eng_member_row_t o_members,
-    output hnl_eng_fb_sels_t o_feedback_sels
+    output hnl_eng_fb_sels_t o_feedback_sels,
+    output hnl_eng_fb_taps_t o_feedback_taps
 );
 
   hnl_eng_row_t row_r;
@@ -23,6 +24,7 @@ module hnl_engine_message
   logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] messages_r;
   hnl_eng_member_row_t members_r;
   hnl_eng_fb_sels_t feedback_sels_r;
+  hnl_eng_fb_taps_t feedback_taps_r;
 
   logic [HIST_ROWS-1:0][CHECK_ROW_BITS-1:0] slots;
   logic [NUM_TAPS-1:0][ROW_STEPS-1:0][CHECK_BITS-1:0] tap_checks;
@@ -115,6 +117,7 @@ module hnl_engine_message
   always_ff @(posedge i_clk) begin
     if (i_row.valid && i_row.first) begin
       feedback_sels_r <= feedback_selects(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay);
+      feedback_taps_r <= feedback_tap_set(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay);
     end
   end
 
@@ -123,6 +126,7 @@ module hnl_engine_message
   assign o_messages = messages_r;
   assign o_members = members_r;
   assign o_feedback_sels = feedback_sels_r;
+  assign o_feedback_taps = feedback_taps_r;
 
   // Assertions
   a_vote_rows_known :

@@ -145,6 +145,9 @@ package hnl_engine_pkg;
 
   typedef hnl_eng_fb_sel_t [NUM_TAPS-1:0] hnl_eng_fb_sels_t;
 
+  // Tap delays of each stream as a set of delays 0 to M_MAX, empty in a definite call
+  typedef logic [K_MAX-1:0][M_MAX:0] hnl_eng_fb_taps_t;
+
   // Vote of one position after feedback
   typedef struct packed {
     logic known_zero;
@@ -267,6 +270,20 @@ package hnl_engine_pkg;
       end
     end
     return selects;
+  endfunction
+
+  // Mark the delays of each stream's taps for the feedback update
+  function automatic hnl_eng_fb_taps_t feedback_tap_set(
+      logic feedback, logic [NUM_TAPS-1:0] tap_valid,
+      logic [NUM_TAPS-1:0][TAP_W-1:0] tap_delay);
+    hnl_eng_fb_taps_t taps;
+    taps = '0;
+    for (int tap = 0; tap < NUM_TAPS; tap++) begin
+      if (feedback && tap_valid[tap]) begin
+        taps[tap/J_MAX][tap_delay[tap]] = 1'b1;
+      end
+    end
+    return taps;
   endfunction
 
   // Register copies of every window select agree

@@ -11,6 +11,7 @@ module hnl_engine_vote
     input  logic                [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] i_messages,
     input  hnl_eng_member_row_t                                                  i_members,
     input  hnl_eng_fb_sels_t                                                     i_feedback_sels,
+    input  hnl_eng_fb_taps_t                                                     i_feedback_taps,
     output hnl_eng_row_t                                                         o_row,
     output hnl_eng_ctx_t                                                         o_ctx,
     output hnl_eng_result_row_t                                                  o_results,
@@ -64,6 +65,7 @@ module hnl_engine_vote
       .i_messages(i_messages),
       .i_members (i_members),
       .i_sels    (i_feedback_sels),
+      .i_taps    (i_feedback_taps),
       .o_row     (feedback_row),
       .o_ctx     (feedback_ctx),
       .o_votes   (votes)
