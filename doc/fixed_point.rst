@@ -138,6 +138,58 @@ therefore has min1 = 0, and every member except the parity bit gets a message
 of magnitude 0. A component whose parity is fully punctured sends extrinsics of
 0 only.
 
+Decision feedback
+-----------------
+
+When the profile's decision-feedback bit (``SH_SCHED`` bit 15) is set, a call
+corrects the sign of each message with the decisions it has already taken for
+the other members of the check. The rule is that of the architecture guide,
+Decision feedback. With the bit clear, every call runs as described above and
+every result is unchanged.
+
+A call decides its steps in groups of eight, one engine row each. Step n of the
+call (n = 0 to N-1, counted from the call's first step in either sweep
+direction) belongs to group floor(n/8). The bits of one group are decided
+together, and their decisions act only on bits of later groups.
+
+Every information bit of the call that is not a known zero has the definite
+sign s = (r < 0) and, once its group is decided, its decision e-hat. Its flip
+is f = e-hat XOR s, which is 1 when the messages overturned the bit's own
+reliability. Parity bits and known zeros have f = 0 and are never fed back.
+The known zeros include the steps before 0, the tail steps (n ≥ S), the bits of
+zero-padded blocks and the unused positions of the last step.
+
+Bit l of stream i receives, from each check c = l+b (b in g_i), the definite
+message of the previous sections, negated when the feedback parity F(c, l) is 1.
+F(c, l) is the XOR of the flips of the information members of c whose step lies
+in a group strictly before the group of l. Members in the group of l or in a
+later group never count. The syndrome, min1, min2, the holder of min1, the sign
+product and the offset are those of definite decoding, taken over all the
+check's members, so only the signs change. A message of 0 stays 0, and because
+the message range -127..127 is symmetric, negation never overflows.
+
+For example, with the default taps bit 9 of stream 0 lies in group 1 (steps 8
+to 15), and its check 12 (tap 3) has the stream-0 members at steps 12, 9, 8 and
+0 and the stream-1 members at steps 12, 10 and 5 (the member at step -1 is a
+known zero). Only the members at step 0 of stream 0 and step 5 of stream 1 lie
+in group 0, so F(12, 9) is the XOR of their two flips.
+
+The message sum S, the vote V = r + S, the decision and the extrinsic then
+follow the arithmetic of one call from the corrected messages, with the same
+widths. A vote of exactly zero after correction decides "no error". The
+syndromes that the model reports stay the definite ones. Only a lower call
+writes e-hat and x_hat, and the flips of an upper call are used within that
+call and then dropped. Early termination, the CRC and the call counts act on
+the decisions formed this way, exactly as in definite mode.
+
+In hardware the rule is kept in a feedback syndrome register of m+8 check
+positions, cleared at the first row of each call. Each row reads F at positions
+l+b for the taps of every bit, corrects the bit's J message signs and forms the
+sign of its vote. The row's flips are then XORed into positions l+b for every
+tap b of each bit's generator, ready for the next row. Because a member of
+check c at step n' and tap b' sits at c = n'+b', the register holds exactly the
+flips of the earlier groups when a row reads it.
+
 Decisions and early termination
 -------------------------------
 
