@@ -16,6 +16,7 @@ SCALE_W = 5
 SCALE_FRAC = 4
 PROD_W = 16
 INPUT_LLR_W = 8
+STEPS_PER_ROW = 8
 
 # Profile limits
 K_MAX = 4

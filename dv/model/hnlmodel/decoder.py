@@ -9,7 +9,7 @@ from . import constants as pkg
 from .channel import QUANT_GAIN
 from .encoder import column_sources
 
-CallFlags = collections.namedtuple("CallFlags", "written e_hat syndrome vote message_sum")
+CallFlags = collections.namedtuple("CallFlags", "written e_hat syndrome vote message_sum flip corrected")
 CallResult = collections.namedtuple("CallResult", "extrinsic x_hat flags")
 
 FLOAT_INF = 1.0e30
@@ -22,8 +22,33 @@ def _member_view(geometry, values, fill):
     return padded[..., geometry.member_index]
 
 
+def _feedback(geometry, messages, reliability, known):
+    """Decide the groups of a feedback call in order: returns sum, vote, e_hat, flip, corrected."""
+    g = geometry
+    register = np.zeros(reliability.shape[:-1] + (g.n_par,), bool)
+    corrected = np.zeros(messages.shape, bool)
+    total = np.zeros(reliability.shape, messages.dtype)
+    for start, stop, low, incidence in g.feedback_rows:
+        # correct the row's message signs from the earlier rows' flips
+        correct = register[..., g.message_check[:, start:stop]]
+        corrected[..., start:stop] = correct
+        row = messages[..., start:stop]
+        total[..., start:stop] = np.where(correct, -row, row).sum(axis=-2, dtype=messages.dtype)
+
+        # decide the row and add its flips to the checks it belongs to
+        vote = reliability[..., start:stop] + total[..., start:stop]
+        live = ~known[..., start:stop]
+        flip = ((vote < 0) ^ (reliability[..., start:stop] < 0)) & live
+        counts = flip.astype(np.float32) @ incidence
+        register[..., low:low + incidence.shape[1]] ^= (counts.astype(np.int32) & 1).astype(bool)
+    vote = reliability + total
+    e_hat = (vote < 0) & ~known
+    flip = e_hat ^ ((reliability < 0) & ~known)
+    return total, vote, e_hat, flip, corrected
+
+
 def _kernel(profile, channel, apriori, known, parity, arithmetic, gain):
-    """One call over a batch: returns extrinsic, e_hat, hard, syndrome, vote, sum."""
+    """One call over a batch: returns extrinsic, e_hat, hard, syndrome, vote, sum, flip, corrected."""
     g = profile.geometry
     fixed = arithmetic == "fixed"
     known = np.broadcast_to(known, channel.shape)
@@ -66,9 +91,15 @@ def _kernel(profile, channel, apriori, known, parity, arithmetic, gain):
 
     # vote and extrinsic per position
     flat = message.reshape(message.shape[:-2] + (-1,))
-    total = flat[..., g.message_index].sum(axis=-2, dtype=np.int16 if fixed else np.float64)
-    vote = reliability + total
-    e_hat = (vote < 0) & ~known
+    gathered = flat[..., g.message_index].astype(np.int16 if fixed else np.float64)
+    if profile.feedback:
+        total, vote, e_hat, flip, corrected = _feedback(g, gathered, reliability, known)
+    else:
+        total = gathered.sum(axis=-2)
+        vote = reliability + total
+        e_hat = (vote < 0) & ~known
+        flip = np.zeros(known.shape, bool)
+        corrected = np.zeros(gathered.shape, bool)
     if fixed:
         scaled = total.astype(np.int32) * profile.scale
         extrinsic = np.clip((scaled + (1 << (pkg.SCALE_FRAC - 1))) >> pkg.SCALE_FRAC,
@@ -76,7 +107,7 @@ def _kernel(profile, channel, apriori, known, parity, arithmetic, gain):
     else:
         extrinsic = total * (profile.scale / (1 << pkg.SCALE_FRAC))
     extrinsic = np.where(known, 0, np.where(hard, -extrinsic, extrinsic))
-    return extrinsic, e_hat, hard, syndrome.astype(np.uint8), vote, total
+    return extrinsic, e_hat, hard, syndrome.astype(np.uint8), vote, total, flip, corrected
 
 
 def run_call(profile, channel, apriori, known, parity, arithmetic="fixed", gain=QUANT_GAIN):
@@ -86,6 +117,8 @@ def run_call(profile, channel, apriori, known, parity, arithmetic="fixed", gain=
     apriori is the other component's extrinsic in the bit domain. Returns the
     extrinsic (bit domain, 0 where known) and x_hat = h XOR e_hat per position,
     with the written mask, e_hat, syndromes, votes and message sums as flags.
+    With the profile's feedback bit, the flags also give each position's flip and,
+    per message (J, T), whether feedback negated it.
     """
     channel = np.asarray(channel)
     single = channel.ndim == 1
@@ -101,11 +134,11 @@ def run_call(profile, channel, apriori, known, parity, arithmetic="fixed", gain=
                                     ("parity", parity, pkg.LLR_MAX)):
             if np.abs(values).max(initial=0) > limit:
                 raise ValueError(f"{name} LLR outside -{limit}..{limit}")
-    extrinsic, e_hat, hard, syndrome, vote, total = _kernel(profile, channel, apriori, known, parity,
-                                                            arithmetic, gain)
+    extrinsic, e_hat, hard, syndrome, vote, total, flip, corrected = _kernel(profile, channel, apriori, known,
+                                                                             parity, arithmetic, gain)
     x_hat = (hard ^ e_hat).astype(np.uint8)
     written = np.broadcast_to(~known, channel.shape)
-    flags = CallFlags(written, e_hat.astype(np.uint8), syndrome, vote, total)
+    flags = CallFlags(written, e_hat.astype(np.uint8), syndrome, vote, total, flip.astype(np.uint8), corrected)
     if single:
         flags = CallFlags(*(field[0] for field in flags))
         return CallResult(extrinsic[0], x_hat[0], flags)
@@ -329,7 +362,7 @@ class Decoder:
         apriori = self.extrinsic[1 - component][grid]
         parity = self.parity[:, component, column] if full else self.parity[rows, component, column]
         known = ~valid
-        extrinsic, e_hat, hard, _, _, _ = _kernel(self.profile, channel, apriori, known, parity,
+        extrinsic, e_hat, hard, *_ = _kernel(self.profile, channel, apriori, known, parity,
                                                   self.arithmetic, self.gain)
         x_hat = (hard ^ e_hat).astype(np.uint8)
 

@@ -49,7 +49,7 @@ REG_PROFILE_VALID = 0x0158
 SHADOW_MASKS = {
     REG_SH_CODE: 0x07373F07,
     REG_SH_BLOCK: 0x000307FF,
-    REG_SH_SCHED: 0x1F0F7FF7,
+    REG_SH_SCHED: 0x1F0FFFF7,
     REG_SH_PUNCT: 0x0000003F,
     REG_SH_PUNCT_MASK0: 0xFFFFFFFF,
     REG_SH_PUNCT_MASK1: 0xFFFFFFFF,
@@ -286,7 +286,8 @@ def profile_writes(profile):
         (REG_SH_CODE, (p.k & 7) | (p.m & 0x3F) << 8 | (p.j & 7) << 16 | (p.msc & 3) << 20 | (p.w & 7) << 24),
         (REG_SH_BLOCK, (p.t_len & 0x7FF) | crc_select(p.crc_len) << 16),
         (REG_SH_SCHED, (p.iv & 7) | (p.ih & 0xF) << 4 | (p.min_sweeps & 0xF) << 8 | (p.change_window & 1) << 12
-         | (p.crc_next & 1) << 13 | (p.first_reverse & 1) << 14 | (p.offset & 0xF) << 16 | (p.scale & 0x1F) << 24),
+         | (p.crc_next & 1) << 13 | (p.first_reverse & 1) << 14
+         | (p.feedback & 1) << 15 | (p.offset & 0xF) << 16 | (p.scale & 0x1F) << 24),
         (REG_SH_PUNCT, p.punct_period & 0x3F),
         (REG_SH_PUNCT_MASK0, p.punct_mask[0]),
         (REG_SH_PUNCT_MASK1, p.punct_mask[1]),
@@ -666,7 +667,8 @@ class JobModel:
         return Profile(k=code & 7, m=code >> 8 & 0x3F, j=code >> 16 & 7, taps=tuple(taps), msc=code >> 20 & 3,
                        w=code >> 24 & 7, t_len=t_len, iv=sched & 7, ih=sched >> 4 & 0xF,
                        min_sweeps=sched >> 8 & 0xF, change_window=sched >> 12 & 1, crc_next=sched >> 13 & 1,
-                       first_reverse=sched >> 14 & 1, offset=sched >> 16 & 0xF, scale=sched >> 24 & 0x1F,
+                       first_reverse=sched >> 14 & 1, feedback=sched >> 15 & 1,
+                       offset=sched >> 16 & 0xF, scale=sched >> 24 & 0x1F,
                        punct_period=self.shadow[REG_SH_PUNCT] & 0x3F,
                        punct_mask=(self.shadow[REG_SH_PUNCT_MASK0], self.shadow[REG_SH_PUNCT_MASK1]),
                        crc_len=crc_len, crc_poly=self.shadow[REG_SH_CRC_POLY] & mask,

@@ -30,6 +30,7 @@ class Profile:
     iv: int = 1
     ih: int = 4
     first_reverse: int = 0
+    feedback: int = 0
     min_sweeps: int = 1
     change_window: int = 0
     crc_next: int = 0
@@ -156,6 +157,17 @@ class Geometry:
         check = l[None, :] + taps[i].T
         slot = i[None, :] * j + np.arange(j)[:, None]
         self.message_index = slot * self.n_par + check
+        self.message_check = check
+
+        # feedback rows: positions of each group of eight steps and the checks its flips reach
+        self.feedback_rows = []
+        for first in range(0, self.steps, pkg.STEPS_PER_ROW):
+            start, stop = first * k, min((first + pkg.STEPS_PER_ROW) * k, t_len)
+            low, high = first, min(first + pkg.STEPS_PER_ROW + p.m, self.n_par)
+            incidence = np.zeros((stop - start, high - low), np.float32)
+            for jj in range(j):
+                incidence[np.arange(stop - start), check[jj, start:stop] - low] = 1
+            self.feedback_rows.append((start, stop, low, incidence))
 
         # kept parity steps per component
         step = np.arange(self.n_par)

@@ -30,9 +30,11 @@ def reference_call(profile, channel, apriori, known, parity, arithmetic="fixed",
 
     messages = {}
     syndrome = []
+    check_members = []
     for n in range(n_par):
         members = [(stream, n - b) for stream in range(k) for b in taps[stream]]
         live = [(s, l, member(s, l)) for s, l in members if member(s, l) is not None]
+        check_members.append(live)
         s_n = (1 if parity[n] < 0 else 0)
         for _, _, position in live:
             s_n ^= hard(position)
@@ -52,8 +54,32 @@ def reference_call(profile, channel, apriori, known, parity, arithmetic="fixed",
             magnitude = max(smallest - offset, 0)
             messages[(n, key)] = -magnitude if product ^ sign else magnitude
 
+    # decision feedback: flips of members in strictly earlier groups of eight steps
+    flips = {}
+
+    def feedback_parity(n, step):
+        parity_bit = 0
+        for s, l, _ in check_members[n]:
+            if l // 8 < step // 8:
+                parity_bit ^= flips[(s, l)]
+        return parity_bit
+
+    def corrected(n, stream, step):
+        message = messages[(n, (stream, step))]
+        if profile.feedback and feedback_parity(n, step):
+            return -message
+        return message
+
     extrinsic, x_hat, e_hat, vote = [], [], [], []
     for position in range(t_len):
+        if profile.feedback and position % (8 * k) == 0:
+            # decide the whole group first, so flips reach later groups only
+            for later in range(position, min(position + 8 * k, t_len)):
+                if known[later]:
+                    continue
+                s, l = later % k, later // k
+                v_later = reliability(later) + sum(corrected(l + b, s, l) for b in taps[s])
+                flips[(s, l)] = (1 if v_later < 0 else 0) ^ (1 if reliability(later) < 0 else 0)
         if known[position]:
             extrinsic.append(0)
             x_hat.append(0)
@@ -61,7 +87,7 @@ def reference_call(profile, channel, apriori, known, parity, arithmetic="fixed",
             vote.append(None)
             continue
         stream, step = position % k, position // k
-        total = sum(messages[(step + b, (stream, step))] for b in taps[stream])
+        total = sum(corrected(step + b, stream, step) for b in taps[stream])
         v = reliability(position) + total
         e = 1 if v < 0 else 0
         if fixed:

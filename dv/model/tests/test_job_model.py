@@ -156,7 +156,7 @@ def test_register_access_rules():
     assert model.read(jm.REG_SH_CODE)[0] == 0x07373F07
     model.write(jm.REG_SH_SCHED, 0)
     model.write(jm.REG_SH_SCHED, 0xFFFFFFFF, strobe=0b0010)
-    assert model.read(jm.REG_SH_SCHED)[0] == 0x00007F00
+    assert model.read(jm.REG_SH_SCHED)[0] == 0x0000FF00
     model.write(jm.queue_reg(0, jm.Q_DESC_BASE_LO), 0x12345678)
     assert model.read(jm.queue_reg(0, jm.Q_DESC_BASE_LO))[0] == 0x12345640
     model.write(jm.queue_reg(0, jm.Q_CPL_BASE_LO), 0x1234567F)
