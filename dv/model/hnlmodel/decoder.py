@@ -23,7 +23,7 @@ def _member_view(geometry, values, fill):
 
 
 def _feedback(geometry, messages, reliability, known):
-    """Decide the groups of a feedback call in order: returns sum, vote, e_hat, flip, corrected."""
+    """Decide the groups of a feedback call in order: returns sum, vote, e_hat, flip, sign changed."""
     g = geometry
     register = np.zeros(reliability.shape[:-1] + (g.n_par,), bool)
     corrected = np.zeros(messages.shape, bool)
@@ -44,7 +44,7 @@ def _feedback(geometry, messages, reliability, known):
     vote = reliability + total
     e_hat = (vote < 0) & ~known
     flip = e_hat ^ ((reliability < 0) & ~known)
-    return total, vote, e_hat, flip, corrected
+    return total, vote, e_hat, flip, corrected & (messages != 0)
 
 
 def _kernel(profile, channel, apriori, known, parity, arithmetic, gain):
@@ -118,7 +118,7 @@ def run_call(profile, channel, apriori, known, parity, arithmetic="fixed", gain=
     extrinsic (bit domain, 0 where known) and x_hat = h XOR e_hat per position,
     with the written mask, e_hat, syndromes, votes and message sums as flags.
     With the profile's feedback bit, the flags also give each position's flip and,
-    per message (J, T), whether feedback negated it.
+    per message (J, T), whether feedback changed its sign.
     """
     channel = np.asarray(channel)
     single = channel.ndim == 1

@@ -24,15 +24,17 @@ def position(profile, step, stream):
 
 @pytest.mark.parametrize("name", ["default", "k3j4", "k4j6", "k1j4"])
 def test_feedback_call_matches_scalar_reference(name):
-    profile = profiles()[name].replace(feedback=1)
+    # The k1j4 offset of 15 clears most messages, so every profile also runs with offset 1
+    base = profiles()[name].replace(feedback=1)
     rng = np.random.default_rng(100 + len(name))
     negated = 0
-    for style in ("uniform", "extreme", "edge"):
+    for profile, style in [(p, s) for p in (base, base.replace(offset=1)) for s in ("uniform", "extreme", "edge")]:
         channel, apriori, known, parity = random_inputs(profile, rng, style)
         result = run_call(profile, channel, apriori, known, parity)
         extrinsic, x_hat, e_hat, syndrome, vote = reference_call(profile, channel, apriori, known, parity)
         negated += int(result.flags.corrected.sum())
-        print(f"{name} {style}: {int(result.flags.flip.sum())} flips, {negated} messages negated so far")
+        print(f"{name} offset {profile.offset} {style}: {int(result.flags.flip.sum())} flips, "
+              f"{negated} message signs changed so far")
         assert result.extrinsic.tolist() == extrinsic
         assert result.x_hat.tolist() == x_hat
         assert result.flags.e_hat.tolist() == e_hat
