@@ -283,6 +283,24 @@ the window schedule, noiseless codewords, zero-sum votes and CRC checks.
   ``decode_default``, ``noiseless`` and ``votes_no_change``.
 - Cover points: ``c_core_both_slots_busy``, ``c_core_load_error``.
 
+Decision feedback
+~~~~~~~~~~~~~~~~~
+
+Feedback calls match the model in every extrinsic and decision on the default
+profile, a k = 3 profile and k = 4, J = 6, m = 63. The vectors hold message
+signs changed by flips from the row before and from m steps back, erased parity
+that leaves checks with zero weight, votes of exactly zero after correction,
+known zeros, short calls, and back-to-back calls of two slots with one in
+feedback mode and the other definite, in both orders. The vector generator
+counts each of these events and fails when one is missing. A decision counts
+as changed by feedback when it differs from the definite decision of the same
+inputs.
+
+- Tests: ``engine_fb``, ``engine_fb_sim`` and ``test_feedback.py`` of
+  ``make test-model``.
+- Cover points: ``c_engine_fb_decision_changed``, ``c_engine_fb_zero_weight_check``,
+  ``c_engine_fb_mode_change``.
+
 Job changes
 ~~~~~~~~~~~
 

@@ -47,6 +47,18 @@ class Call:
         self.known = np.asarray(known, bool)
         self.parity = np.asarray(parity, np.int64)
         self.result = run_call(profile, self.channel, self.apriori, self.known, self.parity)
+        self.definite = self.result
+        if profile.feedback:
+            self.definite = run_call(profile.replace(feedback=0), self.channel, self.apriori, self.known,
+                                     self.parity)
+
+    def decision_changed(self):
+        """Positions whose decision feedback changed from the definite one."""
+        return (self.result.x_hat != self.definite.x_hat) & self.result.flags.written
+
+    def zero_weight_checks(self):
+        """Erased parity steps that leave their check's min1 at 0."""
+        return int(np.sum(self.parity == 0))
 
     def lines(self):
         p = self.profile
@@ -58,7 +70,7 @@ class Call:
         row_cycles = -(-g.n_par // 8)
         rate_cycles = row_cycles if p.k <= 2 else -(-g.n_par * p.k // 16)
         fields = [self.slot, self.comp, p.k, p.m, p.j, p.offset, p.scale, p.t_len, g.steps, g.n_par,
-                  row_cycles, rate_cycles] + taps
+                  row_cycles, rate_cycles, p.feedback] + taps
         out = ["C " + " ".join(str(f) for f in fields)]
         for group in range(p.t_len // pkg.LANES):
             word = 0
@@ -70,21 +82,26 @@ class Call:
             out.append(f"I {word:056x}")
         for index in range(-(-g.n_par // PAR_WORD_STEPS)):
             word = 0
+            erased = 0
             for step in range(PAR_WORD_STEPS):
                 n = index * PAR_WORD_STEPS + step
                 if n < g.n_par:
                     word |= (int(self.parity[n]) & LLR_MASK) << (pkg.LLR_W * step)
-            out.append(f"P {word:048x}")
+                    erased |= int(self.parity[n] == 0)
+            out.append(f"P {word:048x} {erased}")
         ext = self.result.extrinsic
         xhat = self.result.x_hat
         written = self.result.flags.written
+        changed = self.decision_changed()
         for group in range(p.t_len // pkg.LANES):
             word = 0
+            mask = 0
             for lane in range(pkg.LANES):
                 pos = group * pkg.LANES + lane
                 value = (int(written[pos]) << 8) | (int(xhat[pos]) << 7) | (int(ext[pos]) & EXT_MASK)
                 word |= value << (LANE_OUT_BITS * lane)
-            out.append(f"E {word:036x}")
+                mask |= int(changed[pos]) << lane
+            out.append(f"E {word:036x} {mask:04x}")
         return out
 
 
@@ -100,10 +117,10 @@ def random_call(profile, slot, comp, rng, llr_max=pkg.LLR_MAX, apriori_max=pkg.E
     return Call(profile, slot, comp, channel, apriori, known, parity)
 
 
-def noiseless_calls(rng):
+def noiseless_calls(rng, feedback=0):
     """Codeword columns sent with BPSK and no noise: every decision stays as sent."""
     calls = []
-    for index, profile in enumerate((default_profile(), built_profile(3, 4, 400))):
+    for index, profile in enumerate((default_profile(feedback=feedback), built_profile(3, 4, 400, feedback=feedback))):
         bits = rng.integers(0, 2, profile.t_len).astype(np.uint8)
         parity_bits = component_parity(profile, bits[None, :])[0]
         amplitude = rng.integers(4, pkg.LLR_MAX + 1, profile.t_len)
@@ -202,6 +219,144 @@ def back_to_back_calls(rng, count, wide, t_len=None):
     return calls
 
 
+def sign_changes(call):
+    """Messages whose sign feedback changed, counted by a flipped member in the row before and m steps back."""
+    p = call.profile
+    g = p.geometry
+    flags = call.result.flags
+    flip = flags.flip.astype(bool)
+    row_before = 0
+    m_back = 0
+    for slot, position in zip(*np.nonzero(flags.corrected)):
+        step = position // p.k
+        group = step // pkg.STEPS_PER_ROW
+        members = g.member_index[:, g.message_check[slot, position]]
+        members = members[members < p.t_len]
+        members = members[flip[members]]
+        member_steps = members // p.k
+        member_groups = member_steps // pkg.STEPS_PER_ROW
+        row_before += int(np.any(member_groups == group - 1))
+        m_back += int(np.any((step - member_steps == p.m) & (member_groups < group)))
+    return row_before, m_back
+
+
+class Tally:
+    """Feedback events in the calls of the feedback cases; every count must end above zero."""
+
+    def __init__(self):
+        self.counts = dict(row_before=0, m_back=0, decisions=0, zero_votes=0, zero_weight=0, mode_changes=0)
+
+    def add(self, calls):
+        counts = dict.fromkeys(self.counts, 0)
+        previous = None
+        for call in calls:
+            if call.profile.feedback:
+                row_before, m_back = sign_changes(call)
+                counts["row_before"] += row_before
+                counts["m_back"] += m_back
+                counts["decisions"] += int(call.decision_changed().sum())
+                flags = call.result.flags
+                corrected = flags.corrected.any(axis=0)
+                counts["zero_votes"] += int(np.sum((flags.vote == 0) & flags.written & corrected))
+                counts["zero_weight"] += call.zero_weight_checks()
+            if previous is not None and previous != call.profile.feedback:
+                counts["mode_changes"] += 1
+            previous = call.profile.feedback
+        print("  sign changes from the row before {row_before}, from m steps back {m_back}, decisions changed "
+              "{decisions}, zero votes after correction {zero_votes}, erased parity steps {zero_weight}, "
+              "mode changes {mode_changes}".format(**counts))
+        for name, count in counts.items():
+            self.counts[name] += count
+        return calls
+
+    def check(self):
+        print("  feedback: " + ", ".join(f"{name} {count}" for name, count in self.counts.items()))
+        missing = [name for name, count in self.counts.items() if count == 0]
+        if missing:
+            raise SystemExit(f"engine vectors: no feedback case holds {', '.join(missing)}")
+
+
+def feedback_profiles(wide):
+    return {
+        "default": default_profile(feedback=1),
+        "k3": built_profile(3, 4, 400, feedback=1),
+        "wide": wide.replace(feedback=1),
+    }
+
+
+def feedback_random_calls(profile, rng, count):
+    return [random_call(profile, n % 2, (n // 2) % 2, rng) for n in range(count)]
+
+
+def mixed_mode_calls(rng, first_feedback, count, wide=None):
+    """Back-to-back calls of two slots, one in feedback mode, the other definite."""
+    calls = []
+    base = default_profile()
+    other = wide if wide is not None else base
+    for index in range(count):
+        slot = index % 2
+        feedback = int(slot == 0) if first_feedback else int(slot == 1)
+        profile = (base if slot == 0 else other).replace(feedback=feedback)
+        calls.append(random_call(profile, slot, (index // 2) % 2, rng))
+    return calls
+
+
+def feedback_erased_calls(rng):
+    """Punctured parity in feedback calls, including a check with zero weight beside flipped bits."""
+    calls = []
+    profile = default_profile(feedback=1)
+    n_par = profile.geometry.n_par
+    steps = np.arange(n_par)
+    for index, erased in enumerate((steps % 2 == 1, steps % 4 != 0, steps % 7 == 3)):
+        parity = np.where(erased, 0, rng.integers(-pkg.LLR_MAX, pkg.LLR_MAX + 1, n_par))
+        calls.append(random_call(profile, index & 1, index % 2, rng, parity=parity))
+    wide = built_profile(3, 6, 400, feedback=1)
+    steps = np.arange(wide.geometry.n_par)
+    parity = np.where(steps % 3 == 0, 0, rng.integers(-pkg.LLR_MAX, pkg.LLR_MAX + 1, steps.size))
+    calls.append(random_call(wide, 1, pkg.COMP_LOWER, rng, parity=parity))
+    return calls
+
+
+def feedback_zero_vote_calls(rng, wanted=20):
+    """Small LLRs with no offset, kept only when a corrected vote sums to exactly zero."""
+    profile = default_profile(offset=0, scale=16, feedback=1)
+    calls = []
+    zeros = 0
+    while zeros < wanted:
+        call = random_call(profile, len(calls) & 1, pkg.COMP_LOWER, rng, llr_max=3, apriori_max=2)
+        flags = call.result.flags
+        count = int(np.sum((flags.vote == 0) & flags.written & flags.corrected.any(axis=0)))
+        if count:
+            calls.append(call)
+            zeros += count
+    print(f"  zero votes after correction: {zeros} in {len(calls)} calls")
+    return calls
+
+
+def feedback_noiseless_calls(rng):
+    calls = noiseless_calls(rng, feedback=1)
+    for call in calls:
+        if call.result.flags.flip.any():
+            raise SystemExit("noiseless column flipped a decision in feedback mode")
+    return calls
+
+
+def feedback_known_zero_calls(rng):
+    calls = []
+    base = default_profile(feedback=1)
+    for index, blocks in enumerate(((0,), (1,))):
+        calls.append(random_call(base, index, pkg.COMP_LOWER, rng, known=subblock_known(base, blocks)))
+    three = built_profile(3, 4, 400, msc=2, feedback=1)
+    calls.append(random_call(three, 0, pkg.COMP_UPPER, rng, known=subblock_known(three, (0, 1))))
+    return calls
+
+
+def feedback_short_calls(rng, wide):
+    profiles = (default_profile(t_len=32, feedback=1), wide.replace(t_len=32, feedback=1),
+                built_profile(3, 4, 48, feedback=1), built_profile(1, 6, 32, feedback=1))
+    return [random_call(profiles[n % len(profiles)], n % 2, n % 2, rng) for n in range(8)]
+
+
 def write_case(folder, name, calls, mode="single", in_stall=0, par_stall=0, call_gap=0, measure=0):
     path = folder / f"{name}.vec"
     lines = [f"case {name} {mode} {in_stall} {par_stall} {call_gap} {measure} {len(calls)}"]
@@ -247,8 +402,38 @@ def main():
                    [random_call(default, n % 2, (n // 2) % 2, rng(f"stalls/{n}")) for n in range(6)],
                    mode="stream", in_stall=30, par_stall=30, call_gap=20),
     ]
+
+    # feedback cases
+    tally = Tally()
+    fed = feedback_profiles(wide)
+    feedback_cases = [
+        write_case(folder, "fb_default", tally.add(feedback_random_calls(fed["default"], rng("fb_default"), 4))),
+        write_case(folder, "fb_k3", tally.add(feedback_random_calls(fed["k3"], rng("fb_k3"), 4)), mode="stream"),
+        write_case(folder, "fb_wide", tally.add(feedback_random_calls(fed["wide"], rng("fb_wide"), 3)),
+                   mode="stream"),
+        write_case(folder, "fb_noiseless", tally.add(feedback_noiseless_calls(rng("fb_noiseless")))),
+        write_case(folder, "fb_b2b_first", tally.add(mixed_mode_calls(rng("fb_b2b_first"), True, 8)),
+                   mode="stream", measure=1),
+        write_case(folder, "fb_b2b_second", tally.add(mixed_mode_calls(rng("fb_b2b_second"), False, 8)),
+                   mode="stream", measure=1),
+        write_case(folder, "fb_b2b_mixed", tally.add(mixed_mode_calls(rng("fb_b2b_mixed"), True, 6, wide)),
+                   mode="stream", measure=1),
+        write_case(folder, "fb_b2b_stalls",
+                   tally.add(mixed_mode_calls(rng("fb_b2b_stalls"), False, 6, wide.replace(t_len=512))),
+                   mode="stream", in_stall=30, par_stall=30, call_gap=20),
+        write_case(folder, "fb_erased_parity", tally.add(feedback_erased_calls(rng("fb_erased_parity"))),
+                   mode="stream"),
+        write_case(folder, "fb_zero_votes", tally.add(feedback_zero_vote_calls(rng("fb_zero_votes"))),
+                   mode="stream"),
+        write_case(folder, "fb_known_zero", tally.add(feedback_known_zero_calls(rng("fb_known_zero"))),
+                   mode="stream"),
+        write_case(folder, "fb_short_calls", tally.add(feedback_short_calls(rng("fb_short_calls"), wide)),
+                   mode="stream", in_stall=20, par_stall=20),
+    ]
+    tally.check()
     (folder / "cases.txt").write_text("".join(f"{path}\n" for path in cases))
-    print(f"engine vectors: {len(cases)} cases in {folder}")
+    (folder / "cases_feedback.txt").write_text("".join(f"{path}\n" for path in feedback_cases))
+    print(f"engine vectors: {len(cases)} definite and {len(feedback_cases)} feedback cases in {folder}")
 
 
 if __name__ == "__main__":

@@ -14,6 +14,7 @@ module tb;
   localparam int LANE_IN_BITS = 14;
   localparam int LANE_OUT_BITS = 9;
   localparam int NUM_TAP_FIELDS = K_MAX * J_MAX;
+  localparam int NUM_CALL_FIELDS = 13;
   localparam int PERCENT = 100;
 
   typedef logic [LANES*LANE_IN_BITS-1:0] in_bits_t;
@@ -24,6 +25,7 @@ module tb;
     logic slot;
     hnl_comp_e comp;
     logic last;
+    logic [LANES-1:0] feedback_changed;
     out_bits_t lanes;
   } expect_t;
 
@@ -97,6 +99,7 @@ module tb;
   int rate_cycles[$];
   hnl_eng_in_t in_beats[$];
   hnl_eng_par_t par_beats[$];
+  bit par_zero_weight[$];
   expect_t expected[$];
   longint last_out_cycle[$];
   longint last_in_cycle[$];
@@ -113,6 +116,20 @@ module tb;
   longint cycle;
   int cases_passed;
   int cases_failed;
+
+  // Feedback events seen at the ports, for the cover points
+  logic feedback_decision_beat;
+  logic feedback_zero_weight_word;
+
+  hnl_engine_fb_cover u_fb_cover (
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_call_valid         (call_valid),
+      .i_call_ready         (call_ready),
+      .i_call_feedback      (call.feedback),
+      .i_decision_changed   (feedback_decision_beat),
+      .i_zero_weight_parity (feedback_zero_weight_word)
+  );
 
   // Stall generators, identical in every simulator
   logic [31:0] call_rng;
@@ -201,10 +218,13 @@ module tb;
     par_rng <= xorshift(par_rng);
     if (!running) begin
       par_valid <= 1'b0;
+      feedback_zero_weight_word <= 1'b0;
     end else begin
+      feedback_zero_weight_word <= 1'b0;
       if (par_valid && par_ready) begin
         par_sent  <= par_sent + 1;
         par_valid <= 1'b0;
+        feedback_zero_weight_word <= par_zero_weight[par_sent];
       end
       if (!(par_valid && !par_ready)) begin
         automatic int next = par_sent + int'(par_valid && par_ready);
@@ -226,11 +246,15 @@ module tb;
 
   // Compare every output beat with the model
   always @(posedge clk) begin
+    feedback_decision_beat <= 1'b0;
     if (rst_n && running && out_valid) begin
       if (out_seen >= expected.size()) begin
         report_failure($sformatf("output beat %0d past the last expected", out_seen));
       end else begin
         check_beat(out_seen, expected[out_seen]);
+        feedback_decision_beat <= (expected[out_seen].feedback_changed != '0)
+            && (((out_beat.xhat ^ want_xhat(expected[out_seen]))
+                 & expected[out_seen].feedback_changed) == '0);
         if (expected[out_seen].last) begin
           last_out_cycle.push_back(cycle);
           calls_done <= calls_done + 1;
@@ -239,6 +263,14 @@ module tb;
       out_seen <= out_seen + 1;
     end
   end
+
+  function automatic logic [LANES-1:0] want_xhat(expect_t want);
+    logic [LANES-1:0] xhat;
+    for (int lane = 0; lane < LANES; lane++) begin
+      xhat[lane] = want.lanes[lane*LANE_OUT_BITS+EXT_W];
+    end
+    return xhat;
+  endfunction
 
   task automatic report_failure(string message);
     case_failures++;
@@ -295,7 +327,9 @@ module tb;
     int code;
     int count;
     string tag;
-    int fields[12];
+    int fields[NUM_CALL_FIELDS];
+    int erased;
+    int changed;
     int taps[NUM_TAP_FIELDS];
     in_bits_t in_bits;
     par_bits_t par_bits;
@@ -308,6 +342,7 @@ module tb;
     rate_cycles.delete();
     in_beats.delete();
     par_beats.delete();
+    par_zero_weight.delete();
     expected.delete();
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -330,13 +365,13 @@ module tb;
     end
     for (int index = 0; index < count; index++) begin
       code = $fscanf(fd, "%s", tag);
-      for (int field = 0; field < 12; field++) begin
+      for (int field = 0; field < NUM_CALL_FIELDS; field++) begin
         code += $fscanf(fd, "%d", fields[field]);
       end
       for (int tap = 0; tap < NUM_TAP_FIELDS; tap++) begin
         code += $fscanf(fd, "%d", taps[tap]);
       end
-      if (code != 13 + NUM_TAP_FIELDS || tag != "C") begin
+      if (code != 1 + NUM_CALL_FIELDS + NUM_TAP_FIELDS || tag != "C") begin
         $fatal(1, "%s: bad call record %0d", path, index);
       end
       record = '0;
@@ -350,6 +385,7 @@ module tb;
       record.t_len = T_W'(fields[7]);
       record.steps = STEP_W'(fields[8]);
       record.n_par = STEP_W'(fields[9]);
+      record.feedback = fields[12][0];
       for (int stream = 0; stream < K_MAX; stream++) begin
         for (int position = 0; position < J_MAX; position++) begin
           record.taps[stream][position] = TAP_W'(taps[stream*J_MAX+position]);
@@ -375,24 +411,26 @@ module tb;
       end
       for (int word = 0; word < words; word++) begin
         hnl_eng_par_t par_record;
-        code = $fscanf(fd, "%s %h", tag, par_bits);
-        if (code != 2 || tag != "P") begin
+        code = $fscanf(fd, "%s %h %d", tag, par_bits, erased);
+        if (code != 3 || tag != "P") begin
           $fatal(1, "%s: bad parity word %0d of call %0d", path, word, index);
         end
         par_record.llr  = par_bits;
         par_record.last = (word == words - 1);
         par_beats.push_back(par_record);
+        par_zero_weight.push_back(record.feedback && erased != 0);
       end
       for (int beat = 0; beat < beats; beat++) begin
         expect_t want;
-        code = $fscanf(fd, "%s %h", tag, out_bits);
-        if (code != 2 || tag != "E") begin
+        code = $fscanf(fd, "%s %h %h", tag, out_bits, changed);
+        if (code != 3 || tag != "E") begin
           $fatal(1, "%s: bad expected beat %0d of call %0d", path, beat, index);
         end
         want.slot  = record.slot;
         want.comp  = record.comp;
         want.last  = (beat == beats - 1);
         want.lanes = out_bits;
+        want.feedback_changed = LANES'(changed);
         expected.push_back(want);
       end
     end
@@ -444,6 +482,13 @@ module tb;
     end
   endtask
 
+  function automatic int feedback_calls();
+    int count;
+    count = 0;
+    foreach (calls[index]) count += int'(calls[index].feedback);
+    return count;
+  endfunction
+
   // Run one case to completion or time-out
   task automatic run_case(string path, int seed);
     longint limit;
@@ -454,8 +499,9 @@ module tb;
     load_case(path);
     toggles_before = code_memory_toggles;
     rows_before = code_memory_rows;
-    $display("engine: case %s, %0d calls, %0d beats, %s, stalls %0d/%0d %%", case_name,
-             calls.size(), expected.size(), case_mode, in_stall, par_stall);
+    $display("engine: case %s, %0d calls (%0d in feedback mode), %0d beats, %s, stalls %0d/%0d %%",
+             case_name, calls.size(), feedback_calls(), expected.size(), case_mode, in_stall,
+             par_stall);
     ideal_total = 0;
     foreach (ideal_cycles[index]) ideal_total += longint'(ideal_cycles[index]);
     limit = longint'(WATCHDOG_FACTOR) * (ideal_total + longint'(in_beats.size())
@@ -555,6 +601,8 @@ module tb;
     int seed;
     rst_n = 1'b0;
     running = 1'b0;
+    feedback_decision_beat = 1'b0;
+    feedback_zero_weight_word = 1'b0;
     cycle = 0;
     code_memory_toggles = 0;
     code_memory_rows = 0;
