@@ -270,13 +270,15 @@ The model's floating-point mode runs the same schedule on real numbers. The
 channel LLR is 2y/σ² without quantization or saturation, the offset is the
 profile offset divided by Q (the LLR step), the scale is scale/16, and neither
 the messages nor the extrinsics are rounded or clamped. Known zeros and
-erasures follow the rules above. The fixed-point study below compares the two
-modes.
+erasures follow the rules above. With the feedback bit set, the floating-point
+mode runs the same feedback schedule, with the flips taken from the signs of
+the real-valued votes and reliabilities. The fixed-point and feedback studies
+below compare the two modes.
 
 Model studies
 -------------
 
-Both studies decode chains of 50 blocks of the default profile (k=2, m=13,
+The studies decode chains of 50 blocks of the default profile (k=2, m=13,
 J=4, m_sc=1, w=3, T=400, I_V=1, I_H=4, CRC 16) on named seeds, and count the
 payload bits and blocks in error. They run outside CI, write their tables to
 ``build/model`` and print a summary line.
@@ -296,12 +298,59 @@ payload bits and blocks in error. They run outside CI, write their tables to
      - at most 14.4 calls per target block with at most 1.1 times the block errors of the fixed schedule, at 0.5 dB above its BER 1e-3 point
      - chosen profile: 12.53 calls per block, 684 block errors against 687 (0.996 times), at 3.741 dB over 96,000 blocks
      - met
+   * - Decision feedback (``make study-feedback``)
+     - BER 1e-3 of feedback within 0.25 dB of the floating-point mode of the same feedback schedule
+     - 2.987 dB fixed, 2.983 dB floating, gap 0.005 dB (25,600 blocks per point)
+     - met
 
 The fixed-point study kept the starting values (Q = 4, offset 1, scale 12), so
 no intermediate width was widened. At equal BER the two curves are within
 0.01 dB of each other from BER 1.7e-2 down to 3.7e-4. At 3.6 dB, the lowest
 point (BER 9.4e-5 fixed and 8.1e-5 floating, from 460 and 398 bit errors), the
 gap is 0.02 dB.
+
+The feedback study decodes every chain three times on the same noise, with
+feedback in fixed point, with feedback in floating point and with definite
+decoding in fixed point, all with early termination off. Feedback decodes
+better than definite decoding. It reaches BER 1e-3 at 2.987 dB, and definite
+decoding at 3.221 dB, so the gain is 0.234 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Eb/N0 (dB)
+     - Feedback, fixed
+     - Feedback, floating
+     - Definite, fixed
+   * - 2.4
+     - 1.617e-2
+     - 1.570e-2
+     - 2.930e-2
+   * - 2.6
+     - 7.623e-3
+     - 7.378e-3
+     - 1.662e-2
+   * - 2.8
+     - 3.080e-3
+     - 2.925e-3
+     - 8.184e-3
+   * - 3.0
+     - 9.261e-4
+     - 9.034e-4
+     - 3.075e-3
+   * - 3.2
+     - 2.898e-4
+     - 2.997e-4
+     - 1.137e-3
+   * - 3.4
+     - 1.029e-4
+     - 9.064e-5
+     - 3.404e-4
+
+Each point holds 9,830,400 payload bits. At 3.4 dB feedback made 419 block
+errors in fixed point against 808 for definite decoding. The run took 831 s
+with four workers (``STUDY_WORKERS=4``). Its definite crossing of 3.221 dB
+agrees with the fixed-point study's 3.222 dB from other seeds.
 
 The early-termination study measures the fixed schedule's BER 1e-3 point on its
 own noise, with 6,400 blocks at each of 3.0, 3.2 and 3.4 dB. It found 3.241 dB and
