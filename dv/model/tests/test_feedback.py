@@ -217,3 +217,25 @@ def test_feedback_bit_in_sh_sched():
     shadow = model.shadow_profile()
     assert shadow.feedback == 1
     assert dict(jm.profile_writes(shadow))[jm.REG_SH_SCHED] == writes[jm.REG_SH_SCHED]
+
+
+def test_feedback_dump_replays_against_independent_stores():
+    from test_decoder import chain, replay
+    profile = default_profile(t_len=128, w=4, iv=2, ih=3, feedback=1)
+    chain_length = 4
+    payload, _, decoder_input = chain(profile, chain_length, 2.5, 31)
+    result = Decoder(profile, chain_length).decode(decoder_input.systematic, decoder_input.parity, dump=True)
+    outputs = replay(profile, chain_length, decoder_input, result, check_every=3)
+    for target in range(chain_length):
+        assert np.array_equal(result.x_hat[0, target], outputs[target])
+    flips = sum(int(run_call(profile, r.channel, r.apriori, r.known, r.parity).flags.flip.sum())
+                for r in result.records)
+    print(f"{len(result.records)} feedback calls replayed, {flips} flips")
+    assert flips > 0
+
+
+@pytest.mark.parametrize("msc", [1, 2])
+def test_feedback_early_termination_follows_the_records(msc):
+    from test_early_termination import CHOSEN, check_against_records
+    profile = default_profile(msc=msc, w=3, t_len=128, feedback=1, **CHOSEN)
+    check_against_records(profile, 6, 4.0, 90 + msc)
