@@ -351,6 +351,14 @@ def feedback_known_zero_calls(rng):
     return calls
 
 
+def feedback_odd_k_calls(rng):
+    calls = []
+    for slot, (k, j, t_len) in enumerate(((1, 4, 256), (3, 6, 400), (4, 4, 208), (2, 6, 512), (1, 6, 1024))):
+        profile = built_profile(k, j, t_len, offset=slot % 3, scale=(8 + 5 * slot) % 32, feedback=1)
+        calls.append(random_call(profile, slot & 1, slot % 2, rng))
+    return calls
+
+
 def feedback_short_calls(rng, wide):
     profiles = (default_profile(t_len=32, feedback=1), wide.replace(t_len=32, feedback=1),
                 built_profile(3, 4, 48, feedback=1), built_profile(1, 6, 32, feedback=1))
@@ -429,6 +437,10 @@ def main():
                    mode="stream"),
         write_case(folder, "fb_short_calls", tally.add(feedback_short_calls(rng("fb_short_calls"), wide)),
                    mode="stream", in_stall=20, par_stall=20),
+        write_case(folder, "fb_odd_k", tally.add(feedback_odd_k_calls(rng("fb_odd_k"))), mode="stream",
+                   in_stall=10, par_stall=10),
+        write_case(folder, "fb_reset_mid_call",
+                   tally.add(mixed_mode_calls(rng("fb_reset"), True, 4, wide.replace(t_len=256))), mode="reset"),
     ]
     tally.check()
     (folder / "cases.txt").write_text("".join(f"{path}\n" for path in cases))
