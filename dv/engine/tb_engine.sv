@@ -122,13 +122,13 @@ module tb;
   logic feedback_zero_weight_word;
 
   hnl_engine_fb_cover u_fb_cover (
-      .i_clk                (clk),
-      .i_rst_n              (rst_n),
-      .i_call_valid         (call_valid),
-      .i_call_ready         (call_ready),
-      .i_call_feedback      (call.feedback),
-      .i_decision_changed   (feedback_decision_beat),
-      .i_zero_weight_parity (feedback_zero_weight_word)
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_call_valid        (call_valid),
+      .i_call_ready        (call_ready),
+      .i_call_feedback     (call.feedback),
+      .i_decision_changed  (feedback_decision_beat),
+      .i_zero_weight_parity(feedback_zero_weight_word)
   );
 
   // Stall generators, identical in every simulator
@@ -222,7 +222,7 @@ module tb;
     end else begin
       feedback_zero_weight_word <= 1'b0;
       if (par_valid && par_ready) begin
-        par_sent  <= par_sent + 1;
+        par_sent <= par_sent + 1;
         par_valid <= 1'b0;
         feedback_zero_weight_word <= par_zero_weight[par_sent];
       end
@@ -252,9 +252,7 @@ module tb;
         report_failure($sformatf("output beat %0d past the last expected", out_seen));
       end else begin
         check_beat(out_seen, expected[out_seen]);
-        feedback_decision_beat <= (expected[out_seen].feedback_changed != '0)
-            && (((out_beat.xhat ^ want_xhat(expected[out_seen]))
-                 & expected[out_seen].feedback_changed) == '0);
+        feedback_decision_beat <= feedback_decision_seen(expected[out_seen]);
         if (expected[out_seen].last) begin
           last_out_cycle.push_back(cycle);
           calls_done <= calls_done + 1;
@@ -264,12 +262,13 @@ module tb;
     end
   end
 
-  function automatic logic [LANES-1:0] want_xhat(expect_t want);
-    logic [LANES-1:0] xhat;
+  // A beat holds a decision that feedback changed, and the engine gave it
+  function automatic bit feedback_decision_seen(expect_t want);
+    logic [LANES-1:0] want_xhat;
     for (int lane = 0; lane < LANES; lane++) begin
-      xhat[lane] = want.lanes[lane*LANE_OUT_BITS+EXT_W];
+      want_xhat[lane] = want.lanes[lane*LANE_OUT_BITS+EXT_W];
     end
-    return xhat;
+    return want.feedback_changed != '0 && ((out_beat.xhat ^ want_xhat) & want.feedback_changed) == '0;
   endfunction
 
   task automatic report_failure(string message);
@@ -426,9 +425,9 @@ module tb;
         if (code != 3 || tag != "E") begin
           $fatal(1, "%s: bad expected beat %0d of call %0d", path, beat, index);
         end
-        want.slot  = record.slot;
-        want.comp  = record.comp;
-        want.last  = (beat == beats - 1);
+        want.slot = record.slot;
+        want.comp = record.comp;
+        want.last = (beat == beats - 1);
         want.lanes = out_bits;
         want.feedback_changed = LANES'(changed);
         expected.push_back(want);
