@@ -186,9 +186,10 @@ In hardware the rule is kept in a feedback syndrome register of m+8 check
 positions, cleared at the first row of each call. Each row reads F at positions
 l+b for the taps of every bit, corrects the bit's J message signs and forms the
 sign of its vote. The row's flips are then XORed into positions l+b for every
-tap b of each bit's generator, ready for the next row. Because a member of
-check c at step n' and tap b' sits at c = n'+b', the register holds exactly the
-flips of the earlier groups when a row reads it.
+tap b of each bit's generator, ready for the next row. Because a member at
+step n' with tap b' belongs to check c = n'+b', position c then holds the XOR
+of the flips of c's members in earlier groups, which is F(c, l) for every bit l
+of the row that reads it.
 
 Decisions and early termination
 -------------------------------
