@@ -239,3 +239,17 @@ def test_feedback_early_termination_follows_the_records(msc):
     from test_early_termination import CHOSEN, check_against_records
     profile = default_profile(msc=msc, w=3, t_len=128, feedback=1, **CHOSEN)
     check_against_records(profile, 6, 4.0, 90 + msc)
+
+
+@pytest.mark.parametrize("row_steps", [1, 4, 16])
+def test_other_group_sizes_give_other_results(row_steps, monkeypatch):
+    # A feedback stage that grouped steps differently must fail the engine vectors
+    from hnlmodel import constants as pkg
+    rng = np.random.default_rng(23)
+    inputs = random_inputs(default_profile(), rng, "uniform")
+    agreed = run_call(default_profile(feedback=1), *inputs)
+    monkeypatch.setattr(pkg, "STEPS_PER_ROW", row_steps)
+    other = run_call(default_profile(feedback=1), *inputs)
+    differ = int(np.sum(other.extrinsic != agreed.extrinsic))
+    print(f"groups of {row_steps} steps: {differ} extrinsics differ")
+    assert differ > 0
