@@ -138,6 +138,59 @@ therefore has min1 = 0, and every member except the parity bit gets a message
 of magnitude 0. A component whose parity is fully punctured sends extrinsics of
 0 only.
 
+Decision feedback
+-----------------
+
+When the profile's decision-feedback bit (``SH_SCHED`` bit 15) is set, a call
+corrects the sign of each message with the decisions it has already taken for
+the other members of the check. The rule is that of the architecture guide,
+Decision feedback. With the bit clear, every call runs as described above and
+every result is unchanged.
+
+A call decides its steps in groups of eight, one engine row each. Step n of the
+call (n = 0 to N-1, counted from the call's first step in either sweep
+direction) belongs to group floor(n/8). The bits of one group are decided
+together, and their decisions act only on bits of later groups.
+
+Every information bit of the call that is not a known zero has the definite
+sign s = (r < 0) and, once its group is decided, its decision e-hat. Its flip
+is f = e-hat XOR s, which is 1 when the messages overturned the bit's own
+reliability. Parity bits and known zeros have f = 0 and are never fed back.
+The known zeros include the steps before 0, the tail steps (n ≥ S), the bits of
+zero-padded blocks and the unused positions of the last step.
+
+Bit l of stream i receives, from each check c = l+b (b in g_i), the definite
+message of the previous sections, negated when the feedback parity F(c, l) is 1.
+F(c, l) is the XOR of the flips of the information members of c whose step lies
+in a group strictly before the group of l. Members in the group of l or in a
+later group never count. The syndrome, min1, min2, the holder of min1, the sign
+product and the offset are those of definite decoding, taken over all the
+check's members, so only the signs change. A message of 0 stays 0, and because
+the message range -127..127 is symmetric, negation never overflows.
+
+For example, with the default taps bit 9 of stream 0 lies in group 1 (steps 8
+to 15), and its check 12 (tap 3) has the stream-0 members at steps 12, 9, 8 and
+0 and the stream-1 members at steps 12, 10 and 5 (the member at step -1 is a
+known zero). Only the members at step 0 of stream 0 and step 5 of stream 1 lie
+in group 0, so F(12, 9) is the XOR of their two flips.
+
+The message sum S, the vote V = r + S, the decision and the extrinsic then
+follow the arithmetic of one call from the corrected messages, with the same
+widths. A vote of exactly zero after correction decides "no error". The
+syndromes that the model reports stay the definite ones. Only a lower call
+writes e-hat and x_hat, and the flips of an upper call are used within that
+call and then dropped. Early termination, the CRC and the call counts act on
+the decisions formed this way, exactly as in definite mode.
+
+In hardware the rule is kept in a feedback syndrome register of m+8 check
+positions, cleared at the first row of each call. Each row reads F at positions
+l+b for the taps of every bit, corrects the bit's J message signs and forms the
+sign of its vote. The row's flips are then XORed into positions l+b for every
+tap b of each bit's generator, ready for the next row. Because a member at
+step n' with tap b' belongs to check c = n'+b', position c then holds the XOR
+of the flips of c's members in earlier groups, which is F(c, l) for every bit l
+of the row that reads it.
+
 Decisions and early termination
 -------------------------------
 
@@ -218,13 +271,15 @@ The model's floating-point mode runs the same schedule on real numbers. The
 channel LLR is 2y/σ² without quantization or saturation, the offset is the
 profile offset divided by Q (the LLR step), the scale is scale/16, and neither
 the messages nor the extrinsics are rounded or clamped. Known zeros and
-erasures follow the rules above. The fixed-point study below compares the two
-modes.
+erasures follow the rules above. With the feedback bit set, the floating-point
+mode runs the same feedback schedule, with the flips taken from the signs of
+the real-valued votes and reliabilities. The fixed-point and feedback studies
+below compare the two modes.
 
 Model studies
 -------------
 
-Both studies decode chains of 50 blocks of the default profile (k=2, m=13,
+The studies decode chains of 50 blocks of the default profile (k=2, m=13,
 J=4, m_sc=1, w=3, T=400, I_V=1, I_H=4, CRC 16) on named seeds, and count the
 payload bits and blocks in error. They run outside CI, write their tables to
 ``build/model`` and print a summary line.
@@ -244,12 +299,59 @@ payload bits and blocks in error. They run outside CI, write their tables to
      - at most 14.4 calls per target block with at most 1.1 times the block errors of the fixed schedule, at 0.5 dB above its BER 1e-3 point
      - chosen profile: 12.53 calls per block, 684 block errors against 687 (0.996 times), at 3.741 dB over 96,000 blocks
      - met
+   * - Decision feedback (``make study-feedback``)
+     - BER 1e-3 of feedback within 0.25 dB of the floating-point mode of the same feedback schedule
+     - 2.987 dB fixed, 2.983 dB floating, gap 0.005 dB (25,600 blocks per point)
+     - met
 
 The fixed-point study kept the starting values (Q = 4, offset 1, scale 12), so
 no intermediate width was widened. At equal BER the two curves are within
 0.01 dB of each other from BER 1.7e-2 down to 3.7e-4. At 3.6 dB, the lowest
 point (BER 9.4e-5 fixed and 8.1e-5 floating, from 460 and 398 bit errors), the
 gap is 0.02 dB.
+
+The feedback study decodes every chain three times on the same noise, with
+feedback in fixed point, with feedback in floating point and with definite
+decoding in fixed point, all with early termination off. Feedback decodes
+better than definite decoding. It reaches BER 1e-3 at 2.987 dB, and definite
+decoding at 3.221 dB, so the gain is 0.234 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Eb/N0 (dB)
+     - Feedback, fixed
+     - Feedback, floating
+     - Definite, fixed
+   * - 2.4
+     - 1.617e-2
+     - 1.570e-2
+     - 2.930e-2
+   * - 2.6
+     - 7.623e-3
+     - 7.378e-3
+     - 1.662e-2
+   * - 2.8
+     - 3.080e-3
+     - 2.925e-3
+     - 8.184e-3
+   * - 3.0
+     - 9.261e-4
+     - 9.034e-4
+     - 3.075e-3
+   * - 3.2
+     - 2.898e-4
+     - 2.997e-4
+     - 1.137e-3
+   * - 3.4
+     - 1.029e-4
+     - 9.064e-5
+     - 3.404e-4
+
+Each point holds 9,830,400 payload bits. At 3.4 dB feedback made 419 block
+errors in fixed point against 808 for definite decoding. The run took 831 s
+with four workers (``STUDY_WORKERS=4``). Its definite crossing of 3.221 dB
+agrees with the fixed-point study's 3.222 dB from other seeds.
 
 The early-termination study measures the fixed schedule's BER 1e-3 point on its
 own noise, with 6,400 blocks at each of 3.0, 3.2 and 3.4 dB. It found 3.241 dB and
