@@ -18,8 +18,10 @@ module hnl_engine_feedback
 );
 
   localparam int PAIRS = J_MAX / 2;
-  localparam int FLIP_COPIES = 4;
-  localparam int COPY_DELAYS = (M_MAX + 1) / FLIP_COPIES;
+  localparam int FLIP_GROUPS = 4;
+  localparam int GROUP_DELAYS = (M_MAX + 1) / FLIP_GROUPS;
+  localparam int FOLD_TERMS = K_MAX * ROW_STEPS;
+  localparam int FOLD_LEVELS = $clog2(FOLD_TERMS);
 
   typedef logic signed [MSG_W-1:0] message_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -37,14 +39,15 @@ module hnl_engine_feedback
   logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0] corrections;
   // Synthesis would move the pair additions behind the correction select, into the loop, so
   // the pair sums are kept as formed
-  (* keep *) sum_t [ROW_STEPS-1:0][K_MAX-1:0][PAIRS-1:0][3:0] choices;
+  (* keep *) sum_t [ROW_STEPS-1:0][K_MAX-1:0][PAIRS-1:0][1:0] choices;
   rel_t [ROW_STEPS-1:0][K_MAX-1:0] rels;
-  // Each flip reaches up to 64 checks, so it is formed in four kept copies, each of which
-  // drives the checks of 16 delays
-  (* keep *) logic [ROW_STEPS-1:0][K_MAX-1:0][FLIP_COPIES-1:0] flips;
+  logic [ROW_STEPS-1:0][K_MAX-1:0] flips;
+  logic [K_MAX-1:0][FLIP_GROUPS-1:0] group_used;
+  (* keep *) logic [ROW_STEPS-1:0][K_MAX-1:0][FLIP_GROUPS-1:0] group_flips;
   logic [ROW_STEPS-1:0][K_MAX-1:0] vote_signs;
   logic [ROW_STEPS-1:0][K_MAX-1:0] vote_errors;
   logic [FB_POSITIONS-1:0] updates;
+  (* keep *) logic [FB_POSITIONS-1:0][FOLD_TERMS-1:0] flip_terms;
   logic [FB_POSITIONS-1:0] syndrome_nxt;
   hnl_eng_vote_row_t votes;
 
@@ -71,7 +74,8 @@ module hnl_engine_feedback
     end
   end
 
-  // Form the four corrected sums of each pair of messages beside the parity read
+  // Form the sum and the difference of each pair of messages beside the parity read. Their
+  // complements give the other two corrections, less one.
   always_comb begin
     sum_t first;
     sum_t second;
@@ -80,10 +84,8 @@ module hnl_engine_feedback
         for (int pair = 0; pair < PAIRS; pair++) begin
           first = SUM_W'(message_t'(i_messages[step][stream][2*pair]));
           second = SUM_W'(message_t'(i_messages[step][stream][2*pair+1]));
-          choices[step][stream][pair][0] = first + second;
-          choices[step][stream][pair][1] = ~first + second + SUM_W'(1);
-          choices[step][stream][pair][2] = first + ~second + SUM_W'(1);
-          choices[step][stream][pair][3] = ~first + ~second + SUM_W'(2);
+          choices[step][stream][pair][0] = fast_sum(first, second, SUM_W'(0));
+          choices[step][stream][pair][1] = fast_sum(~first, second, SUM_W'(1));
         end
         rels[step][stream] = i_members[step][stream].sign ? -REL_W'(i_members[step][stream].mag)
             : REL_W'(i_members[step][stream].mag);
@@ -94,6 +96,7 @@ module hnl_engine_feedback
   // Pick each pair's correction and decide the row. Only the vote's sign is in the loop.
   always_comb begin
     sum_t [PAIRS-1:0] picked;
+    logic [PAIRS-1:0] carry_ins;
     logic [PAIRS-1:0][1:0] picks;
     logic negative;
     logic known_zero;
@@ -101,17 +104,22 @@ module hnl_engine_feedback
       for (int stream = 0; stream < K_MAX; stream++) begin
         picks = corrections[step][stream];
         for (int pair = 0; pair < PAIRS; pair++) begin
-          picked[pair] = choices[step][stream][pair][picks[pair]];
+          case (picks[pair])
+            2'd0: picked[pair] = choices[step][stream][pair][0];
+            2'd1: picked[pair] = choices[step][stream][pair][1];
+            2'd2: picked[pair] = ~choices[step][stream][pair][1];
+            default: picked[pair] = ~choices[step][stream][pair][0];
+          endcase
+          carry_ins[pair] = picks[pair][1];
         end
-        negative = vote_negative(SUM_W'(rels[step][stream]), picked);
+        negative = vote_negative(SUM_W'(rels[step][stream]), picked, carry_ins);
         known_zero = i_members[step][stream].known_zero;
         votes[step][stream].known_zero = known_zero;
         votes[step][stream].hard = i_members[step][stream].hard;
         votes[step][stream].error = negative;
-        votes[step][stream].sum = picked[0] + picked[1] + picked[2];
-        for (int copy = 0; copy < FLIP_COPIES; copy++) begin
-          flips[step][stream][copy] = !known_zero && (negative ^ i_members[step][stream].sign);
-        end
+        votes[step][stream].sum = picked[0] + picked[1] + picked[2] + SUM_W'(carry_ins[0])
+            + SUM_W'(carry_ins[1]) + SUM_W'(carry_ins[2]);
+        flips[step][stream] = !known_zero && (negative ^ i_members[step][stream].sign);
         vote_signs[step][stream] = (SUM_W'(rels[step][stream]) + votes[step][stream].sum) < 0;
         vote_errors[step][stream] = negative;
       end
@@ -126,21 +134,47 @@ module hnl_engine_feedback
     return pair;
   endfunction
 
+  // Add three terms with a prefix tree
+  function automatic sum_t fast_sum(sum_t a, sum_t b, sum_t c);
+    logic [1:0][SUM_W-1:0] pair;
+    logic [SUM_W-1:0] generate_bits;
+    logic [SUM_W-1:0] propagate_bits;
+    logic [SUM_W-1:0] half_sum;
+    pair = carry_save(a, b, c);
+    half_sum = pair[0] ^ pair[1];
+    generate_bits = pair[0] & pair[1];
+    propagate_bits = half_sum;
+    for (int span = 1; span < SUM_W; span = span * 2) begin
+      for (int bit_index = SUM_W - 1; bit_index >= span; bit_index--) begin
+        generate_bits[bit_index] = generate_bits[bit_index]
+            | (propagate_bits[bit_index] & generate_bits[bit_index-span]);
+        propagate_bits[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-span];
+      end
+    end
+    return half_sum ^ {generate_bits[SUM_W-2:0], 1'b0};
+  endfunction
+
   // Take the sign of the vote through a carry-save stage and a prefix tree, because synthesis
-  // builds each adder as a ripple chain that does not fit the loop
-  function automatic logic vote_negative(sum_t rel, sum_t [PAIRS-1:0] pairs);
+  // builds each adder as a ripple chain that does not fit the loop. The three carry inputs take
+  // the empty lowest bits of the two carry vectors and the carry into the prefix tree.
+  function automatic logic vote_negative(sum_t rel, sum_t [PAIRS-1:0] pairs,
+                                         logic [PAIRS-1:0] carry_ins);
     localparam int LEAVES = 16;
     logic [1:0][SUM_W-1:0] first_pair;
     logic [1:0][SUM_W-1:0] final_pair;
     logic [LEAVES-1:0] generate_bits;
     logic [LEAVES-1:0] propagate_bits;
     first_pair = carry_save(pairs[0], pairs[1], pairs[2]);
+    first_pair[1][0] = carry_ins[0];
     final_pair = carry_save(first_pair[0], first_pair[1], rel);
+    final_pair[1][0] = carry_ins[1];
     generate_bits = '0;
     propagate_bits = '1;
+    generate_bits[0] = carry_ins[2];
+    propagate_bits[0] = 1'b0;
     for (int bit_index = 0; bit_index < SUM_W - 1; bit_index++) begin
-      generate_bits[bit_index] = final_pair[0][bit_index] & final_pair[1][bit_index];
-      propagate_bits[bit_index] = final_pair[0][bit_index] ^ final_pair[1][bit_index];
+      generate_bits[bit_index+1] = final_pair[0][bit_index] & final_pair[1][bit_index];
+      propagate_bits[bit_index+1] = final_pair[0][bit_index] ^ final_pair[1][bit_index];
     end
     for (int span = 1; span < LEAVES; span = span * 2) begin
       for (int node = 0; node < LEAVES; node = node + 2 * span) begin
@@ -152,32 +186,62 @@ module hnl_engine_feedback
     return final_pair[0][SUM_W-1] ^ final_pair[1][SUM_W-1] ^ generate_bits[0];
   endfunction
 
-  // Fold a check's flips in a balanced tree
-  function automatic logic xor_tree(logic [K_MAX*ROW_STEPS-1:0] bits);
-    logic [K_MAX*ROW_STEPS-1:0] level;
-    level = bits;
-    for (int width = K_MAX * ROW_STEPS / 2; width >= 1; width = width / 2) begin
-      for (int node = 0; node < width; node++) begin
-        level[node] = level[2*node] ^ level[2*node+1];
-      end
-    end
-    return level[0];
-  endfunction
-
-  // Add each bit's flip to its checks l+b, one XOR tree a check
+  // Gate each flip by the streams' delay groups first. A flip reaches up to 64 checks, and
+  // the gated copies differ, so synthesis cannot join them back onto one net.
   always_comb begin
-    logic [FB_POSITIONS-1:0][K_MAX*ROW_STEPS-1:0] terms;
-    terms = '0;
     for (int stream = 0; stream < K_MAX; stream++) begin
-      for (int step = 0; step < ROW_STEPS; step++) begin
-        for (int delay = 0; delay <= M_MAX; delay++) begin
-          terms[step+delay][stream*ROW_STEPS+step] =
-              flips[step][stream][delay/COPY_DELAYS] & i_taps[stream][delay];
+      for (int group = 0; group < FLIP_GROUPS; group++) begin
+        group_used[stream][group] = |i_taps[stream][group*GROUP_DELAYS+:GROUP_DELAYS];
+        for (int step = 0; step < ROW_STEPS; step++) begin
+          group_flips[step][stream][group] = flips[step][stream] & group_used[stream][group];
         end
       end
     end
+  end
+
+  // Add each bit's flip to its checks l+b
+  always_comb begin
+    flip_terms = '0;
+    for (int stream = 0; stream < K_MAX; stream++) begin
+      for (int step = 0; step < ROW_STEPS; step++) begin
+        for (int delay = 0; delay <= M_MAX; delay++) begin
+          flip_terms[step+delay][stream*ROW_STEPS+step] =
+              group_flips[step][stream][delay/GROUP_DELAYS] & i_taps[stream][delay];
+        end
+      end
+    end
+  end
+
+  // Fold each check's flips in a tree of two-input XORs. The terms and levels are kept, because
+  // synthesis otherwise builds the tree of full adders, whose sum output is twice as slow.
+  for (genvar level = 1; level <= FOLD_LEVELS; level++) begin : g_fold
+    localparam int NODES = FOLD_TERMS >> level;
+    (* keep *) logic [FB_POSITIONS-1:0][NODES-1:0] nodes;
+
+    if (level == 1) begin : g_leaves
+      always_comb begin
+        for (int position = 0; position < FB_POSITIONS; position++) begin
+          for (int node = 0; node < NODES; node++) begin
+            nodes[position][node] =
+                flip_terms[position][2*node] ^ flip_terms[position][2*node+1];
+          end
+        end
+      end
+    end else begin : g_inner
+      always_comb begin
+        for (int position = 0; position < FB_POSITIONS; position++) begin
+          for (int node = 0; node < NODES; node++) begin
+            nodes[position][node] = g_fold[level-1].nodes[position][2*node]
+                ^ g_fold[level-1].nodes[position][2*node+1];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
     for (int position = 0; position < FB_POSITIONS; position++) begin
-      updates[position] = xor_tree(terms[position]);
+      updates[position] = g_fold[FOLD_LEVELS].nodes[position][0];
     end
   end
 
