@@ -65,7 +65,7 @@ module hnl_engine
   hnl_eng_ctx_t message_ctx;
   logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] messages;
   hnl_eng_member_row_t message_members;
-  hnl_eng_fb_sels_t feedback_sels;
+  hnl_eng_fb_sel_copies_t feedback_sels;
   hnl_eng_fb_taps_t feedback_taps;
 
   // Results, whose row and context the output gearbox reads only in part

@@ -10,7 +10,7 @@ module hnl_engine_feedback
     input  hnl_eng_ctx_t                                                         i_ctx,
     input  logic                [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] i_messages,
     input  hnl_eng_member_row_t                                                  i_members,
-    input  hnl_eng_fb_sels_t                                                     i_sels,
+    input  hnl_eng_fb_sel_copies_t                                               i_sels,
     input  hnl_eng_fb_taps_t                                                     i_taps,
     output hnl_eng_row_t                                                         o_row,
     output hnl_eng_ctx_t                                                         o_ctx,
@@ -60,14 +60,15 @@ module hnl_engine_feedback
     for (int stream = 0; stream < K_MAX; stream++) begin
       padded = FB_PADDED'(syndrome_r[stream]);
       for (int index = 0; index < J_MAX; index++) begin
-        select = i_sels[stream*J_MAX+index];
         for (int lane = 0; lane < FB_WINDOW; lane++) begin
+          select = i_sels[lane*FB_SEL_COPIES/FB_WINDOW][stream*J_MAX+index];
           for (int row = 0; row < ROW_STEPS; row++) begin
             candidates[row] = select.row[row] & padded[row*ROW_STEPS+lane];
           end
           window[lane] = |candidates;
         end
         for (int step = 0; step < ROW_STEPS; step++) begin
+          select = i_sels[step*FB_SEL_COPIES/ROW_STEPS][stream*J_MAX+index];
           corrections[step][stream][index] = |(select.rotate & window[step+:ROW_STEPS]);
         end
       end
@@ -296,7 +297,9 @@ module hnl_engine_feedback
 
   a_selects_of_call :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_row.valid |-> i_sels == feedback_selects(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay)
+      i_row.valid |-> i_sels == {FB_SEL_COPIES{
+        feedback_selects(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay)
+      }}
       && i_taps == feedback_tap_set(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay))
   else $error("%m: feedback selects of another call");
 

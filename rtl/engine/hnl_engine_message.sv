@@ -15,7 +15,7 @@ module hnl_engine_message
     output hnl_eng_ctx_t o_ctx,
     output logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] o_messages,
     output hnl_eng_member_row_t o_members,
-    output hnl_eng_fb_sels_t o_feedback_sels,
+    output hnl_eng_fb_sel_copies_t o_feedback_sels,
     output hnl_eng_fb_taps_t o_feedback_taps
 );
 
@@ -23,7 +23,9 @@ module hnl_engine_message
   hnl_eng_ctx_t ctx_r;
   logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] messages_r;
   hnl_eng_member_row_t members_r;
-  hnl_eng_fb_sels_t feedback_sels_r;
+  // Synthesis would join equal registers and put every tap read back on one select net, so the
+  // copies are kept
+  (* keep *) hnl_eng_fb_sel_copies_t feedback_sels_r;
   hnl_eng_fb_taps_t feedback_taps_r;
 
   logic [HIST_ROWS-1:0][CHECK_ROW_BITS-1:0] slots;
@@ -116,7 +118,9 @@ module hnl_engine_message
   // cycle before its first vote row and after the previous call's last vote row
   always_ff @(posedge i_clk) begin
     if (i_row.valid && i_row.first) begin
-      feedback_sels_r <= feedback_selects(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay);
+      feedback_sels_r <= {FB_SEL_COPIES{
+        feedback_selects(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay)
+      }};
       feedback_taps_r <= feedback_tap_set(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay);
     end
   end

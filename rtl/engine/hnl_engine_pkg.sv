@@ -145,6 +145,11 @@ package hnl_engine_pkg;
 
   typedef hnl_eng_fb_sel_t [NUM_TAPS-1:0] hnl_eng_fb_sels_t;
 
+  // Register copies of the feedback selects, each driving half of every tap's read
+  localparam int FB_SEL_COPIES = 2;
+
+  typedef hnl_eng_fb_sels_t [FB_SEL_COPIES-1:0] hnl_eng_fb_sel_copies_t;
+
   // Tap delays of each stream as a set of delays 0 to M_MAX, empty in a definite call
   typedef logic [K_MAX-1:0][M_MAX:0] hnl_eng_fb_taps_t;
 

@@ -10,7 +10,7 @@ module hnl_engine_vote
     input  hnl_eng_ctx_t                                                         i_ctx,
     input  logic                [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] i_messages,
     input  hnl_eng_member_row_t                                                  i_members,
-    input  hnl_eng_fb_sels_t                                                     i_feedback_sels,
+    input  hnl_eng_fb_sel_copies_t                                               i_feedback_sels,
     input  hnl_eng_fb_taps_t                                                     i_feedback_taps,
     output hnl_eng_row_t                                                         o_row,
     output hnl_eng_ctx_t                                                         o_ctx,
