@@ -62,6 +62,7 @@ module hnl_engine
 
   // Messages
   hnl_eng_row_t message_row;
+  logic [ROW_STEPS-1:0] message_step_valid;
   hnl_eng_ctx_t message_ctx;
   logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] messages;
   hnl_eng_member_row_t message_members;
@@ -178,6 +179,7 @@ module hnl_engine
       .i_vote_members(check_vote_members),
       .i_check_sels  (check_sels),
       .o_row         (message_row),
+      .o_step_valid  (message_step_valid),
       .o_ctx         (message_ctx),
       .o_messages    (messages),
       .o_members     (message_members),
@@ -189,6 +191,7 @@ module hnl_engine
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_row     (message_row),
+      .i_step_valid(message_step_valid),
       .i_ctx     (message_ctx),
       .i_messages(messages),
       .i_members (message_members),

@@ -7,12 +7,14 @@ module hnl_engine_feedback
     input  logic                                                                 i_clk,
     input  logic                                                                 i_rst_n,
     input  hnl_eng_row_t                                                         i_row,
+    input  logic                [ROW_STEPS-1:0]                                  i_step_valid,
     input  hnl_eng_ctx_t                                                         i_ctx,
     input  logic                [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] i_messages,
     input  hnl_eng_member_row_t                                                  i_members,
     input  hnl_eng_fb_sel_copies_t                                               i_sels,
     input  hnl_eng_fb_taps_t                                                     i_taps,
     output hnl_eng_row_t                                                         o_row,
+    output logic                [ROW_STEPS-1:0]                                  o_step_valid,
     output hnl_eng_ctx_t                                                         o_ctx,
     output hnl_eng_vote_row_t                                                    o_votes
 );
@@ -31,6 +33,9 @@ module hnl_engine_feedback
   hnl_eng_ctx_t ctx_r;
   hnl_eng_vote_row_t votes_r;
   logic [ROW_W-1:0] index_r;
+
+  // One copy of the row valid for the registers of each step of the next stage, kept
+  (* keep *) logic [ROW_STEPS-1:0] step_valid_r;
 
   // One copy of the register for the taps of each stream. Synthesis would join equal
   // registers and put every tap read back on one net, so the copies are kept.
@@ -257,18 +262,26 @@ module hnl_engine_feedback
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       row_r <= '0;
+      step_valid_r <= '0;
       syndrome_r <= '0;
     end else begin
       row_r <= i_row;
-      if (i_row.valid) begin
-        syndrome_r <= {K_MAX{syndrome_nxt}};
+      step_valid_r <= i_step_valid;
+      for (int copy = 0; copy < K_MAX; copy++) begin
+        if (i_step_valid[copy]) begin
+          syndrome_r[copy] <= syndrome_nxt;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
+    for (int step = 0; step < ROW_STEPS; step++) begin
+      if (i_step_valid[step]) begin
+        votes_r[step] <= votes[step];
+      end
+    end
     if (i_row.valid) begin
-      votes_r <= votes;
       index_r <= i_row.index;
     end
     if (i_row.valid && i_row.first) begin
@@ -277,10 +290,15 @@ module hnl_engine_feedback
   end
 
   assign o_row = row_r;
+  assign o_step_valid = step_valid_r;
   assign o_ctx = ctx_r;
   assign o_votes = votes_r;
 
   // Assertions
+  a_step_valid_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step_valid == {ROW_STEPS{i_row.valid}})
+  else $error("%m: row valid copies disagree");
+
   a_cleared_at_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_row.valid && i_row.first |-> syndrome_r == '0)

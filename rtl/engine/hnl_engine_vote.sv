@@ -7,6 +7,7 @@ module hnl_engine_vote
     input  logic                                                                 i_clk,
     input  logic                                                                 i_rst_n,
     input  hnl_eng_row_t                                                         i_row,
+    input  logic                [ROW_STEPS-1:0]                                  i_step_valid,
     input  hnl_eng_ctx_t                                                         i_ctx,
     input  logic                [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] i_messages,
     input  hnl_eng_member_row_t                                                  i_members,
@@ -47,7 +48,12 @@ module hnl_engine_vote
 
   hnl_eng_result_row_t results_r;
 
+  // One copy of the product stage's row valid for the results of each step. Synthesis would join
+  // equal registers, so the copies are kept.
+  (* keep *) logic [ROW_STEPS-1:0] product_step_valid_r;
+
   hnl_eng_row_t feedback_row;
+  logic [ROW_STEPS-1:0] feedback_step_valid;
   hnl_eng_ctx_t feedback_ctx;
   hnl_eng_vote_row_t votes;
   low_t [ROW_STEPS-1:0][K_MAX-1:0] lows;
@@ -61,12 +67,14 @@ module hnl_engine_vote
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_row     (i_row),
+      .i_step_valid(i_step_valid),
       .i_ctx     (i_ctx),
       .i_messages(i_messages),
       .i_members (i_members),
       .i_sels    (i_feedback_sels),
       .i_taps    (i_feedback_taps),
       .o_row     (feedback_row),
+      .o_step_valid(feedback_step_valid),
       .o_ctx     (feedback_ctx),
       .o_votes   (votes)
   );
@@ -113,16 +121,24 @@ module hnl_engine_vote
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_in[PRODUCT_STAGE].valid) begin
-      low_r <= lows;
-      high_r <= highs;
-      for (int step = 0; step < ROW_STEPS; step++) begin
+    for (int step = 0; step < ROW_STEPS; step++) begin
+      if (feedback_step_valid[step]) begin
+        low_r[step] <= lows[step];
+        high_r[step] <= highs[step];
         for (int stream = 0; stream < K_MAX; stream++) begin
           error_r[step][stream] <= votes[step][stream].error;
           hard_r[step][stream] <= votes[step][stream].hard;
           known_zero_r[step][stream] <= votes[step][stream].known_zero;
         end
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      product_step_valid_r <= '0;
+    end else begin
+      product_step_valid_r <= feedback_step_valid;
     end
   end
 
@@ -153,8 +169,10 @@ module hnl_engine_vote
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_in[RESULT_STAGE].valid) begin
-      results_r <= results;
+    for (int step = 0; step < ROW_STEPS; step++) begin
+      if (product_step_valid_r[step]) begin
+        results_r[step] <= results[step];
+      end
     end
   end
 
@@ -169,6 +187,12 @@ module hnl_engine_vote
       i_messages, i_ctx.tap_valid
   ))
   else $error("%m: message on an unused tap");
+
+  a_step_valid_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      feedback_step_valid == {ROW_STEPS{feedback_row.valid}}
+      && product_step_valid_r == {ROW_STEPS{row_r[PRODUCT_STAGE].valid}})
+  else $error("%m: row valid copies disagree");
 
   a_scale_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
