@@ -196,6 +196,67 @@ fixed pipeline depth after its last read. A slot's next call waits for that writ
 the scheduler alternates the two slots: while one slot's call drains, the other's
 streams. The two slots may hold different profiles.
 
+Decision feedback
+~~~~~~~~~~~~~~~~~
+
+The engine's stages after the store read form the members, the syndromes with the
+first minima, the check minima, the messages, the feedback votes, the scaled products and
+the results. The feedback stage (``hnl_engine_feedback``, inside ``hnl_engine_vote``)
+takes the place of the sum stage of definite decoding, so a call has the same cycles,
+latency and throughput in both modes. It decides one row of eight steps for all k
+streams in every cycle and never stalls. In a definite call its selects are zero, no
+message changes, and every result is that of definite decoding.
+
+The stage holds the feedback syndrome register of m+8 check positions (71 for m ≤ 63).
+While row g is in the stage, position p holds the XOR of the flips that the call's
+earlier rows gave check 8g+p. In each cycle a bit at step s of the row reads position s+b
+for each of its taps b, through a row select and a rotation as in the code memory. The
+J corrections pick, for each pair of messages, their sum, their difference or the
+complement of either, and the vote's sign is taken from the three picks and the member
+reliability through a carry-save stage and a prefix tree. The pair sums and
+differences are formed beside the register read. A bit's flip is that sign XOR the sign
+of its reliability, and is 0 for a known zero. The row's flips are XORed into positions
+s+b for the delays of their stream, and the register then moves on by eight positions.
+Only the vote's sign is in this loop. The corrected message sum leaves the stage in a
+register, and the scale multiply is split over the next two stages (the low three bits
+of the scale, then the high two and the rounding).
+
+The register is cleared after the last row of every call and by reset, so each call's
+first row reads zeros. The rows of one call pass the stage in order, one a cycle, and
+the next call's rows follow them. The selects and the delay sets are decoded from the
+call's taps when its first row enters the message stage. That is after the previous
+call's last vote row has left it, and at least one cycle before the new call's first
+vote row arrives, so two calls never share a select, whatever their modes.
+
+.. list-table:: Registers of the feedback stage
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Register
+     - Bits
+     - Loaded
+   * - ``u_vote.u_feedback.syndrome_r``
+     - 4 × 71
+     - every row, one copy for the taps of each stream
+   * - ``u_message.feedback_sels_r``
+     - 2 × 24 × 16
+     - first row of a call, the one-hot row and rotation of each tap's delay
+   * - ``u_message.feedback_taps_r``
+     - 4 × 64
+     - first row of a call, the delays of each stream's taps
+   * - ``u_vote.u_feedback.votes_r``
+     - 32 × 14
+     - every row, the corrected sum, the decision and the member flags
+   * - ``step_valid_r`` of the message and feedback stages
+     - 8 each
+     - every cycle, one copy of the row valid for the registers of each step
+
+Synthesis builds every adder as a ripple chain, joins equal logic and maps XOR trees to
+full adders, whose sum output is slow. The pair sums and differences, the flip terms and
+every level of the XOR trees are therefore kept nets, and the sign comes from the
+stage's own prefix tree. Each flip is first gated by the four delay groups of its
+stream, so that it drives four nets rather than 64 checks.
+
 Memories
 --------
 
@@ -1010,3 +1071,8 @@ Budgets
      - 38, memory by memory in the table of memories outside the cores
    * - Code memory tap selects
      - about 1,100 two-input multiplexers per tap, 24 taps read from two rings (48 reads)
+   * - Decision feedback
+     - Eight steps a cycle, with the cycles and latency of definite decoding. One loop a
+       cycle through the register read, the sign correction of J messages, the vote sign
+       and the XOR update of up to 8k flips, about 1.5 ns of 2.35 ns. A register of m+8
+       = 71 check positions.

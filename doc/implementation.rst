@@ -152,9 +152,24 @@ change these units.
        (``info_ok_r``, ``credit_ok_r``), so a row issues on an AND of flops.
        Issue and the advance to the next call each drive some 200 flops.
    * - Engine vote products
-     - Each step's four multipliers read their own copy of the scale
-       (``scale_r``). The copies carry the attribute ``keep``, because
-       synthesis joins equal registers.
+     - Each of the 32 multipliers reads its own copy of the scale
+       (``scale_r``), and the multiply is split over two stages: the low three
+       bits of the scale in one, the high two and the rounding in the next.
+       The copies carry the attribute ``keep``, because synthesis joins equal
+       registers.
+   * - Engine feedback loop
+     - The register is held in one copy for the taps of each stream and the
+       selects in two copies. The pair sums and differences are formed beside
+       the register read, the vote's sign comes from the stage's own
+       carry-save stage and prefix tree, and each flip is gated by four delay
+       groups before it reaches the checks. The pair sums, the flip terms and
+       the levels of the XOR trees are kept nets, because synthesis builds
+       ripple adders and full-adder XOR trees there (:doc:`architecture`,
+       Decision feedback).
+   * - Engine stage enables
+     - The message, feedback and product stages register a kept copy of their
+       row valid for each of the eight steps, which enables that step's
+       registers in the next stage.
    * - Engine window reads of the member and check rings
      - Each tap's window select is held in ``SEL_COPIES`` (four) equal copies
        (``member_sels_r``, ``check_sels_r``), each driving two of the eight
