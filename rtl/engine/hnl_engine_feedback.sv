@@ -4,19 +4,19 @@ module hnl_engine_feedback
   import hnl_pkg::*;
   import hnl_engine_pkg::*;
 (
-    input  logic                                                                 i_clk,
-    input  logic                                                                 i_rst_n,
-    input  hnl_eng_row_t                                                         i_row,
-    input  logic                [ROW_STEPS-1:0]                                  i_step_valid,
-    input  hnl_eng_ctx_t                                                         i_ctx,
-    input  logic                [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] i_messages,
-    input  hnl_eng_member_row_t                                                  i_members,
-    input  hnl_eng_fb_sel_copies_t                                               i_sels,
-    input  hnl_eng_fb_taps_t                                                     i_taps,
-    output hnl_eng_row_t                                                         o_row,
-    output logic                [ROW_STEPS-1:0]                                  o_step_valid,
-    output hnl_eng_ctx_t                                                         o_ctx,
-    output hnl_eng_vote_row_t                                                    o_votes
+    input  logic                                                                    i_clk,
+    input  logic                                                                    i_rst_n,
+    input  hnl_eng_row_t                                                            i_row,
+    input  logic                   [ROW_STEPS-1:0]                                  i_step_valid,
+    input  hnl_eng_ctx_t                                                            i_ctx,
+    input  logic                   [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] i_messages,
+    input  hnl_eng_member_row_t                                                     i_members,
+    input  hnl_eng_fb_sel_copies_t                                                  i_sels,
+    input  hnl_eng_fb_taps_t                                                        i_taps,
+    output hnl_eng_row_t                                                            o_row,
+    output logic                   [ROW_STEPS-1:0]                                  o_step_valid,
+    output hnl_eng_ctx_t                                                            o_ctx,
+    output hnl_eng_vote_row_t                                                       o_votes
 );
 
   localparam int PAIRS = J_MAX / 2;
@@ -41,20 +41,25 @@ module hnl_engine_feedback
   // registers and put every tap read back on one net, so the copies are kept.
   (* keep *) logic [K_MAX-1:0][FB_POSITIONS-1:0] syndrome_r;
 
-  logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0] corrections;
   // Synthesis would move the pair additions behind the correction select, into the loop, so
   // the pair sums are kept as formed
   (* keep *) sum_t [ROW_STEPS-1:0][K_MAX-1:0][PAIRS-1:0][1:0] choices;
+
+  logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0] corrections;
   rel_t [ROW_STEPS-1:0][K_MAX-1:0] rels;
   logic [ROW_STEPS-1:0][K_MAX-1:0] flips;
   logic [K_MAX-1:0][FLIP_GROUPS-1:0] group_used;
   (* keep *) logic [ROW_STEPS-1:0][K_MAX-1:0][FLIP_GROUPS-1:0] group_flips;
-  logic [ROW_STEPS-1:0][K_MAX-1:0] vote_signs;
-  logic [ROW_STEPS-1:0][K_MAX-1:0] vote_errors;
-  logic [FB_POSITIONS-1:0] updates;
   (* keep *) logic [FB_POSITIONS-1:0][FOLD_TERMS-1:0] flip_terms;
+  logic [FB_POSITIONS-1:0] updates;
   logic [FB_POSITIONS-1:0] syndrome_nxt;
   hnl_eng_vote_row_t votes;
+
+  // Checks only
+  logic [ROW_STEPS-1:0][K_MAX-1:0] vote_signs;
+  logic [ROW_STEPS-1:0][K_MAX-1:0] vote_errors;
+  hnl_eng_fb_sels_t call_sels;
+  hnl_eng_fb_taps_t call_taps;
 
   // Read the parity of check l+b for every tap b of bit l, as a row select and a rotation
   always_comb begin
@@ -179,7 +184,7 @@ module hnl_engine_feedback
     generate_bits[0] = carry_ins[2];
     propagate_bits[0] = 1'b0;
     for (int bit_index = 0; bit_index < SUM_W - 1; bit_index++) begin
-      generate_bits[bit_index+1] = final_pair[0][bit_index] & final_pair[1][bit_index];
+      generate_bits[bit_index+1]  = final_pair[0][bit_index] & final_pair[1][bit_index];
       propagate_bits[bit_index+1] = final_pair[0][bit_index] ^ final_pair[1][bit_index];
     end
     for (int span = 1; span < LEAVES; span = span * 2) begin
@@ -228,8 +233,7 @@ module hnl_engine_feedback
       always_comb begin
         for (int position = 0; position < FB_POSITIONS; position++) begin
           for (int node = 0; node < NODES; node++) begin
-            nodes[position][node] =
-                flip_terms[position][2*node] ^ flip_terms[position][2*node+1];
+            nodes[position][node] = flip_terms[position][2*node] ^ flip_terms[position][2*node+1];
           end
         end
       end
@@ -295,6 +299,9 @@ module hnl_engine_feedback
   assign o_votes = votes_r;
 
   // Assertions
+  assign call_sels = feedback_selects(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay);
+  assign call_taps = feedback_tap_set(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay);
+
   a_step_valid_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step_valid == {ROW_STEPS{i_row.valid}})
   else $error("%m: row valid copies disagree");
@@ -315,10 +322,7 @@ module hnl_engine_feedback
 
   a_selects_of_call :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_row.valid |-> i_sels == {FB_SEL_COPIES{
-        feedback_selects(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay)
-      }}
-      && i_taps == feedback_tap_set(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay))
+      i_row.valid |-> i_sels == {FB_SEL_COPIES{call_sels}} && i_taps == call_taps)
   else $error("%m: feedback selects of another call");
 
   a_definite_unchanged :

@@ -125,9 +125,9 @@ module hnl_engine_message
   // cycle before its first vote row and after the previous call's last vote row
   always_ff @(posedge i_clk) begin
     if (i_row.valid && i_row.first) begin
-      feedback_sels_r <= {FB_SEL_COPIES{
-        feedback_selects(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay)
-      }};
+      feedback_sels_r <= {FB_SEL_COPIES{feedback_selects(
+          i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay
+      )}};
       feedback_taps_r <= feedback_tap_set(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay);
     end
   end

@@ -264,14 +264,13 @@ package hnl_engine_pkg;
 
   // Decode the call's tap delays into feedback selects
   function automatic hnl_eng_fb_sels_t feedback_selects(
-      logic feedback, logic [NUM_TAPS-1:0] tap_valid,
-      logic [NUM_TAPS-1:0][TAP_W-1:0] tap_delay);
+      logic feedback, logic [NUM_TAPS-1:0] tap_valid, logic [NUM_TAPS-1:0][TAP_W-1:0] tap_delay);
     hnl_eng_fb_sels_t selects;
     selects = '0;
     for (int tap = 0; tap < NUM_TAPS; tap++) begin
       if (feedback && tap_valid[tap]) begin
         selects[tap].row[tap_delay[tap][TAP_W-1:ROT_W]] = 1'b1;
-        selects[tap].rotate[tap_delay[tap][ROT_W-1:0]] = 1'b1;
+        selects[tap].rotate[tap_delay[tap][ROT_W-1:0]]  = 1'b1;
       end
     end
     return selects;
@@ -279,8 +278,7 @@ package hnl_engine_pkg;
 
   // Mark the delays of each stream's taps for the feedback update
   function automatic hnl_eng_fb_taps_t feedback_tap_set(
-      logic feedback, logic [NUM_TAPS-1:0] tap_valid,
-      logic [NUM_TAPS-1:0][TAP_W-1:0] tap_delay);
+      logic feedback, logic [NUM_TAPS-1:0] tap_valid, logic [NUM_TAPS-1:0][TAP_W-1:0] tap_delay);
     hnl_eng_fb_taps_t taps;
     taps = '0;
     for (int tap = 0; tap < NUM_TAPS; tap++) begin

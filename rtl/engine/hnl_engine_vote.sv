@@ -4,19 +4,19 @@ module hnl_engine_vote
   import hnl_pkg::*;
   import hnl_engine_pkg::*;
 (
-    input  logic                                                                 i_clk,
-    input  logic                                                                 i_rst_n,
-    input  hnl_eng_row_t                                                         i_row,
-    input  logic                [ROW_STEPS-1:0]                                  i_step_valid,
-    input  hnl_eng_ctx_t                                                         i_ctx,
-    input  logic                [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] i_messages,
-    input  hnl_eng_member_row_t                                                  i_members,
-    input  hnl_eng_fb_sel_copies_t                                               i_feedback_sels,
-    input  hnl_eng_fb_taps_t                                                     i_feedback_taps,
-    output hnl_eng_row_t                                                         o_row,
-    output hnl_eng_ctx_t                                                         o_ctx,
-    output hnl_eng_result_row_t                                                  o_results,
-    output logic                                                                 o_busy
+    input  logic                                                                    i_clk,
+    input  logic                                                                    i_rst_n,
+    input  hnl_eng_row_t                                                            i_row,
+    input  logic                   [ROW_STEPS-1:0]                                  i_step_valid,
+    input  hnl_eng_ctx_t                                                            i_ctx,
+    input  logic                   [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] i_messages,
+    input  hnl_eng_member_row_t                                                     i_members,
+    input  hnl_eng_fb_sel_copies_t                                                  i_feedback_sels,
+    input  hnl_eng_fb_taps_t                                                        i_feedback_taps,
+    output hnl_eng_row_t                                                            o_row,
+    output hnl_eng_ctx_t                                                            o_ctx,
+    output hnl_eng_result_row_t                                                     o_results,
+    output logic                                                                    o_busy
 );
 
   localparam int PRODUCT_STAGE = 0;
@@ -64,26 +64,26 @@ module hnl_engine_vote
 
   // Correct the message signs and decide each row
   hnl_engine_feedback u_feedback (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_row     (i_row),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_row       (i_row),
       .i_step_valid(i_step_valid),
-      .i_ctx     (i_ctx),
-      .i_messages(i_messages),
-      .i_members (i_members),
-      .i_sels    (i_feedback_sels),
-      .i_taps    (i_feedback_taps),
-      .o_row     (feedback_row),
+      .i_ctx       (i_ctx),
+      .i_messages  (i_messages),
+      .i_members   (i_members),
+      .i_sels      (i_feedback_sels),
+      .i_taps      (i_feedback_taps),
+      .o_row       (feedback_row),
       .o_step_valid(feedback_step_valid),
-      .o_ctx     (feedback_ctx),
-      .o_votes   (votes)
+      .o_ctx       (feedback_ctx),
+      .o_votes     (votes)
   );
 
   // Chain the row and context through the two stages after feedback
-  assign stage_in[PRODUCT_STAGE] = feedback_row;
-  assign stage_in[RESULT_STAGE] = row_r[PRODUCT_STAGE];
+  assign stage_in[PRODUCT_STAGE]  = feedback_row;
+  assign stage_in[RESULT_STAGE]   = row_r[PRODUCT_STAGE];
   assign stage_ctx[PRODUCT_STAGE] = feedback_ctx;
-  assign stage_ctx[RESULT_STAGE] = ctx_r[PRODUCT_STAGE];
+  assign stage_ctx[RESULT_STAGE]  = ctx_r[PRODUCT_STAGE];
 
   for (genvar stage = 0; stage < NUM_STAGES; stage++) begin : g_stage
     always_ff @(posedge i_clk) begin
@@ -123,7 +123,7 @@ module hnl_engine_vote
   always_ff @(posedge i_clk) begin
     for (int step = 0; step < ROW_STEPS; step++) begin
       if (feedback_step_valid[step]) begin
-        low_r[step] <= lows[step];
+        low_r[step]  <= lows[step];
         high_r[step] <= highs[step];
         for (int stream = 0; stream < K_MAX; stream++) begin
           error_r[step][stream] <= votes[step][stream].error;
