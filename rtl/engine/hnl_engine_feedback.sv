@@ -95,8 +95,8 @@ module hnl_engine_feedback
         for (int pair = 0; pair < PAIRS; pair++) begin
           first = SUM_W'(message_t'(i_messages[step][stream][2*pair]));
           second = SUM_W'(message_t'(i_messages[step][stream][2*pair+1]));
-          choices[step][stream][pair][0] = fast_sum(first, second, SUM_W'(0));
-          choices[step][stream][pair][1] = fast_sum(~first, second, SUM_W'(1));
+          choices[step][stream][pair][0] = first + second;
+          choices[step][stream][pair][1] = second - first;
         end
         rels[step][stream] = i_members[step][stream].sign ? -REL_W'(i_members[step][stream].mag)
             : REL_W'(i_members[step][stream].mag);
@@ -143,26 +143,6 @@ module hnl_engine_feedback
     pair[0] = a ^ b ^ c;
     pair[1] = ((a & b) | (a & c) | (b & c)) << 1;
     return pair;
-  endfunction
-
-  // Add three terms with a prefix tree
-  function automatic sum_t fast_sum(sum_t a, sum_t b, sum_t c);
-    logic [1:0][SUM_W-1:0] pair;
-    logic [SUM_W-1:0] generate_bits;
-    logic [SUM_W-1:0] propagate_bits;
-    logic [SUM_W-1:0] half_sum;
-    pair = carry_save(a, b, c);
-    half_sum = pair[0] ^ pair[1];
-    generate_bits = pair[0] & pair[1];
-    propagate_bits = half_sum;
-    for (int span = 1; span < SUM_W; span = span * 2) begin
-      for (int bit_index = SUM_W - 1; bit_index >= span; bit_index--) begin
-        generate_bits[bit_index] = generate_bits[bit_index]
-            | (propagate_bits[bit_index] & generate_bits[bit_index-span]);
-        propagate_bits[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-span];
-      end
-    end
-    return half_sum ^ {generate_bits[SUM_W-2:0], 1'b0};
   endfunction
 
   // Take the sign of the vote through a carry-save stage and a prefix tree, because synthesis
