@@ -251,11 +251,11 @@ vote row arrives, so two calls never share a select, whatever their modes.
      - 8 each
      - every cycle, one copy of the row valid for the registers of each step
 
-Synthesis builds every adder as a ripple chain, joins equal logic and maps XOR trees to
-full adders, whose sum output is slow. The pair sums and differences, the flip terms and
-every level of the XOR trees are therefore kept nets, and the sign comes from the
-stage's own prefix tree. Each flip is first gated by the four delay groups of its
-stream, so that it drives four nets rather than 64 checks.
+Synthesis builds every adder as a ripple chain, moves adders behind a select, joins
+equal logic and maps XOR trees to full adders, whose sum output is slow. The pair sums
+and differences, the flip terms and every level of the XOR trees are therefore kept
+nets, and the sign comes from the stage's own prefix tree. Each flip is first gated by
+the four delay groups of its stream, so that it drives four nets rather than 64 checks.
 
 Memories
 --------

@@ -162,10 +162,11 @@ change these units.
        selects in two copies. The pair sums and differences are formed beside
        the register read, the vote's sign comes from the stage's own
        carry-save stage and prefix tree, and each flip is gated by four delay
-       groups before it reaches the checks. The pair sums, the flip terms and
-       the levels of the XOR trees are kept nets, because synthesis builds
-       ripple adders and full-adder XOR trees there (:doc:`architecture`,
-       Decision feedback).
+       groups before it reaches the checks. The pair sums are kept nets, so
+       that synthesis does not move their adders behind the correction select,
+       and the flip terms and the levels of the XOR trees are kept, so that the
+       trees are built of two-input XORs rather than full adders
+       (:doc:`architecture`, Decision feedback).
    * - Engine stage enables
      - The message, feedback and product stages register a kept copy of their
        row valid for each of the eight steps, which enables that step's
