@@ -62,7 +62,8 @@ module hnl_engine
 
   // Messages
   hnl_eng_row_t message_row;
-  logic [ROW_STEPS-1:0] message_step_valid;
+  logic [ROW_LANES-1:0] message_lane_valid;
+  logic [FB_ENABLES-1:0] message_register_valid;
   hnl_eng_ctx_t message_ctx;
   logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] messages;
   hnl_eng_member_row_t message_members;
@@ -171,36 +172,38 @@ module hnl_engine
   );
 
   hnl_engine_message u_message (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_row          (check_row),
-      .i_ctx          (check_ctx),
-      .i_checks       (checks),
-      .i_vote_members (check_vote_members),
-      .i_check_sels   (check_sels),
-      .o_row          (message_row),
-      .o_step_valid   (message_step_valid),
-      .o_ctx          (message_ctx),
-      .o_messages     (messages),
-      .o_members      (message_members),
-      .o_feedback_sels(feedback_sels),
-      .o_feedback_taps(feedback_taps)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_row           (check_row),
+      .i_ctx           (check_ctx),
+      .i_checks        (checks),
+      .i_vote_members  (check_vote_members),
+      .i_check_sels    (check_sels),
+      .o_row           (message_row),
+      .o_lane_valid    (message_lane_valid),
+      .o_register_valid(message_register_valid),
+      .o_ctx           (message_ctx),
+      .o_messages      (messages),
+      .o_members       (message_members),
+      .o_feedback_sels (feedback_sels),
+      .o_feedback_taps (feedback_taps)
   );
 
   hnl_engine_vote u_vote (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_row          (message_row),
-      .i_step_valid   (message_step_valid),
-      .i_ctx          (message_ctx),
-      .i_messages     (messages),
-      .i_members      (message_members),
-      .i_feedback_sels(feedback_sels),
-      .i_feedback_taps(feedback_taps),
-      .o_row          (result_row),
-      .o_ctx          (result_ctx),
-      .o_results      (results),
-      .o_busy         (vote_busy)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_row           (message_row),
+      .i_lane_valid    (message_lane_valid),
+      .i_register_valid(message_register_valid),
+      .i_ctx           (message_ctx),
+      .i_messages      (messages),
+      .i_members       (message_members),
+      .i_feedback_sels (feedback_sels),
+      .i_feedback_taps (feedback_taps),
+      .o_row           (result_row),
+      .o_ctx           (result_ctx),
+      .o_results       (results),
+      .o_busy          (vote_busy)
   );
 
   hnl_engine_outbox u_outbox (

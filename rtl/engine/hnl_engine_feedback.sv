@@ -4,19 +4,20 @@ module hnl_engine_feedback
   import hnl_pkg::*;
   import hnl_engine_pkg::*;
 (
-    input  logic                                                                    i_clk,
-    input  logic                                                                    i_rst_n,
-    input  hnl_eng_row_t                                                            i_row,
-    input  logic                   [ROW_STEPS-1:0]                                  i_step_valid,
-    input  hnl_eng_ctx_t                                                            i_ctx,
-    input  logic                   [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] i_messages,
-    input  hnl_eng_member_row_t                                                     i_members,
-    input  hnl_eng_fb_sel_copies_t                                                  i_sels,
-    input  hnl_eng_fb_taps_t                                                        i_taps,
-    output hnl_eng_row_t                                                            o_row,
-    output logic                   [ROW_STEPS-1:0]                                  o_step_valid,
-    output hnl_eng_ctx_t                                                            o_ctx,
-    output hnl_eng_vote_row_t                                                       o_votes
+    input logic i_clk,
+    input logic i_rst_n,
+    input hnl_eng_row_t i_row,
+    input logic [ROW_LANES-1:0] i_lane_valid,
+    input logic [FB_ENABLES-1:0] i_register_valid,
+    input hnl_eng_ctx_t i_ctx,
+    input logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] i_messages,
+    input hnl_eng_member_row_t i_members,
+    input hnl_eng_fb_sel_copies_t i_sels,
+    input hnl_eng_fb_taps_t i_taps,
+    output hnl_eng_row_t o_row,
+    output logic [ROW_LANES-1:0] o_lane_valid,
+    output hnl_eng_ctx_t o_ctx,
+    output hnl_eng_vote_row_t o_votes
 );
 
   localparam int PAIRS = J_MAX / 2;
@@ -34,12 +35,12 @@ module hnl_engine_feedback
   hnl_eng_vote_row_t votes_r;
   logic [ROW_W-1:0] index_r;
 
-  // One copy of the row valid for the registers of each step of the next stage, kept
-  (* keep *) logic [ROW_STEPS-1:0] step_valid_r;
+  // One copy of the row valid for the registers of each lane of the next stage, kept
+  (* keep *) logic [ROW_LANES-1:0] lane_valid_r;
 
   // One copy of the register for the taps of each stream. Synthesis would join equal
   // registers and put every tap read back on one net, so the copies are kept.
-  (* keep *) logic [K_MAX-1:0][FB_POSITIONS-1:0] syndrome_r;
+  (* keep *) logic [FB_COPIES-1:0][FB_POSITIONS-1:0] syndrome_r;
 
   // Synthesis would move the pair additions behind the correction select, into the loop, so
   // the pair sums are kept as formed
@@ -246,14 +247,17 @@ module hnl_engine_feedback
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       row_r <= '0;
-      step_valid_r <= '0;
+      lane_valid_r <= '0;
       syndrome_r <= '0;
     end else begin
       row_r <= i_row;
-      step_valid_r <= i_step_valid;
-      for (int copy = 0; copy < K_MAX; copy++) begin
-        if (i_step_valid[copy]) begin
-          syndrome_r[copy] <= syndrome_nxt;
+      lane_valid_r <= i_lane_valid;
+      for (int copy = 0; copy < FB_COPIES; copy++) begin
+        if (i_register_valid[2*copy]) begin
+          syndrome_r[copy][FB_HALF-1:0] <= syndrome_nxt[FB_HALF-1:0];
+        end
+        if (i_register_valid[2*copy+1]) begin
+          syndrome_r[copy][FB_POSITIONS-1:FB_HALF] <= syndrome_nxt[FB_POSITIONS-1:FB_HALF];
         end
       end
     end
@@ -261,8 +265,10 @@ module hnl_engine_feedback
 
   always_ff @(posedge i_clk) begin
     for (int step = 0; step < ROW_STEPS; step++) begin
-      if (i_step_valid[step]) begin
-        votes_r[step] <= votes[step];
+      for (int stream = 0; stream < K_MAX; stream++) begin
+        if (i_lane_valid[step*K_MAX+stream]) begin
+          votes_r[step][stream] <= votes[step][stream];
+        end
       end
     end
     if (i_row.valid) begin
@@ -274,7 +280,7 @@ module hnl_engine_feedback
   end
 
   assign o_row = row_r;
-  assign o_step_valid = step_valid_r;
+  assign o_lane_valid = lane_valid_r;
   assign o_ctx = ctx_r;
   assign o_votes = votes_r;
 
@@ -282,8 +288,9 @@ module hnl_engine_feedback
   assign call_sels = feedback_selects(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay);
   assign call_taps = feedback_tap_set(i_ctx.feedback, i_ctx.tap_valid, i_ctx.tap_delay);
 
-  a_step_valid_copies :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step_valid == {ROW_STEPS{i_row.valid}})
+  a_valid_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_lane_valid == {ROW_LANES{i_row.valid}} && i_register_valid == {FB_ENABLES{i_row.valid}})
   else $error("%m: row valid copies disagree");
 
   a_cleared_at_first :
@@ -297,7 +304,7 @@ module hnl_engine_feedback
   else $error("%m: row %0d follows row %0d", i_row.index, index_r);
 
   a_register_copies :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) syndrome_r == {K_MAX{syndrome_r[0]}})
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) syndrome_r == {FB_COPIES{syndrome_r[0]}})
   else $error("%m: feedback register copies disagree");
 
   a_selects_of_call :

@@ -12,7 +12,8 @@ module hnl_engine_message
     input hnl_eng_member_row_t i_vote_members,
     input hnl_eng_window_sel_t [NUM_TAPS-1:0][SEL_COPIES-1:0] i_check_sels,
     output hnl_eng_row_t o_row,
-    output logic [ROW_STEPS-1:0] o_step_valid,
+    output logic [ROW_LANES-1:0] o_lane_valid,
+    output logic [FB_ENABLES-1:0] o_register_valid,
     output hnl_eng_ctx_t o_ctx,
     output logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] o_messages,
     output hnl_eng_member_row_t o_members,
@@ -29,9 +30,11 @@ module hnl_engine_message
   (* keep *) hnl_eng_fb_sel_copies_t feedback_sels_r;
   hnl_eng_fb_taps_t feedback_taps_r;
 
-  // One copy of the row valid for the registers of each step of the next stage. Synthesis would
-  // join equal registers, so the copies are kept.
-  (* keep *) logic [ROW_STEPS-1:0] step_valid_r;
+  // One copy of the row valid for the registers of each lane of the next stage and for each
+  // half of each feedback register copy. Synthesis would join equal registers, so the copies
+  // are kept.
+  (* keep *) logic [ROW_LANES-1:0] lane_valid_r;
+  (* keep *) logic [FB_ENABLES-1:0] register_valid_r;
 
   logic [HIST_ROWS-1:0][CHECK_ROW_BITS-1:0] slots;
   logic [NUM_TAPS-1:0][ROW_STEPS-1:0][CHECK_BITS-1:0] tap_checks;
@@ -104,10 +107,12 @@ module hnl_engine_message
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       row_r <= '0;
-      step_valid_r <= '0;
+      lane_valid_r <= '0;
+      register_valid_r <= '0;
     end else begin
       row_r <= row_out;
-      step_valid_r <= {ROW_STEPS{row_out.valid}};
+      lane_valid_r <= {ROW_LANES{row_out.valid}};
+      register_valid_r <= {FB_ENABLES{row_out.valid}};
     end
   end
 
@@ -133,7 +138,8 @@ module hnl_engine_message
   end
 
   assign o_row = row_r;
-  assign o_step_valid = step_valid_r;
+  assign o_lane_valid = lane_valid_r;
+  assign o_register_valid = register_valid_r;
   assign o_ctx = ctx_r;
   assign o_messages = messages_r;
   assign o_members = members_r;
@@ -141,8 +147,9 @@ module hnl_engine_message
   assign o_feedback_taps = feedback_taps_r;
 
   // Assertions
-  a_step_valid_copies :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r == {ROW_STEPS{row_r.valid}})
+  a_valid_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_valid_r == {ROW_LANES{row_r.valid}} && register_valid_r == {FB_ENABLES{row_r.valid}})
   else $error("%m: row valid copies disagree");
 
   a_vote_rows_known :

@@ -148,6 +148,12 @@ package hnl_engine_pkg;
   // Register copies of the feedback selects, each driving half of every tap's read
   localparam int FB_SEL_COPIES = 2;
 
+  // Copies of the feedback register, one for the taps of each stream, and of the row valid
+  // that enables each half of them
+  localparam int FB_COPIES = K_MAX;
+  localparam int FB_ENABLES = 2 * FB_COPIES;
+  localparam int FB_HALF = (FB_POSITIONS + 1) / 2;
+
   typedef hnl_eng_fb_sels_t [FB_SEL_COPIES-1:0] hnl_eng_fb_sel_copies_t;
 
   // Tap delays of each stream as a set of delays 0 to M_MAX, empty in a definite call

@@ -4,19 +4,20 @@ module hnl_engine_vote
   import hnl_pkg::*;
   import hnl_engine_pkg::*;
 (
-    input  logic                                                                    i_clk,
-    input  logic                                                                    i_rst_n,
-    input  hnl_eng_row_t                                                            i_row,
-    input  logic                   [ROW_STEPS-1:0]                                  i_step_valid,
-    input  hnl_eng_ctx_t                                                            i_ctx,
-    input  logic                   [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] i_messages,
-    input  hnl_eng_member_row_t                                                     i_members,
-    input  hnl_eng_fb_sel_copies_t                                                  i_feedback_sels,
-    input  hnl_eng_fb_taps_t                                                        i_feedback_taps,
-    output hnl_eng_row_t                                                            o_row,
-    output hnl_eng_ctx_t                                                            o_ctx,
-    output hnl_eng_result_row_t                                                     o_results,
-    output logic                                                                    o_busy
+    input logic i_clk,
+    input logic i_rst_n,
+    input hnl_eng_row_t i_row,
+    input logic [ROW_LANES-1:0] i_lane_valid,
+    input logic [FB_ENABLES-1:0] i_register_valid,
+    input hnl_eng_ctx_t i_ctx,
+    input logic [ROW_STEPS-1:0][K_MAX-1:0][J_MAX-1:0][MSG_W-1:0] i_messages,
+    input hnl_eng_member_row_t i_members,
+    input hnl_eng_fb_sel_copies_t i_feedback_sels,
+    input hnl_eng_fb_taps_t i_feedback_taps,
+    output hnl_eng_row_t o_row,
+    output hnl_eng_ctx_t o_ctx,
+    output hnl_eng_result_row_t o_results,
+    output logic o_busy
 );
 
   localparam int PRODUCT_STAGE = 0;
@@ -53,7 +54,7 @@ module hnl_engine_vote
   (* keep *) logic [ROW_STEPS-1:0] product_step_valid_r;
 
   hnl_eng_row_t feedback_row;
-  logic [ROW_STEPS-1:0] feedback_step_valid;
+  logic [ROW_LANES-1:0] feedback_lane_valid;
   hnl_eng_ctx_t feedback_ctx;
   hnl_eng_vote_row_t votes;
   low_t [ROW_STEPS-1:0][K_MAX-1:0] lows;
@@ -64,19 +65,20 @@ module hnl_engine_vote
 
   // Correct the message signs and decide each row
   hnl_engine_feedback u_feedback (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_row       (i_row),
-      .i_step_valid(i_step_valid),
-      .i_ctx       (i_ctx),
-      .i_messages  (i_messages),
-      .i_members   (i_members),
-      .i_sels      (i_feedback_sels),
-      .i_taps      (i_feedback_taps),
-      .o_row       (feedback_row),
-      .o_step_valid(feedback_step_valid),
-      .o_ctx       (feedback_ctx),
-      .o_votes     (votes)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_row           (i_row),
+      .i_lane_valid    (i_lane_valid),
+      .i_register_valid(i_register_valid),
+      .i_ctx           (i_ctx),
+      .i_messages      (i_messages),
+      .i_members       (i_members),
+      .i_sels          (i_feedback_sels),
+      .i_taps          (i_feedback_taps),
+      .o_row           (feedback_row),
+      .o_lane_valid    (feedback_lane_valid),
+      .o_ctx           (feedback_ctx),
+      .o_votes         (votes)
   );
 
   // Chain the row and context through the two stages after feedback
@@ -122,10 +124,10 @@ module hnl_engine_vote
 
   always_ff @(posedge i_clk) begin
     for (int step = 0; step < ROW_STEPS; step++) begin
-      if (feedback_step_valid[step]) begin
-        low_r[step]  <= lows[step];
-        high_r[step] <= highs[step];
-        for (int stream = 0; stream < K_MAX; stream++) begin
+      for (int stream = 0; stream < K_MAX; stream++) begin
+        if (feedback_lane_valid[step*K_MAX+stream]) begin
+          low_r[step][stream] <= lows[step][stream];
+          high_r[step][stream] <= highs[step][stream];
           error_r[step][stream] <= votes[step][stream].error;
           hard_r[step][stream] <= votes[step][stream].hard;
           known_zero_r[step][stream] <= votes[step][stream].known_zero;
@@ -138,7 +140,7 @@ module hnl_engine_vote
     if (!i_rst_n) begin
       product_step_valid_r <= '0;
     end else begin
-      product_step_valid_r <= feedback_step_valid;
+      product_step_valid_r <= {ROW_STEPS{feedback_row.valid}};
     end
   end
 
@@ -190,7 +192,7 @@ module hnl_engine_vote
 
   a_step_valid_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      feedback_step_valid == {ROW_STEPS{feedback_row.valid}}
+      feedback_lane_valid == {ROW_LANES{feedback_row.valid}}
       && product_step_valid_r == {ROW_STEPS{row_r[PRODUCT_STAGE].valid}})
   else $error("%m: row valid copies disagree");
 
