@@ -247,9 +247,12 @@ vote row arrives, so two calls never share a select, whatever their modes.
    * - ``u_vote.u_feedback.votes_r``
      - 32 × 14
      - every row, the corrected sum, the decision and the member flags
-   * - ``step_valid_r`` of the message and feedback stages
-     - 8 each
-     - every cycle, one copy of the row valid for the registers of each step
+   * - ``lane_valid_r`` of the message and feedback stages
+     - 32 each
+     - every cycle, one copy of the row valid for the registers of each lane
+   * - ``u_message.register_valid_r``
+     - 8
+     - every cycle, one copy of the row valid for each half of each register copy
 
 Synthesis builds every adder as a ripple chain, moves adders behind a select, joins
 equal logic and maps XOR trees to full adders, whose sum output is slow. The pair sums

@@ -168,9 +168,11 @@ change these units.
        trees are built of two-input XORs rather than full adders
        (:doc:`architecture`, Decision feedback).
    * - Engine stage enables
-     - The message, feedback and product stages register a kept copy of their
-       row valid for each of the eight steps, which enables that step's
-       registers in the next stage.
+     - The message and feedback stages register a kept copy of their row
+       valid for each of the 32 lanes, which enables that lane's registers in
+       the next stage, and the message stage one for each half of each
+       feedback register copy. The product stage keeps one copy for each step
+       of the results.
    * - Engine window reads of the member and check rings
      - Each tap's window select is held in ``SEL_COPIES`` (four) equal copies
        (``member_sels_r``, ``check_sels_r``), each driving two of the eight
