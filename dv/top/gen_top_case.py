@@ -84,6 +84,7 @@ class Case:
         self.tails = [0] * jm.NUM_QUEUES
         self.rng = np.random.default_rng(seed_of(name))
         self.dumped = 0
+        self.files = {}
 
     # -- script and images ------------------------------------------------
 
@@ -322,6 +323,11 @@ class Case:
         }
         with open(os.path.join(out_dir, "expect.json"), "w") as handle:
             json.dump(expect, handle, indent=1)
+
+        # Files of a case's own, a list of lines each
+        for name, lines in self.files.items():
+            with open(os.path.join(out_dir, name), "w") as handle:
+                handle.write("".join(f"{line}\n" for line in lines))
 
 
     def _write_calls(self, out_dir):
@@ -2622,6 +2628,11 @@ CASES = {
     "noiseless_one_call": case_noiseless_one_call,
     "perm_once": case_perm_once,
 }
+
+# Add the decision-feedback cases
+import cases_feedback  # noqa: E402
+
+CASES.update(cases_feedback.cases(sys.modules[__name__]))
 
 
 def generate(name, out_root, cores):

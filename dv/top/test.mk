@@ -17,6 +17,7 @@ TOP_CASES := encode_default decode_default two_queues noiseless commit_errors jo
 	profile_corners queue_limits bus_error_running overlap_copy overlap_stops overlap_reset \
 	abort_job_change chain_ends_msc2 punctured_zero_weight noiseless_one_call perm_once \
 	bus_error_input_read bus_error_block_write
+TOP_CASES += feedback_decode feedback_mixed_core feedback_et feedback_abort_window
 TOP_RANDOM_STATES := 1 2
 
 # Cases that once failed against the design run as tests of their own, top_<case>, so
@@ -276,5 +277,22 @@ test-et-throughput:
 	$(call top_tally,$(call top_sim_case,et_throughput,13,sim),et_throughput,$(TOP_BUILD)/et_throughput/sim.log); \
 	grep -E '^(early-termination throughput|call monitor):' $(TOP_BUILD)/et_throughput/sim.log || true; \
 	echo "top et_throughput: run took $$(( $$(date +%s) - start )) s"; \
+	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# The throughput case again with the decision-feedback profile, whose calls keep the definite timing
+TESTS += top_throughput_feedback
+LONG_TESTS += top_throughput_feedback
+top_throughput_feedback_CMD = $(MAKE) test-throughput-feedback
+.PHONY: test-throughput-feedback
+
+test-throughput-feedback:
+	@echo "top: generating the feedback throughput case"
+	@$(TOP_GEN) throughput_feedback
+	@echo "top throughput_feedback: feedback profile, eight cores, 200-cycle latency, 30 % ready stalls," \
+		"early termination off"
+	@passed=0; failed=0; \
+	$(call top_tally,$(call top_sim_case,throughput_feedback,18,sim),throughput_feedback,$(TOP_BUILD)/throughput_feedback/sim.log); \
+	grep -E '^(throughput|call monitor):' $(TOP_BUILD)/throughput_feedback/sim.log | sed 's/^/feedback /' || true; \
 	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

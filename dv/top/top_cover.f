@@ -1,3 +1,4 @@
 -f dv/ctrl/ctrl_cover.f
 -f dv/dma/dma_cover.f
 -f dv/core/core_cover.f
+dv/top/hnl_feedback_cover.sv

@@ -1,0 +1,283 @@
+"""Top-level cases of decision feedback"""
+
+import numpy as np
+
+from hnlmodel import job_model as jm
+from hnlmodel.channel import Channel
+from hnlmodel.decoder import run_call
+from hnlmodel.encoder import encode
+from hnlmodel.profile import default_profile
+
+# Generator module, for its case helpers
+top = None
+
+MARKS_FILE = "feedback_marks.txt"
+MARK_DECISION = 1
+MARK_ZERO_WEIGHT = 2
+
+ET_EBN0 = 3.741
+
+
+def feedback_profile(**changes):
+    return default_profile(feedback=1, **changes)
+
+
+def call_marks(case, tags):
+    """Mark the model's feedback calls in which feedback changed a decision or a check had zero weight.
+
+    Each call is run again in both modes from its recorded inputs. Returns the totals and
+    adds the marks to the file that the feedback cover module reads.
+    """
+    totals = {"calls": 0, "decision_calls": 0, "decisions": 0, "zero_calls": 0, "zero_checks": 0, "flips": 0}
+    lines = case.files.setdefault(MARKS_FILE, [])
+    for tag in tags:
+        for profile, records in case.model.calls.get(tag, []):
+            if not profile.feedback:
+                continue
+            definite = profile.replace(feedback=0)
+            for index, record in enumerate(records):
+                inputs = (record.channel, record.apriori, record.known, record.parity)
+                result = run_call(profile, *inputs)
+                written = result.flags.written
+
+                # The model's own call must reproduce what its decode recorded
+                if not (np.array_equal(result.extrinsic[written], record.extrinsic[written])
+                        and np.array_equal(result.x_hat[written], record.x_hat[written])):
+                    raise ValueError(f"job {tag:#x} call {index}: the model's call differs from its decode")
+                plain = run_call(definite, *inputs)
+                changed = int(((result.flags.e_hat != plain.flags.e_hat) & written).sum())
+                zero = int((np.asarray(record.parity) == 0).sum())
+                totals["calls"] += 1
+                totals["flips"] += int((result.flags.flip.astype(bool) & written).sum())
+                bits = 0
+                if changed:
+                    bits |= MARK_DECISION
+                    totals["decision_calls"] += 1
+                    totals["decisions"] += changed
+                if zero:
+                    bits |= MARK_ZERO_WEIGHT
+                    totals["zero_calls"] += 1
+                    totals["zero_checks"] += zero
+                if bits:
+                    lines.append(f"{tag:08x} {index:x} {bits:x}")
+    return totals
+
+
+def describe_marks(totals):
+    return (f"{totals['calls']} feedback calls, {totals['flips']} flips, {totals['decisions']} decisions in "
+            f"{totals['decision_calls']} calls changed by feedback, {totals['zero_checks']} checks of zero weight "
+            f"in {totals['zero_calls']} calls")
+
+
+def noisy_llr(case, profile, length, ebn0, seed):
+    payload = case.payload(profile, length)
+    codeword = encode(profile, payload)
+    return Channel(ebn0, codeword.layout.rate).transmit(codeword.bits, f"{case.name}-{seed}")
+
+
+def outcome_check(case, jobs, model_ok=None):
+    entries = top.record_decodes(case, jobs)
+    check = {"type": "decode_outcome", "jobs": entries}
+    if model_ok is not None:
+        check["model"] = model_ok
+    case.checks.append(check)
+    return entries
+
+
+def case_feedback_decode(case):
+    """Decode chains with the feedback profile, and a punctured one whose checks reach zero weight."""
+    profile = feedback_profile()
+    sparse = feedback_profile(punct_period=8, punct_mask=(0x01, 0x11))
+    top.bring_up(case)
+    for slot, item in enumerate((profile, sparse)):
+        assert not jm.validate(item), jm.validate(item)
+        case.echo(f"commit profile slot {slot}, SH_SCHED {top.sched_of(item):#010x}")
+        case.load_profile(slot, item)
+        case.check(jm.REG_SH_SCHED)
+    assert top.sched_of(profile) & (1 << 15)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    top.record_checks(case, 0, cpl_base, 4)
+    case.emit("ENGINE_LOG 1")
+
+    case.echo("feedback chains at 3.0 and 3.5 dB, and a punctured feedback chain at 6.0 dB")
+    plan = [(0, profile, 4, 3.0), (0, profile, 3, 3.5), (1, sparse, 3, 6.0)]
+    jobs = []
+    for index, (slot, item, length, ebn0) in enumerate(plan):
+        tag = 0xFB100000 + index
+        descriptor = case.decode_job(item, slot, length, tag=tag, ebn0=ebn0, skew=(7 * index) % 32)
+        jobs.append((descriptor, f"profile slot {slot}, SH_SCHED {top.sched_of(item):#010x}, L {length}, "
+                                 f"early termination off, {ebn0} dB, noise seed {case.name}-{tag:#x}"))
+    case.post(0, [descriptor for descriptor, _ in jobs])
+    case.settle()
+
+    totals = call_marks(case, [descriptor.tag for descriptor, _ in jobs])
+    case.echo(f"the model's calls hold {describe_marks(totals)}")
+    assert totals["decisions"] > 0, "feedback changed no decision"
+    assert totals["zero_checks"] > 0, "no check of zero weight in a feedback call"
+    outcome_check(case, jobs)
+    top.calls_seen_check(case, "feedback decode", [descriptor for descriptor, _ in jobs])
+    return 800_000
+
+
+def case_feedback_mixed_core(case):
+    """One core with a feedback job in one slot and a definite job in the other, on the same input."""
+    definite = default_profile()
+    profile = feedback_profile()
+    top.bring_up(case)
+    case.load_profile(0, definite)
+    case.load_profile(1, profile)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    top.record_checks(case, 0, cpl_base, 4)
+    case.emit("ENGINE_LOG 1")
+
+    # Jobs posted in pairs land on the two slots of one core
+    case.echo("pairs of a definite and a feedback job on the same input, both orders")
+    plan = [(0, 1, 3, 3.0, False), (1, 0, 2, 3.2, False), (0, 1, 2, 3.5, True)]
+    jobs = []
+    pairs = []
+    for number, (first, second, length, ebn0, early) in enumerate(plan):
+        llr = noisy_llr(case, definite, length, ebn0, f"pair{number}")
+        pair = []
+        for slot in (first, second):
+            tag = 0xFB200000 + 2 * number + len(pair)
+            mode = "feedback" if slot else "definite"
+            descriptor = case.decode_job((definite, profile)[slot], slot, length, tag=tag, llr=llr,
+                                         early=early, skew=(5 * tag) % 32)
+            jobs.append((descriptor, f"{mode}, L {length}, early termination {'on' if early else 'off'}, "
+                                     f"{ebn0} dB, noise seed {case.name}-pair{number}"))
+            pair.append(descriptor.tag)
+        pairs.append(pair)
+    case.post(0, [descriptor for descriptor, _ in jobs])
+    case.settle()
+    case.emit(f"MIXED_SLOTS {len(plan):x}")
+
+    # The two modes must part somewhere in the model, or the pairs prove nothing
+    differing = 0
+    for pair in pairs:
+        (_, calls_a), = case.model.calls[pair[0]]
+        (_, calls_b), = case.model.calls[pair[1]]
+        for a, b in zip(calls_a, calls_b):
+            differing += int(np.count_nonzero(a.extrinsic != b.extrinsic))
+    totals = call_marks(case, [tag for pair in pairs for tag in pair])
+    case.echo(f"the model's calls hold {describe_marks(totals)}, and {differing} extrinsics that differ "
+              "between the jobs of a pair")
+    assert differing > 0 and totals["decisions"] > 0, "the two modes decode alike"
+    outcome_check(case, jobs)
+    top.calls_seen_check(case, "mixed modes", [descriptor for descriptor, _ in jobs])
+    return 800_000
+
+
+def case_feedback_et(case):
+    """Early termination on with feedback: every block's calls, sweeps and stop against the model."""
+    profile = feedback_profile(**top.ET_CHOSEN)
+    assert top.sched_of(profile) == top.ET_CHOSEN_SCHED | (1 << 15)
+    top.bring_up(case)
+    case.echo(f"commit the chosen early-termination profile with feedback, SH_SCHED {top.sched_of(profile):#010x}")
+    case.load_profile(0, profile)
+    case.check(jm.REG_SH_SCHED)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    top.record_checks(case, 0, cpl_base, 4)
+    case.emit("ENGINE_LOG 1")
+
+    lengths = (8, 6, 8, 7)
+    case.echo(f"{len(lengths)} chains at {ET_EBN0} and 3.0 dB with early termination and feedback")
+    jobs = []
+    for index, length in enumerate(lengths):
+        tag = 0xFB300000 + index
+        ebn0 = 3.0 if index == 3 else ET_EBN0
+        descriptor = case.decode_job(profile, 0, length, tag=tag, ebn0=ebn0, early=True, skew=(9 * index) % 32)
+        jobs.append((descriptor, f"L {length}, SH_SCHED {top.sched_of(profile):#010x}, early termination on, "
+                                 f"{ebn0} dB, noise seed {case.name}-{tag:#x}"))
+    case.post(0, [descriptor for descriptor, _ in jobs])
+    top.slots_busy(case, len(jobs))
+    case.settle(2_000_000)
+    entries = outcome_check(case, jobs)
+    top.calls_seen_check(case, "feedback with early termination", [descriptor for descriptor, _ in jobs])
+
+    # Blocks must stop after different sweep counts, on the CRC and after all sweeps
+    fields = [jm.pkg.status_fields(word) for entry in entries for word in entry["status"]]
+    calls = sorted({f["calls"] for f in fields})
+    stops = [sum(1 for f in fields if f["stop"] == reason) for reason in (0, 1, 2)]
+    assert stops[1] > 0 and len(calls) >= 2, f"the chains give too few stops: {stops}, calls {calls}"
+    totals = call_marks(case, [descriptor.tag for descriptor, _ in jobs])
+    assert totals["decisions"] > 0, "feedback changed no decision"
+    case.echo(f"model: of {len(fields)} windows {stops[0]} ran every sweep, {stops[1]} stopped on the CRC and "
+              f"{stops[2]} on no change, with calls per block {calls}, and {describe_marks(totals)}")
+    return 1_500_000
+
+
+def case_feedback_abort_window(case):
+    """Abort feedback jobs while their windows hold unfinished target blocks."""
+    profile = feedback_profile()
+    short = feedback_profile(msc=2, w=3, t_len=192, ih=3)
+    definite = default_profile()
+    top.bring_up(case)
+    for slot, item in enumerate((profile, short, definite)):
+        case.load_profile(slot, item)
+    cpl_base = case.setup_queue(0, desc_log2=3, cpl_log2=3, irq_count=0)
+    top.record_checks(case, 0, cpl_base, 3)
+    jobs = [case.decode_job(short, 1, 8, tag=0xFB400000, ebn0=3.5, skew=3),
+            case.decode_job(profile, 0, 8, tag=0xFB400001, ebn0=3.5, skew=9),
+            case.decode_job(short, 1, 2, tag=0xFB400002, ebn0=3.5, skew=12)]
+    case.post(0, jobs)
+    case.poll(jm.REG_SLOT_BUSY, 3, 3, 20_000)
+
+    # Feedback keeps the definite call timing, so the abort falls at the same point as in
+    # the definite case: in the second window of each chain
+    case.echo("abort with both feedback windows holding unfinished target blocks")
+    case.wait(1800)
+    top.abort_queue(case, 0, jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
+
+    by_tag = {expect.record.tag: expect for expect in case.model.expects}
+    case.checks.append({"type": "stop_in_window", "jobs": [
+        {"tag": d.tag, "block_calls": list(by_tag[d.tag].block_calls)} for d in jobs[:2]]})
+
+    case.echo("the slots take a feedback and a definite job after the abort")
+    case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE)
+    case.ack(0)
+    after = [case.decode_job(short, 1, 2, tag=0xFB400010, ebn0=3.0, skew=1),
+             case.decode_job(definite, 2, 2, tag=0xFB400011, ebn0=3.0, skew=2)]
+    case.post(0, after)
+    case.settle()
+    top.calls_seen_check(case, "after the abort", after)
+    return 600_000
+
+
+def case_throughput_feedback(case, length=12):
+    """The throughput case with the feedback profile."""
+    profile = feedback_profile()
+    top.slow_memory_start(case, profile)
+    slots = jm.NUM_SLOTS * case.model.num_cores
+    per_queue = -(-slots // jm.NUM_QUEUES)
+    jobs = {q: [] for q in range(jm.NUM_QUEUES)}
+    for index in range(slots):
+        q = index % jm.NUM_QUEUES
+        jobs[q].append(case.decode_job(profile, 0, length, tag=0x7100 + index, ebn0=3.5, early=False,
+                                       skew=index % 32))
+    for q in range(jm.NUM_QUEUES):
+        case.setup_queue(q, desc_log2=3, cpl_log2=3, irq_count=per_queue)
+    case.mark("start")
+    for q in range(jm.NUM_QUEUES):
+        case.post(q, jobs[q])
+    case.poll(jm.REG_SLOT_BUSY, (1 << slots) - 1, (1 << slots) - 1, 20_000)
+    case.settle(2_000_000)
+    case.mark("done")
+    case.checks.append({
+        "type": "throughput", "t_len": profile.t_len, "payload_bits": profile.payload_bits, "clock_mhz": 425.0,
+        "target_gbps": 2.0, "status": [{"addr": d.status_addr, "blocks": d.chain_length}
+                                       for q in range(jm.NUM_QUEUES) for d in jobs[q]],
+    })
+    return 3_000_000
+
+
+def cases(module):
+    """The cases by name, given the generator module whose helpers they use."""
+    global top
+    top = module
+    return {
+        "feedback_decode": case_feedback_decode,
+        "feedback_mixed_core": case_feedback_mixed_core,
+        "feedback_et": case_feedback_et,
+        "feedback_abort_window": case_feedback_abort_window,
+        "throughput_feedback": case_throughput_feedback,
+    }
