@@ -149,7 +149,9 @@ def case_feedback_mixed_core(case):
         pairs.append(pair)
     case.post(0, [descriptor for descriptor, _ in jobs])
     case.settle()
-    case.emit(f"MIXED_SLOTS {len(plan):x}")
+
+    # With one core only the first pair is sure to start side by side
+    case.emit(f"MIXED_SLOTS {len(plan) if case.model.num_cores >= len(plan) else 1:x}")
 
     # The two modes must part somewhere in the model, or the pairs prove nothing
     differing = 0
@@ -216,6 +218,7 @@ def case_feedback_abort_window(case):
         case.load_profile(slot, item)
     cpl_base = case.setup_queue(0, desc_log2=3, cpl_log2=3, irq_count=0)
     top.record_checks(case, 0, cpl_base, 3)
+    case.emit("ENGINE_LOG 1")
     jobs = [case.decode_job(short, 1, 8, tag=0xFB400000, ebn0=3.5, skew=3),
             case.decode_job(profile, 0, 8, tag=0xFB400001, ebn0=3.5, skew=9),
             case.decode_job(short, 1, 2, tag=0xFB400002, ebn0=3.5, skew=12)]
