@@ -47,7 +47,8 @@ Cover points
 
 Cover points are covergroups and ``cover property`` statements in modules bound
 into the design from ``dv/<unit>/*_cover.sv``. They read ports and registers of
-the bound module and never drive it. The lists ``dv/ctrl/ctrl_cover.f``,
+the bound module and never drive it. ``hnl_feedback_cover`` also reads the
+per-call monitor's state, as described under Decision feedback. The lists ``dv/ctrl/ctrl_cover.f``,
 ``dv/dma/dma_cover.f``, ``dv/core/core_cover.f`` and ``dv/top/top_cover.f`` add
 them to the coverage builds only, so the tests themselves are built as before.
 Because Verilator's ``get_coverage()`` returns 0, the counts are read from the
@@ -109,6 +110,12 @@ the module signals that a covergroup names from one instance only.
      - ``hnl_core_output``
      - ``block_status_cg``: every stop reason, one and eight sweeps, and each CRC
        length of finished target blocks.
+   * - ``hnl_feedback_cover``
+     - ``hnl_engine``
+     - A call of one mode started after a call of the other
+       (``c_fb_mode_to_feedback``, ``c_fb_mode_to_definite``), a feedback call
+       in which feedback changed a decision (``c_fb_flip_changes_decision``) and
+       a feedback call with a check of zero weight (``c_fb_zero_weight_check``).
 
 Unknown values
 --------------
@@ -333,6 +340,78 @@ buffers must be written exactly once.
   ``top_et_operating_point``, ``top_et_msc2`` and ``top_et_off_reverse``.
 - Cover points: ``block_status_cg``.
 
+Decision feedback
+~~~~~~~~~~~~~~~~~
+
+Decoding with the decision-feedback bit of ``SH_SCHED`` set, alone and beside
+definite jobs, with early termination, with punctured parity and under an
+abort. The per-call monitor compares every extrinsic and decision of every call
+with the model's feedback decode, and the checker compares every record, block
+status word and payload. In each case the generator runs every feedback call of
+the model again in both modes from its recorded inputs. It fails unless
+feedback changes at least one decision, so that a definite engine cannot pass,
+and it fails when the model's own call differs from its decode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Case
+     - Stimulus and check
+     - Evidence in the log
+   * - ``feedback_decode``
+     - The default code with feedback in profile slot 0, read back from
+       ``SH_SCHED``, on chains of 4 and 3 blocks at 3.0 and 3.5 dB, and a
+       feedback profile that keeps parity at one step in eight, on 3 blocks at
+       6.0 dB. The generator also fails unless a feedback call holds a check of
+       zero weight. Each job's calls at the engine are counted against the
+       model's record.
+     - ``the model's calls hold N feedback calls ...``, ``check feedback
+       decode, job ...``.
+   * - ``feedback_mixed_core``
+     - Three pairs of jobs, each a definite job (slot 0) and a feedback job
+       (slot 1) on the same LLRs, posted together so that each pair shares one
+       core, in both orders and once with early termination. The calls of the
+       two slots interleave on the engine, so feedback and definite calls
+       follow each other in both orders. The generator fails unless the two
+       jobs of a pair differ in some extrinsic. The testbench fails unless a
+       job starts beside a job of the other mode (three on three or more cores,
+       one on one core).
+     - The call monitor line (``N started beside another profile``).
+   * - ``feedback_et``
+     - The chosen early-termination profile with feedback (``SH_SCHED``
+       ``0x0c01f141``), chains of 8, 6 and 8 blocks at 3.741 dB and 7 blocks at
+       3.0 dB. Every block's status word, with its calls, sweeps and stop
+       reason, must equal the model's, and so must each job's calls at the
+       engine. The generator fails unless a block stops on the CRC and the
+       blocks use at least two different call counts.
+     - ``model: of N windows ...`` and ``check feedback with early
+       termination, job ...``.
+   * - ``feedback_abort_window``
+     - A feedback chain of 8 blocks of the default code and one of m_sc = 2 at
+       w = 3, aborted 1,800 cycles after both start, as in ``abort_window``.
+       The checker fails unless the stop fell inside the window of a target
+       that was not finished. A feedback and a definite job then run whole on
+       the same slots.
+     - ``check stop of job ... inside a window`` and ``check after the abort,
+       job ...``.
+
+``hnl_feedback_cover`` is bound into every engine. The two mode points watch
+the feedback bit of the calls that the engine accepts. The generator writes
+``feedback_marks.txt`` into the case folder with the job tag and call index of
+every feedback call in which the model's feedback decision differs from the
+definite one at a written position, and of every feedback call with a parity
+LLR of 0, whose check then has zero weight. Half a cycle after a call's last
+output beat, the module reads the slot's job and call count from the per-call
+monitor, and hits the point of a marked call only when the engine started
+the call in feedback mode and the monitor has found every beat of the job equal
+to the model's.
+
+- Tests: top-level cases ``feedback_decode``, ``feedback_mixed_core``,
+  ``feedback_et`` and ``feedback_abort_window``, and ``make
+  test-throughput-feedback``.
+- Cover points: ``hnl_feedback_cover``.
+
 Throughput
 ~~~~~~~~~~
 
@@ -352,6 +431,10 @@ status write.
    * - ``top_throughput`` (``make test-throughput``)
      - one chain of 12 blocks on each slot, early termination off
      - Steady-state rate, judged against 2.0 Gb/s of T bits.
+   * - ``top_throughput_feedback`` (``make test-throughput-feedback``)
+     - the chains of ``top_throughput`` with the feedback profile
+     - Steady-state rate, judged against 2.0 Gb/s of T bits, because feedback
+       keeps the definite call timing. Its log lines begin with ``feedback``.
    * - ``top_turnover`` (``make test-turnover``)
      - 48 chains of 50 blocks, three on each slot, early termination off
      - Rate over the turnover interval, judged against 2.0 Gb/s of T bits,
@@ -462,7 +545,8 @@ with the rule of :doc:`fixed_point` that the condition tests.
        ``check chain end, job ...`` with the calls compared, the window
        widths and the calls on each end column.
    * - Punctured parity that leaves a check with zero weight
-     - ``top_punctured_zero_weight``
+     - ``top_punctured_zero_weight``, also ``top_feedback_decode`` in
+       feedback mode
      - Parity kept at one step in eight, and a profile that keeps no parity of
        the lower component. The generator counts the model's checks whose
        parity bit was erased, so that their min1 is 0, and fails when there
@@ -483,15 +567,16 @@ with the rule of :doc:`fixed_point` that the condition tests.
      - ``the model's calls hold N written positions whose votes sum to zero``,
        and the call monitor line with every listed job whole.
    * - Two slots of one core with different profiles
-     - ``top_profiles``
+     - ``top_profiles``, also ``top_feedback_mixed_core`` (a definite and a
+       feedback profile)
      - Jobs posted in pairs of different profiles, so that each pair lands on
        one core. The testbench fails unless a job starts while the other slot
        of its core holds a job of another profile, and every call of both
        slots is compared with the model.
      - The call monitor line (``N started beside another profile``).
    * - Abort while a window holds unfinished target blocks
-     - ``top_abort_window``, also ``top_overlap_stops`` and
-       ``top_et_verdict_abort``
+     - ``top_abort_window``, also ``top_overlap_stops``,
+       ``top_et_verdict_abort`` and ``top_feedback_abort_window``
      - Two chains of eight blocks, one of m_sc = 2 at w = 3, aborted about
        1,800 cycles after both start. The checker takes the calls that each
        job had made when the stop reached its slot, and fails unless the stop
