@@ -246,6 +246,38 @@ def case_feedback_abort_window(case):
     return 600_000
 
 
+def case_feedback_profiles(case):
+    """Feedback on the profiles at the limits, two profiles on each core at once."""
+    profiles = [(label, profile.replace(feedback=1)) for label, profile in top.side_profiles()]
+    top.bring_up(case)
+    for slot, (label, profile) in enumerate(profiles):
+        assert not jm.validate(profile), (label, jm.validate(profile))
+        case.echo(f"profile slot {slot}: {label}, with feedback")
+        case.load_profile(slot, profile)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    top.record_checks(case, 0, cpl_base, 4)
+    case.emit("ENGINE_LOG 1")
+
+    case.echo("one feedback job on each profile, posted in pairs")
+    plan = [(0, 3, 3.5, False), (1, 2, 3.0, True), (2, 2, 3.5, False), (3, 2, 4.0, False),
+            (4, 1, 3.5, False), (5, 1, 3.0, True), (6, 2, 3.0, False), (7, 2, 6.0, True)]
+    jobs = [case.decode_job(profiles[slot][1], slot, length, tag=0xFB500000 + index, ebn0=ebn0, early=early,
+                            skew=(3 * index) % 32)
+            for index, (slot, length, ebn0, early) in enumerate(plan)]
+    case.post(0, jobs)
+    case.settle(2_000_000)
+    case.emit("MIXED_SLOTS 1")
+
+    changed = 0
+    for d, (slot, *_) in zip(jobs, plan):
+        totals = call_marks(case, [d.tag])
+        changed += totals["decisions"]
+        case.echo(f"job {d.tag:#x} ({profiles[slot][0]}): the model's calls hold {describe_marks(totals)}")
+    assert changed > 0, "feedback changed no decision"
+    top.calls_seen_check(case, "feedback profiles", jobs)
+    return 2_000_000
+
+
 def case_throughput_feedback(case, length=12):
     """The throughput case with the feedback profile."""
     profile = feedback_profile()
@@ -282,5 +314,6 @@ def cases(module):
         "feedback_mixed_core": case_feedback_mixed_core,
         "feedback_et": case_feedback_et,
         "feedback_abort_window": case_feedback_abort_window,
+        "feedback_profiles": case_feedback_profiles,
         "throughput_feedback": case_throughput_feedback,
     }
