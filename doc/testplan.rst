@@ -395,6 +395,13 @@ and it fails when the model's own call differs from its decode.
        the same slots.
      - ``check stop of job ... inside a window`` and ``check after the abort,
        job ...``.
+   * - ``feedback_profiles``
+     - The eight profiles of ``profiles`` (m_sc = 2 at w = 3, k = 1, k = 3,
+       k = 4 with J = 6, T = 1,024, w = 6 with I_H = 8, I_V = 2 and punctured
+       parity) with feedback, one job on each, posted in pairs so that two
+       profiles share each core.
+     - ``job ... (label): the model's calls hold ...`` and ``check feedback
+       profiles, job ...``.
 
 ``hnl_feedback_cover`` is bound into every engine. The two mode points watch
 the feedback bit of the calls that the engine accepts. The generator writes
@@ -408,8 +415,8 @@ the call in feedback mode and the monitor has found every beat of the job equal
 to the model's.
 
 - Tests: top-level cases ``feedback_decode``, ``feedback_mixed_core``,
-  ``feedback_et`` and ``feedback_abort_window``, and ``make
-  test-throughput-feedback``.
+  ``feedback_et``, ``feedback_abort_window`` and ``feedback_profiles``, and
+  ``make test-throughput-feedback``.
 - Cover points: ``hnl_feedback_cover``.
 
 Throughput
