@@ -402,6 +402,15 @@ and it fails when the model's own call differs from its decode.
        profiles share each core.
      - ``job ... (label): the model's calls hold ...`` and ``check feedback
        profiles, job ...``.
+   * - ``feedback_commit_running``
+     - A definite chain of 8 blocks on profile slot 0, a commit of the feedback
+       profile to slot 0 about 2,000 cycles into it, and a chain of 2 blocks of
+       slot 0 posted once the commit is done, then the same from feedback to
+       definite. The harness fails unless the first job still runs after the
+       commit, so that the second starts beside it on the other slot of the
+       core. The first job must decode in its own mode to the end, and the
+       second in the new one.
+     - ``check commit under a running job, job ...``.
 
 ``hnl_feedback_cover`` is bound into every engine. The two mode points watch
 the feedback bit of the calls that the engine accepts. The generator writes
@@ -415,8 +424,8 @@ the call in feedback mode and the monitor has found every beat of the job equal
 to the model's.
 
 - Tests: top-level cases ``feedback_decode``, ``feedback_mixed_core``,
-  ``feedback_et``, ``feedback_abort_window`` and ``feedback_profiles``, and
-  ``make test-throughput-feedback``.
+  ``feedback_et``, ``feedback_abort_window``, ``feedback_profiles`` and
+  ``feedback_commit_running``, and ``make test-throughput-feedback``.
 - Cover points: ``hnl_feedback_cover``.
 
 Throughput

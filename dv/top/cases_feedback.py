@@ -246,6 +246,56 @@ def case_feedback_abort_window(case):
     return 600_000
 
 
+def case_feedback_commit_running(case):
+    """Commits that switch a profile slot between the modes while a job of that slot runs."""
+    definite = default_profile()
+    profile = feedback_profile()
+    top.bring_up(case)
+    case.load_profile(0, definite)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    top.record_checks(case, 0, cpl_base, 4)
+    case.emit("ENGINE_LOG 1")
+
+    jobs = []
+    tag = 0xFB600000
+    for before, after in ((definite, profile), (profile, definite)):
+        running = case.decode_job(before, 0, 8, tag=tag, ebn0=3.0, skew=tag % 32)
+        case.echo(f"job {tag:#x} on slot 0 with feedback {before.feedback}, then a commit of feedback "
+                  f"{after.feedback} to slot 0 while it runs")
+        case.post(0, [running])
+
+        # Run the job in the model before the commit, since the job keeps its own copy
+        case.model.settle()
+        case.poll(jm.REG_SLOT_BUSY, 1, 1, 20_000)
+        case.wait(2000)
+        for addr, value in jm.profile_writes(after):
+            case.write(addr, value)
+        case.write(jm.REG_COMMIT, 0)
+        case.model.settle()
+        case.poll(jm.REG_COMMIT_STATUS, 0, jm.COMMIT_STATUS_BUSY)
+        case.check(jm.REG_COMMIT_STATUS)
+        case.check(jm.REG_SH_SCHED)
+
+        # The model has already run the job, so the harness only waits briefly for it
+        case.poll(jm.REG_SLOT_BUSY, 1, 1, 16)
+
+        # The next job of the slot copies the new profile beside the running one
+        following = case.decode_job(after, 0, 2, tag=tag + 1, ebn0=3.0, skew=(tag + 1) % 32)
+        case.post(0, [following])
+        case.settle()
+        case.ack(0)
+        jobs += [(running, f"L 8, feedback {before.feedback}, committed over during the run, 3.0 dB"),
+                 (following, f"L 2, feedback {after.feedback}, posted after the commit, 3.0 dB")]
+        tag += 0x10
+
+    totals = call_marks(case, [d.tag for d, _ in jobs])
+    case.echo(f"the model's calls hold {describe_marks(totals)}")
+    assert totals["decisions"] > 0, "feedback changed no decision"
+    outcome_check(case, jobs)
+    top.calls_seen_check(case, "commit under a running job", [d for d, _ in jobs])
+    return 1_000_000
+
+
 def case_feedback_profiles(case):
     """Feedback on the profiles at the limits, two profiles on each core at once."""
     profiles = [(label, profile.replace(feedback=1)) for label, profile in top.side_profiles()]
@@ -315,5 +365,6 @@ def cases(module):
         "feedback_et": case_feedback_et,
         "feedback_abort_window": case_feedback_abort_window,
         "feedback_profiles": case_feedback_profiles,
+        "feedback_commit_running": case_feedback_commit_running,
         "throughput_feedback": case_throughput_feedback,
     }

@@ -17,7 +17,8 @@ TOP_CASES := encode_default decode_default two_queues noiseless commit_errors jo
 	profile_corners queue_limits bus_error_running overlap_copy overlap_stops overlap_reset \
 	abort_job_change chain_ends_msc2 punctured_zero_weight noiseless_one_call perm_once \
 	bus_error_input_read bus_error_block_write
-TOP_CASES += feedback_decode feedback_mixed_core feedback_et feedback_abort_window feedback_profiles
+TOP_CASES += feedback_decode feedback_mixed_core feedback_et feedback_abort_window feedback_profiles \
+	feedback_commit_running
 TOP_RANDOM_STATES := 1 2
 
 # Cases that once failed against the design run as tests of their own, top_<case>, so
