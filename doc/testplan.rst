@@ -411,6 +411,17 @@ and it fails when the model's own call differs from its decode.
        core. The first job must decode in its own mode to the end, and the
        second in the new one.
      - ``check commit under a running job, job ...``.
+   * - ``feedback_reset``
+     - A reset about 1,500 cycles after both slots of core 0 start feedback
+       chains, then a feedback chain, a definite chain and a feedback chain
+       with early termination from the reset state. The calls made before the
+       reset are compared with the model up to the reset.
+     - ``check after the reset, job ...``.
+   * - ``top_feedback_random_init`` (a test of its own)
+     - A feedback and a definite chain of 2 blocks from each random start
+       state of the simulator, as ``random_init`` does, so that the feedback
+       register is shown to be cleared by every call and not by the reset.
+     - ``top feedback_random_init from state N: pass``.
 
 ``hnl_feedback_cover`` is bound into every engine. The two mode points watch
 the feedback bit of the calls that the engine accepts. The generator writes
@@ -425,7 +436,8 @@ to the model's.
 
 - Tests: top-level cases ``feedback_decode``, ``feedback_mixed_core``,
   ``feedback_et``, ``feedback_abort_window``, ``feedback_profiles`` and
-  ``feedback_commit_running``, and ``make test-throughput-feedback``.
+  ``feedback_commit_running`` and ``feedback_reset``, the test
+  ``top_feedback_random_init`` and ``make test-throughput-feedback``.
 - Cover points: ``hnl_feedback_cover``.
 
 Throughput

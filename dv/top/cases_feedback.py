@@ -296,6 +296,65 @@ def case_feedback_commit_running(case):
     return 1_000_000
 
 
+def case_feedback_reset(case):
+    """A reset in the middle of feedback calls, then feedback jobs from the reset state."""
+    profile = feedback_profile()
+    definite = default_profile()
+    top.bring_up(case)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    case.dont_care.append((cpl_base, 16 * jm.CPL_BYTES))
+    cut = [case.decode_job(profile, 0, 3, tag=0xFB700000 + index, ebn0=3.0, skew=index) for index in range(3)]
+    for d in cut:
+        case.dont_care += [(d.out_addr, d.out_len), (d.status_addr, d.status_len)]
+    case.post(0, cut)
+
+    case.echo("reset while both slots of core 0 run feedback calls")
+    case.poll(jm.REG_SLOT_BUSY, 3, 3, 20_000)
+    case.wait(1500)
+    case.emit("RESET 10 1")
+    case.model.reset()
+    case.emit("CLEAR_ALLOW")
+    case.check(jm.REG_SLOT_BUSY)
+    case.check(jm.REG_PROFILE_VALID)
+
+    case.echo("feedback and definite jobs from the reset state")
+    case.write(jm.REG_CTRL, 1)
+    case.load_profile(0, profile)
+    case.load_profile(1, definite)
+    cpl_base = case.setup_queue(1, irq_count=0, irq=False)
+    top.record_checks(case, 1, cpl_base, 4)
+    case.emit("ENGINE_LOG 1")
+    jobs = [case.decode_job(profile, 0, 3, tag=0xFB700010, ebn0=3.0, skew=5),
+            case.decode_job(definite, 1, 2, tag=0xFB700011, ebn0=3.0, skew=6),
+            case.decode_job(profile, 0, 2, tag=0xFB700012, ebn0=3.5, early=True, skew=7)]
+    case.post(1, jobs)
+    case.settle()
+    totals = call_marks(case, [d.tag for d in jobs])
+    case.echo(f"the model's calls after the reset hold {describe_marks(totals)}")
+    assert totals["decisions"] > 0, "feedback changed no decision"
+    top.calls_seen_check(case, "after the reset", jobs)
+    return 800_000
+
+
+def case_feedback_random_init(case):
+    """A feedback and a definite decode from a random start state."""
+    profile = feedback_profile()
+    top.bring_up(case)
+    case.load_profile(0, profile)
+    case.load_profile(1, default_profile())
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    top.record_checks(case, 0, cpl_base, 4)
+    jobs = [case.decode_job(profile, 0, 2, tag=0xFB800000, ebn0=3.0),
+            case.decode_job(default_profile(), 1, 2, tag=0xFB800001, ebn0=3.0)]
+    case.post(0, jobs)
+    case.settle()
+    totals = call_marks(case, [d.tag for d in jobs])
+    assert totals["decisions"] > 0, "feedback changed no decision"
+    case.echo(f"the model's calls hold {describe_marks(totals)}")
+    return 300_000
+
+
 def case_feedback_profiles(case):
     """Feedback on the profiles at the limits, two profiles on each core at once."""
     profiles = [(label, profile.replace(feedback=1)) for label, profile in top.side_profiles()]
@@ -366,5 +425,7 @@ def cases(module):
         "feedback_abort_window": case_feedback_abort_window,
         "feedback_profiles": case_feedback_profiles,
         "feedback_commit_running": case_feedback_commit_running,
+        "feedback_reset": case_feedback_reset,
+        "feedback_random_init": case_feedback_random_init,
         "throughput_feedback": case_throughput_feedback,
     }

@@ -18,7 +18,7 @@ TOP_CASES := encode_default decode_default two_queues noiseless commit_errors jo
 	abort_job_change chain_ends_msc2 punctured_zero_weight noiseless_one_call perm_once \
 	bus_error_input_read bus_error_block_write
 TOP_CASES += feedback_decode feedback_mixed_core feedback_et feedback_abort_window feedback_profiles \
-	feedback_commit_running
+	feedback_commit_running feedback_reset
 TOP_RANDOM_STATES := 1 2
 
 # Cases that once failed against the design run as tests of their own, top_<case>, so
@@ -296,4 +296,22 @@ test-throughput-feedback:
 	$(call top_tally,$(call top_sim_case,throughput_feedback,18,sim),throughput_feedback,$(TOP_BUILD)/throughput_feedback/sim.log); \
 	grep -E '^(throughput|call monitor):' $(TOP_BUILD)/throughput_feedback/sim.log | sed 's/^/feedback /' || true; \
 	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# Feedback decodes from the random start states, on seeds of their own
+TESTS += top_feedback_random_init
+top_feedback_random_init_CMD = passed=0; failed=0; seed=61; \
+	echo "top feedback_random_init: generating the case"; \
+	$(TOP_GEN) feedback_random_init; \
+	for state in $(TOP_RANDOM_STATES); do \
+	  echo "top feedback_random_init: random start state $$state"; \
+	  if [ -z "$(call sim_random_state,1,hnl_scpcc_top)" ]; then \
+	    failed=$$((failed + 1)); echo "top feedback_random_init: FAIL, no sim_random_state recipe"; \
+	  else \
+	    $(call top_tally,$(call top_sim_case,feedback_random_init,$$seed,random_$$state,$(call \
+	      sim_random_state,$$state,hnl_scpcc_top)),feedback_random_init from state $$state,$(TOP_BUILD)/feedback_random_init/random_$$state.log); \
+	  fi; \
+	  seed=$$((seed + 1)); \
+	done; \
+	echo "top feedback_random_init: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
