@@ -417,6 +417,12 @@ and it fails when the model's own call differs from its decode.
        with early termination from the reset state. The calls made before the
        reset are compared with the model up to the reset.
      - ``check after the reset, job ...``.
+   * - ``feedback_corners``
+     - The three profiles of ``profile_corners`` (k = 1 with m = 7 and T = 32,
+       T = 64 with I_H = 8, an extrinsic scale of 0), an offset of 15 and a
+       lower component with no parity kept, all with feedback.
+     - ``job ... (label): the model's calls hold ...`` and ``check feedback
+       corners, job ...``.
    * - ``top_feedback_random_init`` (a test of its own)
      - A feedback and a definite chain of 2 blocks from each random start
        state of the simulator, as ``random_init`` does, so that the feedback
@@ -436,7 +442,7 @@ to the model's.
 
 - Tests: top-level cases ``feedback_decode``, ``feedback_mixed_core``,
   ``feedback_et``, ``feedback_abort_window``, ``feedback_profiles`` and
-  ``feedback_commit_running`` and ``feedback_reset``, the test
+  ``feedback_commit_running``, ``feedback_reset`` and ``feedback_corners``, the test
   ``top_feedback_random_init`` and ``make test-throughput-feedback``.
 - Cover points: ``hnl_feedback_cover``.
 

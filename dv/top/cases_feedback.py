@@ -387,6 +387,39 @@ def case_feedback_profiles(case):
     return 2_000_000
 
 
+def case_feedback_corners(case):
+    """Feedback on the corner profiles, a large offset and a lower component with no parity."""
+    profiles = [(label, profile.replace(feedback=1)) for label, profile in top.corner_profiles()]
+    profiles += [("offset 15", feedback_profile(offset=15)),
+                 ("no lower parity", feedback_profile(punct_period=1, punct_mask=(0x1, 0x0), crc_len=24))]
+    top.bring_up(case)
+    for slot, (label, profile) in enumerate(profiles):
+        assert not jm.validate(profile), (label, jm.validate(profile))
+        case.echo(f"profile slot {slot}: {label}, with feedback")
+        case.load_profile(slot, profile)
+        case.check(jm.REG_SH_SCHED)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    top.record_checks(case, 0, cpl_base, 4)
+    case.emit("ENGINE_LOG 1")
+
+    plan = [(0, 6, 4.0, False), (0, 4, 3.5, True), (1, 3, 3.0, False), (2, 2, 3.0, True), (3, 2, 3.0, False),
+            (4, 2, 5.0, False)]
+    jobs = [case.decode_job(profiles[slot][1], slot, length, tag=0xFB900000 + index, ebn0=ebn0, early=early,
+                            skew=(11 * index) % 32)
+            for index, (slot, length, ebn0, early) in enumerate(plan)]
+    case.post(0, jobs)
+    case.settle()
+
+    changed = 0
+    for d, (slot, *_) in zip(jobs, plan):
+        totals = call_marks(case, [d.tag])
+        changed += totals["decisions"]
+        case.echo(f"job {d.tag:#x} ({profiles[slot][0]}): the model's calls hold {describe_marks(totals)}")
+    assert changed > 0, "feedback changed no decision"
+    top.calls_seen_check(case, "feedback corners", jobs)
+    return 1_000_000
+
+
 def case_throughput_feedback(case, length=12):
     """The throughput case with the feedback profile."""
     profile = feedback_profile()
@@ -426,6 +459,7 @@ def cases(module):
         "feedback_profiles": case_feedback_profiles,
         "feedback_commit_running": case_feedback_commit_running,
         "feedback_reset": case_feedback_reset,
+        "feedback_corners": case_feedback_corners,
         "feedback_random_init": case_feedback_random_init,
         "throughput_feedback": case_throughput_feedback,
     }
