@@ -441,9 +441,9 @@ the call in feedback mode and the monitor has found every beat of the job equal
 to the model's.
 
 - Tests: top-level cases ``feedback_decode``, ``feedback_mixed_core``,
-  ``feedback_et``, ``feedback_abort_window``, ``feedback_profiles`` and
-  ``feedback_commit_running``, ``feedback_reset`` and ``feedback_corners``, the test
-  ``top_feedback_random_init`` and ``make test-throughput-feedback``.
+  ``feedback_et``, ``feedback_abort_window``, ``feedback_profiles``,
+  ``feedback_commit_running``, ``feedback_reset`` and ``feedback_corners``,
+  the test ``top_feedback_random_init`` and ``make test-throughput-feedback``.
 - Cover points: ``hnl_feedback_cover``.
 
 Throughput
