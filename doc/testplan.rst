@@ -411,6 +411,14 @@ and it fails when the model's own call differs from its decode.
        core. The first job must decode in its own mode to the end, and the
        second in the new one.
      - ``check commit under a running job, job ...``.
+   * - ``feedback_next_job``
+     - A definite chain of 6 blocks on slot 0 of core 0 and one of 10 blocks
+       on slot 1, then a feedback chain of 3 blocks posted once the first is
+       loaded, so that it joins slot 0 as its next job while the first still
+       runs, as in ``overlap_copy``. The same follows with the modes swapped.
+       The checker fails unless each next job was dispatched before its slot's
+       last job completed.
+     - ``check next job of the other mode joins a running slot``.
    * - ``feedback_reset``
      - A reset about 1,500 cycles after both slots of core 0 start feedback
        chains, then a feedback chain, a definite chain and a feedback chain
@@ -442,8 +450,8 @@ to the model's.
 
 - Tests: top-level cases ``feedback_decode``, ``feedback_mixed_core``,
   ``feedback_et``, ``feedback_abort_window``, ``feedback_profiles``,
-  ``feedback_commit_running``, ``feedback_reset`` and ``feedback_corners``,
-  the test ``top_feedback_random_init`` and ``make test-throughput-feedback``.
+  ``feedback_commit_running``, ``feedback_next_job``, ``feedback_reset`` and
+  ``feedback_corners``, the test ``top_feedback_random_init`` and ``make test-throughput-feedback``.
 - Cover points: ``hnl_feedback_cover``.
 
 Throughput

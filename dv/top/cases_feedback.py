@@ -296,6 +296,52 @@ def case_feedback_commit_running(case):
     return 1_000_000
 
 
+def case_feedback_next_job(case):
+    """A slot's next job of the other mode joins it while its last job still runs."""
+    definite = default_profile()
+    profile = feedback_profile()
+    top.bring_up(case)
+    case.load_profile(0, definite)
+    case.load_profile(1, profile)
+    bases = [case.setup_queue(q, irq_count=0, irq=False) for q in range(3)]
+    for q, base in enumerate(bases):
+        top.record_checks(case, q, base, 4)
+    case.emit("ENGINE_LOG 1")
+
+    joined = []
+    decodes = []
+    for round_index, (old_profile, new_profile) in enumerate(((definite, profile), (profile, definite))):
+        old_slot, new_slot = old_profile.feedback, new_profile.feedback
+        case.echo(f"a next job with feedback {new_profile.feedback} joins slot 0 of core 0 beside a job with "
+                  f"feedback {old_profile.feedback}")
+        tag = 0xFBA00000 + (round_index << 4)
+
+        # The old job and the filler take the old mode, the next job the other
+        old = case.decode_job(old_profile, old_slot, 6, tag=tag, ebn0=3.0, skew=1)
+        filler = case.decode_job(old_profile, old_slot, 10, tag=tag + 1, ebn0=3.0, skew=2)
+        case.post(0, [old])
+        case.poll(jm.REG_SLOT_BUSY, 1, 1, 20_000)
+        case.wait(2000)
+        case.post(1, [filler])
+        case.poll(jm.REG_SLOT_BUSY, 3, 3, 20_000)
+        top.wait_loaded(case, old_profile, [old])
+        new = case.decode_job(new_profile, new_slot, 3, tag=tag + 2, ebn0=3.0, skew=3)
+        case.post(2, [new])
+        case.settle()
+        for q in range(3):
+            case.ack(q)
+        joined.append(new.tag)
+        decodes += [old, filler, new]
+
+    case.checks.append({"type": "overlap", "label": "next job of the other mode joins a running slot",
+                        "tags": joined})
+    totals = call_marks(case, [d.tag for d in decodes])
+    case.echo(f"the model's calls hold {describe_marks(totals)}")
+    assert totals["decisions"] > 0, "feedback changed no decision"
+    top.calls_seen_check(case, "next job of the other mode", decodes)
+    return 1_000_000
+
+
 def case_feedback_reset(case):
     """A reset in the middle of feedback calls, then feedback jobs from the reset state."""
     profile = feedback_profile()
@@ -459,6 +505,7 @@ def cases(module):
         "feedback_profiles": case_feedback_profiles,
         "feedback_commit_running": case_feedback_commit_running,
         "feedback_reset": case_feedback_reset,
+        "feedback_next_job": case_feedback_next_job,
         "feedback_corners": case_feedback_corners,
         "feedback_random_init": case_feedback_random_init,
         "throughput_feedback": case_throughput_feedback,
