@@ -7,6 +7,7 @@ from hnlmodel.channel import Channel
 from hnlmodel.decoder import run_call
 from hnlmodel.encoder import encode
 from hnlmodel.profile import default_profile
+from hnlmodel.taps import build_taps
 
 # Generator module, for its case helpers
 top = None
@@ -466,6 +467,64 @@ def case_feedback_corners(case):
     return 1_000_000
 
 
+def random_feedback_profile(rng, seed):
+    """A valid feedback profile with its fields drawn at random, taps from a seeded search."""
+    while True:
+        k = int(rng.integers(1, 5))
+        j = int(rng.choice((4, 6))) if k <= 2 else 4
+        taps, m = build_taps(k, j, seed=seed)
+        msc = int(rng.integers(1, 3))
+        w = int(rng.integers(msc + 1, 7))
+        t_len = 16 * int(rng.integers(msc + 1, min(512, 4096 // w) // 16 + 1))
+        crc_len = int(rng.choice([c for c in (0, 16, 24, 32) if c < t_len]))
+        ih = int(rng.integers(1, 5))
+        period = int(rng.integers(1, 9))
+        masks = tuple(int(rng.integers(1, 1 << period)) | 1 for _ in range(2))
+        profile = default_profile(k=k, m=m, j=j, taps=taps, msc=msc, w=w, t_len=t_len, iv=int(rng.integers(1, 3)),
+                                  ih=ih, min_sweeps=int(rng.integers(1, ih + 1)), crc_len=crc_len,
+                                  offset=int(rng.integers(0, 4)), scale=int(rng.integers(8, 17)),
+                                  punct_period=period, punct_mask=masks, feedback=1,
+                                  first_reverse=int(rng.integers(0, 2)), crc_next=int(rng.integers(0, 2)),
+                                  change_window=int(rng.integers(0, 2)))
+        if not jm.validate(profile):
+            return profile
+
+
+def case_feedback_random(case):
+    """Feedback on eight profiles drawn at random on a fixed seed, two on each core at once."""
+    rng = np.random.default_rng(7)
+    profiles = [random_feedback_profile(rng, seed) for seed in range(jm.NUM_PROFILES)]
+    top.bring_up(case)
+    for slot, profile in enumerate(profiles):
+        label = (f"k {profile.k}, J {profile.j}, m {profile.m}, m_sc {profile.msc}, w {profile.w}, "
+                 f"T {profile.t_len}, I_V {profile.iv}, I_H {profile.ih}, CRC {profile.crc_len}, "
+                 f"puncture period {profile.punct_period}, SH_SCHED {top.sched_of(profile):#010x}")
+        case.echo(f"profile slot {slot}: {label}")
+        case.load_profile(slot, profile)
+    cpl_base = case.setup_queue(0, irq_count=0, irq=False)
+    top.record_checks(case, 0, cpl_base, 4)
+    case.emit("ENGINE_LOG 1")
+
+    jobs = []
+    for slot, profile in enumerate(profiles):
+        length = int(rng.integers(1, 4))
+        ebn0 = float(np.round(rng.uniform(2.5, 4.5), 2))
+        jobs.append(case.decode_job(profile, slot, length, tag=0xFBB00000 + slot, ebn0=ebn0,
+                                    early=bool(rng.integers(0, 2)), skew=int(rng.integers(0, 32))))
+    case.post(0, jobs)
+    case.settle(2_000_000)
+
+    changed = 0
+    for d in jobs:
+        totals = call_marks(case, [d.tag])
+        changed += totals["decisions"]
+        case.echo(f"job {d.tag:#x}: L {d.chain_length}, early termination {int(d.early)}, the model's calls hold "
+                  f"{describe_marks(totals)}")
+    assert changed > 0, "feedback changed no decision"
+    top.calls_seen_check(case, "random feedback profiles", jobs)
+    return 2_000_000
+
+
 def case_throughput_feedback(case, length=12):
     """The throughput case with the feedback profile."""
     profile = feedback_profile()
@@ -506,6 +565,7 @@ def cases(module):
         "feedback_commit_running": case_feedback_commit_running,
         "feedback_reset": case_feedback_reset,
         "feedback_next_job": case_feedback_next_job,
+        "feedback_random": case_feedback_random,
         "feedback_corners": case_feedback_corners,
         "feedback_random_init": case_feedback_random_init,
         "throughput_feedback": case_throughput_feedback,

@@ -18,7 +18,7 @@ TOP_CASES := encode_default decode_default two_queues noiseless commit_errors jo
 	abort_job_change chain_ends_msc2 punctured_zero_weight noiseless_one_call perm_once \
 	bus_error_input_read bus_error_block_write
 TOP_CASES += feedback_decode feedback_mixed_core feedback_et feedback_abort_window feedback_profiles \
-	feedback_commit_running feedback_reset feedback_corners feedback_next_job
+	feedback_commit_running feedback_reset feedback_corners feedback_next_job feedback_random
 TOP_RANDOM_STATES := 1 2
 
 # Cases that once failed against the design run as tests of their own, top_<case>, so
