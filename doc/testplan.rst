@@ -431,6 +431,15 @@ and it fails when the model's own call differs from its decode.
        lower component with no parity kept, all with feedback.
      - ``job ... (label): the model's calls hold ...`` and ``check feedback
        corners, job ...``.
+   * - ``feedback_random``
+     - Eight feedback profiles drawn on a fixed seed: k of 1 to 4, J of 4 or 6
+       (4 for k above 2), taps from the model's seeded search, m_sc, w, T up
+       to 512, I_V, I_H, the minimum sweeps, offset, scale, CRC length, a
+       puncture period up to 8 with random keep masks and the three
+       early-termination bits. One chain of 1 to 3 blocks on each, at 2.5 to
+       4.5 dB, with early termination on or off at random.
+     - ``profile slot N: ...`` with the fields drawn, and ``check random
+       feedback profiles, job ...``.
    * - ``top_feedback_random_init`` (a test of its own)
      - A feedback and a definite chain of 2 blocks from each random start
        state of the simulator, as ``random_init`` does, so that the feedback
@@ -450,8 +459,8 @@ to the model's.
 
 - Tests: top-level cases ``feedback_decode``, ``feedback_mixed_core``,
   ``feedback_et``, ``feedback_abort_window``, ``feedback_profiles``,
-  ``feedback_commit_running``, ``feedback_next_job``, ``feedback_reset`` and
-  ``feedback_corners``, the test ``top_feedback_random_init`` and ``make test-throughput-feedback``.
+  ``feedback_commit_running``, ``feedback_next_job``, ``feedback_reset``,
+  ``feedback_corners`` and ``feedback_random``, the test ``top_feedback_random_init`` and ``make test-throughput-feedback``.
 - Cover points: ``hnl_feedback_cover``.
 
 Throughput
