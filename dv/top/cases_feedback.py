@@ -76,12 +76,9 @@ def noisy_llr(case, profile, length, ebn0, seed):
     return Channel(ebn0, codeword.layout.rate).transmit(codeword.bits, f"{case.name}-{seed}")
 
 
-def outcome_check(case, jobs, model_ok=None):
+def outcome_check(case, jobs):
     entries = top.record_decodes(case, jobs)
-    check = {"type": "decode_outcome", "jobs": entries}
-    if model_ok is not None:
-        check["model"] = model_ok
-    case.checks.append(check)
+    case.checks.append({"type": "decode_outcome", "jobs": entries})
     return entries
 
 
@@ -107,7 +104,7 @@ def case_feedback_decode(case):
         tag = 0xFB100000 + index
         descriptor = case.decode_job(item, slot, length, tag=tag, ebn0=ebn0, skew=(7 * index) % 32)
         jobs.append((descriptor, f"profile slot {slot}, SH_SCHED {top.sched_of(item):#010x}, L {length}, "
-                                 f"early termination off, {ebn0} dB, noise seed {case.name}-{tag:#x}"))
+                                 f"early termination off, {ebn0} dB, noise seed {case.name}-{tag}"))
     case.post(0, [descriptor for descriptor, _ in jobs])
     case.settle()
 
@@ -115,6 +112,10 @@ def case_feedback_decode(case):
     case.echo(f"the model's calls hold {describe_marks(totals)}")
     assert totals["decisions"] > 0, "feedback changed no decision"
     assert totals["zero_checks"] > 0, "no check of zero weight in a feedback call"
+    (_, records), = case.model.calls[jobs[2][0].tag]
+    erased = top.erased_checks(sparse, records)
+    case.echo(f"the punctured chain's calls hold {erased} checks whose parity was erased")
+    assert erased > 0, "no erased parity in the punctured chain"
     outcome_check(case, jobs)
     top.calls_seen_check(case, "feedback decode", [descriptor for descriptor, _ in jobs])
     return 800_000
@@ -190,7 +191,7 @@ def case_feedback_et(case):
         ebn0 = 3.0 if index == 3 else ET_EBN0
         descriptor = case.decode_job(profile, 0, length, tag=tag, ebn0=ebn0, early=True, skew=(9 * index) % 32)
         jobs.append((descriptor, f"L {length}, SH_SCHED {top.sched_of(profile):#010x}, early termination on, "
-                                 f"{ebn0} dB, noise seed {case.name}-{tag:#x}"))
+                                 f"{ebn0} dB, noise seed {case.name}-{tag}"))
     case.post(0, [descriptor for descriptor, _ in jobs])
     top.slots_busy(case, len(jobs))
     case.settle(2_000_000)
