@@ -262,8 +262,8 @@ def case_feedback_commit_running(case):
     tag = 0xFB600000
     for before, after in ((definite, profile), (profile, definite)):
         running = case.decode_job(before, 0, 8, tag=tag, ebn0=3.0, skew=tag % 32)
-        case.echo(f"job {tag:#x} on slot 0 with feedback {before.feedback}, then a commit of feedback "
-                  f"{after.feedback} to slot 0 while it runs")
+        case.echo(f"job {tag:#x} on profile slot 0 with feedback {before.feedback}, then a commit of feedback "
+                  f"{after.feedback} to profile slot 0 while it runs")
         case.post(0, [running])
 
         # Run the job in the model before the commit, since the job keeps its own copy
@@ -281,7 +281,7 @@ def case_feedback_commit_running(case):
         # The model has already run the job, so the harness only waits briefly for it
         case.poll(jm.REG_SLOT_BUSY, 1, 1, 16)
 
-        # The next job of the slot copies the new profile beside the running one
+        # A job posted now copies the new profile and runs on the other job slot of the core
         following = case.decode_job(after, 0, 2, tag=tag + 1, ebn0=3.0, skew=(tag + 1) % 32)
         case.post(0, [following])
         case.settle()
