@@ -24,15 +24,17 @@ def position(profile, step, stream):
 
 @pytest.mark.parametrize("name", ["default", "k3j4", "k4j6", "k1j4"])
 def test_feedback_call_matches_scalar_reference(name):
-    profile = profiles()[name].replace(feedback=1)
+    # The k1j4 offset of 15 clears most messages, so every profile also runs with offset 1
+    base = profiles()[name].replace(feedback=1)
     rng = np.random.default_rng(100 + len(name))
     negated = 0
-    for style in ("uniform", "extreme", "edge"):
+    for profile, style in [(p, s) for p in (base, base.replace(offset=1)) for s in ("uniform", "extreme", "edge")]:
         channel, apriori, known, parity = random_inputs(profile, rng, style)
         result = run_call(profile, channel, apriori, known, parity)
         extrinsic, x_hat, e_hat, syndrome, vote = reference_call(profile, channel, apriori, known, parity)
         negated += int(result.flags.corrected.sum())
-        print(f"{name} {style}: {int(result.flags.flip.sum())} flips, {negated} messages negated so far")
+        print(f"{name} offset {profile.offset} {style}: {int(result.flags.flip.sum())} flips, "
+              f"{negated} message signs changed so far")
         assert result.extrinsic.tolist() == extrinsic
         assert result.x_hat.tolist() == x_hat
         assert result.flags.e_hat.tolist() == e_hat
@@ -215,3 +217,39 @@ def test_feedback_bit_in_sh_sched():
     shadow = model.shadow_profile()
     assert shadow.feedback == 1
     assert dict(jm.profile_writes(shadow))[jm.REG_SH_SCHED] == writes[jm.REG_SH_SCHED]
+
+
+def test_feedback_dump_replays_against_independent_stores():
+    from test_decoder import chain, replay
+    profile = default_profile(t_len=128, w=4, iv=2, ih=3, feedback=1)
+    chain_length = 4
+    payload, _, decoder_input = chain(profile, chain_length, 2.5, 31)
+    result = Decoder(profile, chain_length).decode(decoder_input.systematic, decoder_input.parity, dump=True)
+    outputs = replay(profile, chain_length, decoder_input, result, check_every=3)
+    for target in range(chain_length):
+        assert np.array_equal(result.x_hat[0, target], outputs[target])
+    flips = sum(int(run_call(profile, r.channel, r.apriori, r.known, r.parity).flags.flip.sum())
+                for r in result.records)
+    print(f"{len(result.records)} feedback calls replayed, {flips} flips")
+    assert flips > 0
+
+
+@pytest.mark.parametrize("msc", [1, 2])
+def test_feedback_early_termination_follows_the_records(msc):
+    from test_early_termination import CHOSEN, check_against_records
+    profile = default_profile(msc=msc, w=3, t_len=128, feedback=1, **CHOSEN)
+    check_against_records(profile, 6, 4.0, 90 + msc)
+
+
+@pytest.mark.parametrize("row_steps", [1, 4, 16])
+def test_other_group_sizes_give_other_results(row_steps, monkeypatch):
+    # A feedback stage that grouped steps differently must fail the engine vectors
+    from hnlmodel import constants as pkg
+    rng = np.random.default_rng(23)
+    inputs = random_inputs(default_profile(), rng, "uniform")
+    agreed = run_call(default_profile(feedback=1), *inputs)
+    monkeypatch.setattr(pkg, "STEPS_PER_ROW", row_steps)
+    other = run_call(default_profile(feedback=1), *inputs)
+    differ = int(np.sum(other.extrinsic != agreed.extrinsic))
+    print(f"groups of {row_steps} steps: {differ} extrinsics differ")
+    assert differ > 0
