@@ -48,9 +48,10 @@ Cover points
 Cover points are covergroups and ``cover property`` statements in modules bound
 into the design from ``dv/<unit>/*_cover.sv``. They read ports and registers of
 the bound module and never drive it. ``hnl_feedback_cover`` also reads the
-per-call monitor's state, as described under Decision feedback. The lists ``dv/ctrl/ctrl_cover.f``,
-``dv/dma/dma_cover.f``, ``dv/core/core_cover.f`` and ``dv/top/top_cover.f`` add
-them to the coverage builds only, so the tests themselves are built as before.
+per-call monitor's state, as described under Decision feedback. The lists
+``dv/ctrl/ctrl_cover.f``, ``dv/dma/dma_cover.f``, ``dv/core/core_cover.f`` and
+``dv/top/top_cover.f`` add them to the coverage builds only, so the tests
+themselves are built as before.
 Because Verilator's ``get_coverage()`` returns 0, the counts are read from the
 coverage database. Covergroups are named per module, since Verilator merges
 instances of one covergroup type. A covergroup in a module with several
@@ -303,69 +304,12 @@ counts each of these events and fails when one is missing. A decision counts
 as changed by feedback when it differs from the definite decision of the same
 inputs.
 
-- Tests: ``engine_fb``, ``engine_fb_sim`` and ``test_feedback.py`` of
-  ``make test-model``.
-- Cover points: ``c_engine_fb_decision_changed``, ``c_engine_fb_zero_weight_check``,
-  ``c_engine_fb_mode_change``.
-
-Job changes
-~~~~~~~~~~~
-
-A slot takes its next job while the last one ends: the permutation copy into the
-half that the running window does not read, the store rings continued from the old
-job, the promotion at the old window's end, completions in dispatch order, aborts of
-either job, a bus error on the next job's first read and a reset between the two.
-
-- Tests: ``ctrl`` (next jobs behind running ones, and half copies in the profile
-  testbench), top-level cases ``overlap_copy``, ``overlap_stops``,
-  ``overlap_reset`` and ``abort_job_change``, ``make test-turnover``,
-  ``make test-turnover-short``, ``make test-turnover-staggered`` and the three
-  one-queue turnover runs.
-- Cover points: ``c_core_next_job``, ``c_core_abort_next_job``,
-  ``c_core_copy_beside_lower_call``.
-
-Early termination and output
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-CRC pass and no-change stops from the minimum sweep count, the stop reason and
-sweep count of each block status word, and payload packing. The core test also
-times every verdict. Each must take one CRC pass of T/16 + 3 cycles from its start
-to its result, and it must read block t+1 beside the target exactly when the profile
-has CRC next and block t+1 lies in the chain, and it must start in the cycle after
-the sweep's last write. The test fails when no verdict of a slot read both blocks.
-Two profiles (T = 1,024 with CRC-32 and T = 400 with CRC-16) run side by side, and
-the test fails unless their passes overlap. Jobs are also stopped by an abort or a
-bus error in every cycle from the first sweep's last write until a call could follow
-the verdict, in the last two windows of a chain.
-
-The top-level case ``et_verdict_abort`` writes the queue abort 0 to 56 cycles after
-the same kinds of sweep end on 24 jobs, each beside a job on the other slot.
-Its checker takes the calls that each slot had made when the stop reached it
-and compares the record, the status words and the payloads with the model's
-outcome for those calls. Outside a verdict it also allows the one call that a
-slot may have issued before the stop reached it.
-
-The output drain runs against held writes in the top-level case
-``window_start_stall``. The memory model holds write-ready low for 600 cycles
-from every window start, while two chains with early termination off and two
-with it on decode on two cores. The decode results, every call's extrinsics and
-the records must match the model, and every byte of the output and status
-buffers must be written exactly once.
-
-- Tests: ``core``, top-level cases ``decode_default``, ``noiseless``,
-  ``votes_no_change``, ``et_verdict_abort``, ``window_start_stall`` and
-  ``profile_corners`` (eight sweeps with early termination off), and
-  ``top_et_operating_point``, ``top_et_msc2`` and ``top_et_off_reverse``.
-- Cover points: ``block_status_cg``.
-
-Decision feedback
-~~~~~~~~~~~~~~~~~
-
-Decoding with the decision-feedback bit of ``SH_SCHED`` set, alone and beside
-definite jobs, with early termination, with punctured parity and under an
-abort. The per-call monitor compares every extrinsic and decision of every call
-with the model's feedback decode, and the checker compares every record, block
-status word and payload. In each case the generator runs every feedback call of
+The top-level cases decode with the decision-feedback bit of ``SH_SCHED`` set,
+alone and beside definite jobs, with early termination, with punctured parity,
+under an abort, a reset and a commit, and on profiles at the limits. The
+per-call monitor compares every extrinsic and decision of every call with the
+model's feedback decode, and the checker compares every record, block status
+word and payload. In each case the generator runs every feedback call of
 the model again in both modes from its recorded inputs. It fails unless
 feedback changes at least one decision, so that a definite engine cannot pass,
 and it fails when the model's own call differs from its decode.
@@ -475,11 +419,65 @@ monitor, and hits the point of a marked call only when the engine started
 the call in feedback mode and the monitor has found every beat of the job equal
 to the model's.
 
-- Tests: top-level cases ``feedback_decode``, ``feedback_mixed_core``,
-  ``feedback_et``, ``feedback_abort_window``, ``feedback_profiles``,
-  ``feedback_commit_running``, ``feedback_next_job``, ``feedback_reset``,
-  ``feedback_corners`` and ``feedback_random``, the test ``top_feedback_random_init`` and ``make test-throughput-feedback``.
-- Cover points: ``hnl_feedback_cover``.
+- Tests: ``engine_fb``, ``engine_fb_sim`` and ``test_feedback.py`` of
+  ``make test-model``, top-level cases ``feedback_decode``,
+  ``feedback_mixed_core``, ``feedback_et``, ``feedback_abort_window``,
+  ``feedback_profiles``, ``feedback_commit_running``, ``feedback_next_job``,
+  ``feedback_reset``, ``feedback_corners`` and ``feedback_random``, the test
+  ``top_feedback_random_init`` and ``make test-throughput-feedback``.
+- Cover points: ``c_engine_fb_decision_changed``,
+  ``c_engine_fb_zero_weight_check``, ``c_engine_fb_mode_change`` and
+  ``hnl_feedback_cover``.
+
+Job changes
+~~~~~~~~~~~
+
+A slot takes its next job while the last one ends: the permutation copy into the
+half that the running window does not read, the store rings continued from the old
+job, the promotion at the old window's end, completions in dispatch order, aborts of
+either job, a bus error on the next job's first read and a reset between the two.
+
+- Tests: ``ctrl`` (next jobs behind running ones, and half copies in the profile
+  testbench), top-level cases ``overlap_copy``, ``overlap_stops``,
+  ``overlap_reset`` and ``abort_job_change``, ``make test-turnover``,
+  ``make test-turnover-short``, ``make test-turnover-staggered`` and the three
+  one-queue turnover runs.
+- Cover points: ``c_core_next_job``, ``c_core_abort_next_job``,
+  ``c_core_copy_beside_lower_call``.
+
+Early termination and output
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+CRC pass and no-change stops from the minimum sweep count, the stop reason and
+sweep count of each block status word, and payload packing. The core test also
+times every verdict. Each must take one CRC pass of T/16 + 3 cycles from its start
+to its result, and it must read block t+1 beside the target exactly when the profile
+has CRC next and block t+1 lies in the chain, and it must start in the cycle after
+the sweep's last write. The test fails when no verdict of a slot read both blocks.
+Two profiles (T = 1,024 with CRC-32 and T = 400 with CRC-16) run side by side, and
+the test fails unless their passes overlap. Jobs are also stopped by an abort or a
+bus error in every cycle from the first sweep's last write until a call could follow
+the verdict, in the last two windows of a chain.
+
+The top-level case ``et_verdict_abort`` writes the queue abort 0 to 56 cycles after
+the same kinds of sweep end on 24 jobs, each beside a job on the other slot.
+Its checker takes the calls that each slot had made when the stop reached it
+and compares the record, the status words and the payloads with the model's
+outcome for those calls. Outside a verdict it also allows the one call that a
+slot may have issued before the stop reached it.
+
+The output drain runs against held writes in the top-level case
+``window_start_stall``. The memory model holds write-ready low for 600 cycles
+from every window start, while two chains with early termination off and two
+with it on decode on two cores. The decode results, every call's extrinsics and
+the records must match the model, and every byte of the output and status
+buffers must be written exactly once.
+
+- Tests: ``core``, top-level cases ``decode_default``, ``noiseless``,
+  ``votes_no_change``, ``et_verdict_abort``, ``window_start_stall`` and
+  ``profile_corners`` (eight sweeps with early termination off), and
+  ``top_et_operating_point``, ``top_et_msc2`` and ``top_et_off_reverse``.
+- Cover points: ``block_status_cg``.
 
 Throughput
 ~~~~~~~~~~
