@@ -47,9 +47,11 @@ Cover points
 
 Cover points are covergroups and ``cover property`` statements in modules bound
 into the design from ``dv/<unit>/*_cover.sv``. They read ports and registers of
-the bound module and never drive it. The lists ``dv/ctrl/ctrl_cover.f``,
-``dv/dma/dma_cover.f``, ``dv/core/core_cover.f`` and ``dv/top/top_cover.f`` add
-them to the coverage builds only, so the tests themselves are built as before.
+the bound module and never drive it. ``hnl_feedback_cover`` also reads the
+per-call monitor's state, as described under Decision feedback. The lists
+``dv/ctrl/ctrl_cover.f``, ``dv/dma/dma_cover.f``, ``dv/core/core_cover.f`` and
+``dv/top/top_cover.f`` add them to the coverage builds only, so the tests
+themselves are built as before.
 Because Verilator's ``get_coverage()`` returns 0, the counts are read from the
 coverage database. Covergroups are named per module, since Verilator merges
 instances of one covergroup type. A covergroup in a module with several
@@ -109,6 +111,12 @@ the module signals that a covergroup names from one instance only.
      - ``hnl_core_output``
      - ``block_status_cg``: every stop reason, one and eight sweeps, and each CRC
        length of finished target blocks.
+   * - ``hnl_feedback_cover``
+     - ``hnl_engine``
+     - A call of one mode started after a call of the other
+       (``c_fb_mode_to_feedback``, ``c_fb_mode_to_definite``), a feedback call
+       in which feedback changed a decision (``c_fb_flip_changes_decision``) and
+       a feedback call with a check of zero weight (``c_fb_zero_weight_check``).
 
 Unknown values
 --------------
@@ -296,10 +304,130 @@ counts each of these events and fails when one is missing. A decision counts
 as changed by feedback when it differs from the definite decision of the same
 inputs.
 
+The top-level cases decode with the decision-feedback bit of ``SH_SCHED`` set,
+alone and beside definite jobs, with early termination, with punctured parity,
+under an abort, a reset and a commit, and on profiles at the limits. The
+per-call monitor compares every extrinsic and decision of every call with the
+model's feedback decode, and the checker compares every record, block status
+word and payload. In each case the generator runs every feedback call of
+the model again in both modes from its recorded inputs. It fails unless
+feedback changes at least one decision, so that a definite engine cannot pass,
+and it fails when the model's own call differs from its decode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Case
+     - Stimulus and check
+     - Evidence in the log
+   * - ``feedback_decode``
+     - The default code with feedback in profile slot 0, read back from
+       ``SH_SCHED``, on chains of 4 and 3 blocks at 3.0 and 3.5 dB, and a
+       feedback profile that keeps parity at one step in eight, on 3 blocks at
+       6.0 dB. The generator also fails unless a feedback call holds a check of
+       zero weight. Each job's calls at the engine are counted against the
+       model's record.
+     - ``the model's calls hold N feedback calls ...``, ``check feedback
+       decode, job ...``.
+   * - ``feedback_mixed_core``
+     - Three pairs of jobs, each a definite job (slot 0) and a feedback job
+       (slot 1) on the same LLRs, posted together so that each pair shares one
+       core, in both orders and once with early termination. The calls of the
+       two slots interleave on the engine, so feedback and definite calls
+       follow each other in both orders. The generator fails unless the two
+       jobs of a pair differ in some extrinsic. The testbench fails unless a
+       job starts beside a job of the other mode (three on three or more cores,
+       one on one core).
+     - The call monitor line (``N started beside another profile``).
+   * - ``feedback_et``
+     - The chosen early-termination profile with feedback (``SH_SCHED``
+       ``0x0c01f141``), chains of 8, 6 and 8 blocks at 3.741 dB and 7 blocks at
+       3.0 dB. Every block's status word, with its calls, sweeps and stop
+       reason, must equal the model's, and so must each job's calls at the
+       engine. The generator fails unless a block stops on the CRC and the
+       blocks use at least two different call counts.
+     - ``model: of N windows ...`` and ``check feedback with early
+       termination, job ...``.
+   * - ``feedback_abort_window``
+     - A feedback chain of 8 blocks of the default code and one of m_sc = 2 at
+       w = 3, aborted 1,800 cycles after both start, as in ``abort_window``.
+       The checker fails unless the stop fell inside the window of a target
+       that was not finished. A feedback and a definite job then run whole on
+       the same slots.
+     - ``check stop of job ... inside a window`` and ``check after the abort,
+       job ...``.
+   * - ``feedback_profiles``
+     - The eight profiles of ``profiles`` (m_sc = 2 at w = 3, k = 1, k = 3,
+       k = 4 with J = 6, T = 1,024, w = 6 with I_H = 8, I_V = 2 and punctured
+       parity) with feedback, one job on each, posted in pairs so that two
+       profiles share each core.
+     - ``job ... (label): the model's calls hold ...`` and ``check feedback
+       profiles, job ...``.
+   * - ``feedback_commit_running``
+     - A definite chain of 8 blocks on profile slot 0, a commit of the feedback
+       profile to slot 0 about 2,000 cycles into it, and a chain of 2 blocks of
+       slot 0 posted once the commit is done, then the same from feedback to
+       definite. The harness fails unless the first job still runs after the
+       commit, so that the second starts beside it on the other slot of the
+       core. The first job must decode in its own mode to the end, and the
+       second in the new one.
+     - ``check commit under a running job, job ...``.
+   * - ``feedback_next_job``
+     - A definite chain of 6 blocks on slot 0 of core 0 and one of 10 blocks
+       on slot 1, then a feedback chain of 3 blocks posted once the first is
+       loaded, so that it joins slot 0 as its next job while the first still
+       runs, as in ``overlap_copy``. The same follows with the modes swapped.
+       The checker fails unless each next job was dispatched before its slot's
+       last job completed.
+     - ``check next job of the other mode joins a running slot``.
+   * - ``feedback_reset``
+     - A reset about 1,500 cycles after both slots of core 0 start feedback
+       chains, then a feedback chain, a definite chain and a feedback chain
+       with early termination from the reset state. The calls made before the
+       reset are compared with the model up to the reset.
+     - ``check after the reset, job ...``.
+   * - ``feedback_corners``
+     - The three profiles of ``profile_corners`` (k = 1 with m = 7 and T = 32,
+       T = 64 with I_H = 8, an extrinsic scale of 0), an offset of 15 and a
+       lower component with no parity kept, all with feedback.
+     - ``job ... (label): the model's calls hold ...`` and ``check feedback
+       corners, job ...``.
+   * - ``feedback_random``
+     - Eight feedback profiles drawn on a fixed seed: k of 1 to 4, J of 4 or 6
+       (4 for k above 2), taps from the model's seeded search, m_sc, w, T up
+       to 512, I_V, I_H, the minimum sweeps, offset, scale, CRC length, a
+       puncture period up to 8 with random keep masks and the three
+       early-termination bits. One chain of 1 to 3 blocks on each, at 2.5 to
+       4.5 dB, with early termination on or off at random.
+     - ``profile slot N: ...`` with the fields drawn, and ``check random
+       feedback profiles, job ...``.
+   * - ``top_feedback_random_init`` (a test of its own)
+     - A feedback and a definite chain of 2 blocks from each random start
+       state of the simulator, as ``random_init`` does, so that the feedback
+       register is shown to be cleared by every call and not by the reset.
+     - ``top feedback_random_init from state N: pass``.
+
+``hnl_feedback_cover`` is bound into every engine. The two mode points watch
+the feedback bit of the calls that the engine accepts. The generator writes
+``feedback_marks.txt`` into the case folder with the job tag and call index of
+every feedback call in which the model's feedback decision differs from the
+definite one at a written position, and of every feedback call with a parity
+LLR of 0, whose check then has zero weight. Half a cycle after a call's last
+output beat, the module reads the slot's job and call count from the per-call
+monitor, and hits the point of a marked call only when the engine started
+the call in feedback mode and the monitor has found every beat of the job equal
+to the model's.
+
 - Tests: ``engine_fb``, ``engine_fb_sim`` and ``test_feedback.py`` of
-  ``make test-model``.
-- Cover points: ``c_engine_fb_decision_changed``, ``c_engine_fb_zero_weight_check``,
-  ``c_engine_fb_mode_change``.
+  ``make test-model``, top-level cases ``feedback_decode``,
+  ``feedback_mixed_core``, ``feedback_et``, ``feedback_abort_window``,
+  ``feedback_profiles``, ``feedback_commit_running``, ``feedback_next_job``,
+  ``feedback_reset``, ``feedback_corners`` and ``feedback_random``, the test
+  ``top_feedback_random_init`` and ``make test-throughput-feedback``.
+- Cover points: ``c_engine_fb_decision_changed``,
+  ``c_engine_fb_zero_weight_check``, ``c_engine_fb_mode_change`` and
+  ``hnl_feedback_cover``.
 
 Job changes
 ~~~~~~~~~~~
@@ -370,6 +498,10 @@ status write.
    * - ``top_throughput`` (``make test-throughput``)
      - one chain of 12 blocks on each slot, early termination off
      - Steady-state rate, judged against 2.0 Gb/s of T bits.
+   * - ``top_throughput_feedback`` (``make test-throughput-feedback``)
+     - the chains of ``top_throughput`` with the feedback profile
+     - Steady-state rate, judged against 2.0 Gb/s of T bits, because feedback
+       keeps the definite call timing. Its log lines begin with ``feedback``.
    * - ``top_turnover`` (``make test-turnover``)
      - 48 chains of 50 blocks, three on each slot, early termination off
      - Rate over the turnover interval, judged against 2.0 Gb/s of T bits,
@@ -480,7 +612,8 @@ with the rule of :doc:`fixed_point` that the condition tests.
        ``check chain end, job ...`` with the calls compared, the window
        widths and the calls on each end column.
    * - Punctured parity that leaves a check with zero weight
-     - ``top_punctured_zero_weight``
+     - ``top_punctured_zero_weight``, also ``top_feedback_decode`` in
+       feedback mode
      - Parity kept at one step in eight, and a profile that keeps no parity of
        the lower component. The generator counts the model's checks whose
        parity bit was erased, so that their min1 is 0, and fails when there
@@ -501,15 +634,16 @@ with the rule of :doc:`fixed_point` that the condition tests.
      - ``the model's calls hold N written positions whose votes sum to zero``,
        and the call monitor line with every listed job whole.
    * - Two slots of one core with different profiles
-     - ``top_profiles``
+     - ``top_profiles``, also ``top_feedback_mixed_core`` (a definite and a
+       feedback profile)
      - Jobs posted in pairs of different profiles, so that each pair lands on
        one core. The testbench fails unless a job starts while the other slot
        of its core holds a job of another profile, and every call of both
        slots is compared with the model.
      - The call monitor line (``N started beside another profile``).
    * - Abort while a window holds unfinished target blocks
-     - ``top_abort_window``, also ``top_overlap_stops`` and
-       ``top_et_verdict_abort``
+     - ``top_abort_window``, also ``top_overlap_stops``,
+       ``top_et_verdict_abort`` and ``top_feedback_abort_window``
      - Two chains of eight blocks, one of m_sc = 2 at w = 3, aborted about
        1,800 cycles after both start. The checker takes the calls that each
        job had made when the stop reached its slot, and fails unless the stop
