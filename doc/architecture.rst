@@ -665,6 +665,55 @@ room for every record in flight. Decode jobs go to free slots of awake cores fir
 A job copies its profile, permutation included, into its slot or the encoder when it
 starts, and checks its buffer lengths before any transfer.
 
+Completion records
+~~~~~~~~~~~~~~~~~~
+
+The completion buffer has 32 entries, and one queue holds at most 20 of them, so each
+other queue keeps 4. A fetch allocates an entry and gives the job the next record
+position of its queue. The record's memory address, base + (position mod 2^S) · 32, is
+formed then from a registered copy of the queue's next address and kept with the
+entry, together with the position. The ring mask is registered when ``Q_CPL_SIZE`` is
+written, so neither the mask nor the address add lies on the writer's path. A fetch
+needs all of these:
+
+- the queue holds fewer than 20 entries;
+- the new position is below the ring tail + 2^S, so every record in flight has room;
+- the new position is below the head + 128, inside the written flags.
+
+The writer takes the record of any job that has ended, not only the oldest. Every
+entry in the done state is a candidate, and a compare tree over the 32 entries picks
+one, round robin over the queues and the lowest position first within a queue. The
+positions of one queue lie within 128 of each other, so the tree compares the low 8
+bits of two positions by the sign of their difference. The pick is registered, and
+the writer checks that the picked entry is still done before it issues, because the
+pick can be a cycle old. Issues are at least four cycles apart, so the age never
+costs a record. An entry is freed when its record's write response arrives, or at
+once when its record is dropped.
+
+Each queue keeps 128 written flags, one per position from its head on, indexed by
+the position mod 128. An OKAY response sets the flag of its position. The head
+(``Q_CPL_HEAD``) advances by one in every cycle in which the flag at the head is set,
+and clears that flag. A record whose OKAY response arrives in cycle t while the head
+waits at its position is shown from cycle t + 2, and the head passes k written
+positions in k cycles. The four queues' flags take 512 flops.
+
+A descriptor read error stops the queue's fetch, and the queue keeps the error
+record's position. The queue halts when the head passes it. A fetch whose descriptor
+returns after the queue has stopped (abort, descriptor error) is discarded and gives
+its position back. Such fetches are always the youngest of their queue, because
+descriptors return in request order.
+
+A failed record write latches the lowest failed position p and stops the fetch. Every
+entry compares its position with p in a registered flag, and an entry at or above p is
+dropped: its record is not written, a running job on it stops as for an abort, and a
+staged job on it is not dispatched. A write response at or above p sets no flag. Jobs
+below p run on and are written, and the head passes them and stops at p, where the
+queue halts. The dropped count is the allocation pointer minus p. When the queue is
+enabled again, the allocation pointer returns to p and every written flag of the queue
+is cleared, which also clears the flags of records written ahead above p. The enable is
+refused until no job of the queue holds an entry and the head has reached p, so no
+late record can land at a reused position. The same test ends an abort.
+
 The DMA serves four read clients (descriptor fetch, front-end input, front-end HARQ,
 encoder input) and four write clients (completions, front-end HARQ, encoder output,
 block output from the eight cores). It splits transfers into bursts of up to 16 beats
@@ -795,8 +844,9 @@ Dispatch
   The completion buffer limits how many jobs can wait. One queue holds at most 20
   records, so with every job on one queue at most four slots of 16 hold a next job at
   once. With jobs of one length that is enough, because the other slots change jobs
-  as their records are written. Jobs that end behind a longer one keep their entries
-  until the longer one's record is written, and slots then stand empty.
+  as their records are written. A job that ends behind a longer one has its record
+  written at once and frees its entry, so the queue keeps fetching while the longer
+  job runs, up to 128 positions past it.
 
 Profile and permutation copy
   The permutation region of a slot (64 rows) is split into two halves of 32 rows.
@@ -1008,5 +1058,7 @@ Budgets
      - 58, memory by memory in the macro budget above
    * - Macros outside the cores
      - 38, memory by memory in the table of memories outside the cores
+   * - Completion written flags
+     - 128 per queue, 512 flops
    * - Code memory tap selects
      - about 1,100 two-input multiplexers per tap, 24 taps read from two rings (48 reads)

@@ -484,7 +484,7 @@ Each queue q = 0..3 has the block of registers below at 0x1000 + 0x100·q.
    * - 0x2C
      - ``Q_CPL_HEAD``
      - RO
-     - [15:0] producer index: records written
+     - [15:0] producer index: every record below it is written and can be read
    * - 0x30
      - ``Q_CPL_TAIL``
      - RW
@@ -500,7 +500,8 @@ Each queue q = 0..3 has the block of registers below at 0x1000 + 0x100·q.
    * - 0x3C
      - ``Q_DROPPED``
      - RO
-     - Records dropped after a halt, cleared when the queue is enabled
+     - Record positions dropped after a failed record write, cleared when the queue is
+       enabled
    * - 0x40
      - ``Q_ABORT_FIRST``
      - RO
@@ -512,19 +513,27 @@ Each queue q = 0..3 has the block of registers below at 0x1000 + 0x100·q.
 
 Ring indices are free-running 16-bit counters. Entry ``i`` of a ring of 2^S entries
 sits at base + (i mod 2^S) times the entry size. A descriptor ring holds work while
-``Q_DESC_HEAD`` differs from ``Q_DESC_TAIL``. The completion ring has room while
-``Q_CPL_HEAD`` − ``Q_CPL_TAIL`` is below 2^S. A doorbell that would make more than 2^S
-descriptors pending, or a ``Q_CPL_TAIL`` write that would acknowledge records not yet
-written, is answered SLVERR and has no effect. Base and size registers can be written
-only while the queue is disabled and has no job in flight, otherwise SLVERR.
+``Q_DESC_HEAD`` differs from ``Q_DESC_TAIL``. A doorbell that would make more than 2^S
+descriptors pending, or a ``Q_CPL_TAIL`` write that would acknowledge records below
+which ``Q_CPL_HEAD`` has not yet moved, is answered SLVERR and has no effect. Base and
+size registers can be written only while the queue is disabled and has no job in
+flight, otherwise SLVERR.
+
+Each fetched job takes the next position of the completion ring, and its record is
+written to that position only. The block fetches a job only while its position is
+below ``Q_CPL_TAIL`` + 2^S and below ``Q_CPL_HEAD`` + 128, so a record never
+overwrites one that you have not acknowledged. A job is in flight from its fetch until
+``Q_CPL_HEAD`` has passed its position or the position is counted in ``Q_DROPPED``.
 
 A ``Q_CTRL`` write with ENABLE = 1 while the queue is disabled enables it and starts
 fetching from ``Q_DESC_HEAD``. It also clears HALTED, the halt cause, ABORT_DONE and
-``Q_DROPPED``. A write with ENABLE = 1 while the queue is enabled changes only the other
-fields. A halt and an abort clear ENABLE. Clearing ENABLE stops fetching. Jobs already
-fetched run on and complete normally. A ``Q_CTRL`` write is answered SLVERR with no
-effect while the queue is aborting, or while it is halted and still has records in
-flight.
+``Q_DROPPED``. After a failed record write the next job takes the position at which
+``Q_CPL_HEAD`` stopped. A write with ENABLE = 1 while the queue is enabled changes only
+the other fields. A halt and an abort clear ENABLE. Clearing ENABLE stops fetching and
+dispatch. Jobs already running complete normally, and jobs fetched but not yet started
+wait until the queue is enabled again. A ``Q_CTRL`` write is answered SLVERR with no
+effect while the queue is aborting, and while the queue has stopped on a descriptor
+read error or a failed record write and still has a job in flight.
 
 Normal operation
 ----------------
@@ -534,9 +543,11 @@ rules, and enable the queue. To post jobs, you write descriptors into ring entri
 ``Q_DESC_TAIL`` onwards and then write the new tail to ``Q_DESC_TAIL``.
 
 The block fetches a descriptor only while the queue's completion ring has room for the
-record of that job on top of every record of the queue still in flight, and while the
-queue holds fewer than 20 records in the completion buffer (32 entries shared by the
-four queues, so that each other queue can always fetch). Dispatch serves the high
+record of that job on top of every record of the queue still in flight, while the
+job's record position lies within 128 positions of ``Q_CPL_HEAD``, and while the queue
+holds fewer than 20 jobs in the completion buffer (32 entries shared by the four
+queues, so that each other queue can always fetch). A job holds its entry from its
+fetch until its record's write response has arrived. Dispatch serves the high
 priority class first and goes round robin among the queues inside a class. A queue
 dispatches its own jobs in ring order. A queue whose next job waits for the busy
 encoder does not block the other queues.
@@ -561,9 +572,18 @@ queues. A record of one queue can therefore wait for the completion of an older 
 another queue that shares its slot. ``SLOT_BUSY`` shows a slot as busy while it holds
 a job.
 
-Every job produces exactly one completion record, written in ring order of its queue
-after every write of the job has its response. ``Q_CPL_HEAD`` advances once the record's
-write response has arrived. You acknowledge records by advancing ``Q_CPL_TAIL``.
+Every job produces exactly one completion record at its own position, written once
+the job has ended and every write of the job has its response, whatever the state of
+older jobs of the queue. Records of one queue can therefore reach memory out of ring
+order. ``Q_CPL_HEAD`` advances in ring order, one position a cycle, over positions whose
+record write has had an OKAY response, so it shows every record exactly once and in
+queue order. You read records only from ``Q_CPL_TAIL`` up to ``Q_CPL_HEAD``. Entries at
+and beyond ``Q_CPL_HEAD`` can already hold records written ahead, or stale records, and
+must not be read. You acknowledge records by advancing ``Q_CPL_TAIL``.
+
+A queue can run up to 128 jobs past an unfinished oldest job. When the oldest job ends
+and its record is written, ``Q_CPL_HEAD`` moves over it and every record written ahead
+of it, one position a cycle.
 
 Interrupts
 ~~~~~~~~~~
@@ -571,7 +591,7 @@ Interrupts
 ``o_irq[q]`` is high while ``IRQ_ENABLE`` is set and any of these holds:
 
 - pending records (``Q_CPL_HEAD`` − ``Q_CPL_TAIL``) are at least ``Q_IRQ_COUNT``, which
-  is not 0;
+  is not 0. Records written ahead of the head do not count;
 - a timer has reached ``Q_IRQ_TIMEOUT``, which is not 0. The timer counts cycles while
   pending records exist, and restarts at 0 when the pending count becomes 0 and on
   every write to ``Q_CPL_TAIL``;
@@ -717,7 +737,7 @@ A completion record is 32 bytes.
      - The queue was aborted; blocks written before it are counted
    * - 5
      - ``DESC_ERROR``
-     - The descriptor could not be read; the queue halts after this record
+     - The descriptor could not be read; the queue halts once the head passes this record
    * - 6
      - ``BAD_DESCRIPTOR``
      - The operation field is neither 1 nor 2, or L is 0; nothing was transferred
@@ -849,28 +869,49 @@ Abort
   Writing 1 to ``Q_CTRL.ABORT`` stops fetching from the queue and clears ENABLE. Every
   fetched job of the queue stops at its next call boundary, including one whose window
   holds unfinished target blocks, keeps the blocks already written, drains its
-  transfers and completes in ring order with ``ABORTED``. Fetched jobs not yet started
-  complete as ``ABORTED`` with no blocks. Descriptors posted but not fetched are
-  discarded: ``Q_ABORT_FIRST`` receives ``Q_DESC_HEAD`` and ``Q_ABORT_COUNT`` the number
-  of discarded descriptors, and ``Q_DESC_HEAD`` moves to ``Q_DESC_TAIL``. ABORT_DONE is
-  set once every record of the queue is written, and the queue stays disabled until you
-  enable it again.
+  transfers and completes with ``ABORTED``. Fetched jobs not yet started complete as
+  ``ABORTED`` with no blocks. Descriptors posted but not fetched are discarded, and so is
+  a descriptor whose read is in flight, which takes no record position.
+  ``Q_ABORT_FIRST`` receives ``Q_DESC_HEAD`` and ``Q_ABORT_COUNT`` the number of
+  discarded descriptors, and ``Q_DESC_HEAD`` moves to ``Q_DESC_TAIL``. ABORT_DONE is set
+  once no job of the queue is in flight, that is once ``Q_CPL_HEAD`` has passed every
+  fetched position or the position is counted in ``Q_DROPPED``. An abort of a halted
+  queue therefore also ends. The queue stays disabled until you enable it again.
 
 Descriptor read error
-  The queue stops fetching. Every job fetched before the failed descriptor completes
-  normally in ring order, then the failed entry's record is written with
-  ``DESC_ERROR``, then the queue halts with cause 1. ``Q_DESC_HEAD`` points past the
+  The queue stops fetching at once. A descriptor read in flight behind the failed one is
+  discarded and takes no record position. Every job fetched before the failed
+  descriptor completes normally, the failed entry's record is written with
+  ``DESC_ERROR``, and the queue halts with cause 1 once ``Q_CPL_HEAD`` has passed that
+  record, so every record before it can be read first. ``Q_DESC_HEAD`` points past the
   failed entry.
 
 Completion write error
-  The queue halts with cause 2. The record is not counted in ``Q_CPL_HEAD``. It and
-  every pending and later record of the queue are dropped and counted in
-  ``Q_DROPPED``. Jobs still
-  running stop at their next call boundary as for an abort.
+  A record write that gets SLVERR or DECERR at position p stops fetching at once, and
+  the queue keeps the lowest such position. Records below p are still written, and
+  ``Q_CPL_HEAD`` still passes them, but it stops at p. The queue halts with cause 2,
+  and clears ENABLE, when ``Q_CPL_HEAD`` reaches p. Every record at p or above is
+  dropped, whether it was already written ahead, is being written or belongs to a job
+  that ends later. A record written ahead stays in memory but is never shown.
+  ``Q_DROPPED`` counts the positions fetched from p up, and is final once no job of the
+  queue is in flight. Jobs at p or above that are still running stop at their next
+  call boundary as for an abort, and jobs at p or above that have not started are not
+  dispatched. ``Q_CPL_HEAD`` plus ``Q_DROPPED`` then equals the number of positions
+  fetched. You can enable the queue again only once no job of it is in flight, and the
+  next job then takes position p, so the ring goes on at ``Q_CPL_HEAD``. After a dropped
+  record, completion positions no longer follow descriptor indices, and you match
+  records to descriptors by the ring index in each record's ``STATUS``.
+
+  For example, take ``Q_CPL_HEAD`` at 10 while job 10 runs, with record 11 already
+  written and the write of record 12 failed. Fetching stops. When job 10 ends, record 10
+  is written and the head passes 10 and 11 and stops at 12, where the queue shows
+  HALTED. Records 10 and 11 can be read, and ``Q_DROPPED`` is the number of positions
+  fetched from 12 up.
 
 Bad descriptor
   A descriptor whose operation is neither encode nor decode, or whose L is 0, is not
-  dispatched. Its record says ``BAD_DESCRIPTOR`` in ring order, and the queue goes on.
+  dispatched. Its record says ``BAD_DESCRIPTOR`` at its own position, and the queue
+  goes on.
 
 Requests that meet
 ------------------
@@ -891,7 +932,33 @@ Requests that meet
    * - Shadow write while a commit is busy
      - SLVERR, no effect.
    * - Abort while a completion record of the queue is being written
-     - The write completes and counts. Records after it are ``ABORTED`` records.
+     - The write completes and counts. Jobs still running or not yet started complete
+       with ``ABORTED`` records.
+   * - Record written ahead while ``Q_CPL_HEAD`` waits for an older job
+     - The record stays in memory at its position and is not shown. ``Q_CPL_HEAD``
+       passes it in the cycle after it passes the older record.
+   * - Record write response in a cycle in which ``Q_CPL_HEAD`` moves over lower
+       positions
+     - Both take effect. The head passes the new record once it reaches it, one
+       position a cycle.
+   * - Failed record write while a lower record of the queue is being written
+     - The lower record's write completes and is shown if it gets an OKAY response.
+   * - Two failed record writes of one queue
+     - The lower position counts. The head stops there, and ``Q_DROPPED`` counts from
+       there.
+   * - Failed record write while ``Q_CPL_HEAD`` is below p and a job below p runs
+     - The job runs to its end, its record is written and shown, and the queue shows
+       HALTED once the head reaches p.
+   * - ``Q_CTRL`` write with ENABLE = 1 after a failed record write, while a job of the
+       queue is in flight
+     - SLVERR, no effect. The same write after the last job has left is taken, and the
+       next job takes position p.
+   * - Abort after a failed record write
+     - ABORT_DONE is set once no job of the queue is in flight. HALTED shows as well
+       once the head has reached p.
+   * - Descriptor read error while a later descriptor read of the queue is in flight
+     - The later descriptor is discarded, takes no record position and is not consumed,
+       so ``Q_DESC_HEAD`` points at it.
    * - Abort while a descriptor fetch of the queue is in flight
      - The descriptor being fetched is discarded with the unfetched ones and counted in
        ``Q_ABORT_COUNT``, and ``Q_ABORT_FIRST`` names it.
