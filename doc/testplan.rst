@@ -173,7 +173,8 @@ Queues and dispatch
 
 Descriptor rings with doorbells, fetch within completion-ring room, two
 priority classes with round robin inside each, dispatch to awake cores before
-waking a sleeping one, and completion in ring order with interrupt coalescing.
+waking a sleeping one, records written at their own positions as jobs end, the
+head passing them in ring order, and interrupt coalescing.
 
 - Tests: ``ctrl`` (job testbench), top-level cases ``two_queues``,
   ``decode_default`` and ``power_waves``.
@@ -184,15 +185,16 @@ Queue full
 ~~~~~~~~~~
 
 A descriptor ring holding all its entries, a doorbell past it, a completion ring
-with no room, the per-queue limit of the completion buffer and a full entry
-table.
+with no room, the per-queue limit of the completion buffer, a queue 128 positions
+past its head and a full entry table.
 
 - Tests: ``ctrl`` (job testbench), top-level cases ``two_queues`` and
   ``queue_limits``. The second fills a ring of four entries while fetching is
   off and rings past it, then holds all 32 entries with encode records that
   wait behind two long decode jobs, while a third queue has descriptors posted.
 - Cover points: ``c_desc_ring_full``, ``c_doorbell_refused``,
-  ``c_fetch_cpl_ring_full``, ``c_fetch_queue_cap``, ``c_fetch_entries_full``.
+  ``c_fetch_cpl_ring_full``, ``c_fetch_queue_cap``, ``c_fetch_flag_window``,
+  ``c_fetch_entries_full``, ``c_record_ahead``.
 
 Errors, aborts and halts
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -18,7 +18,7 @@ FORMAL_KNOWN_TASKS := $(shell awk '!/^\#/ && NF { print $$1 }' $(FORMAL_KNOWN))
 FORMAL_DMA_RTL := $(shell grep -v '^$$' rtl/dma/hnl_dma.f)
 FORMAL_JOB_RTL := rtl/hnl_pkg.sv rtl/ctrl/hnl_ctrl_pkg.sv rtl/common/hnl_ram_pkg.sv rtl/common/hnl_ram_1r1w.sv \
 	rtl/common/hnl_sync_fifo.sv rtl/ctrl/hnl_job_queue_regs.sv rtl/ctrl/hnl_job_fetch.sv \
-	rtl/ctrl/hnl_job_cpl_writer.sv rtl/ctrl/hnl_job_mgr.sv
+	rtl/ctrl/hnl_job_cpl_flags.sv rtl/ctrl/hnl_job_cpl_writer.sv rtl/ctrl/hnl_job_mgr.sv
 
 .PHONY: formal formal-cover formal-fault formal-sources formal-run
 

@@ -11,6 +11,7 @@ rtl/ctrl/hnl_profile_store.sv
 rtl/ctrl/hnl_power_ctrl.sv
 rtl/ctrl/hnl_job_queue_regs.sv
 rtl/ctrl/hnl_job_fetch.sv
+rtl/ctrl/hnl_job_cpl_flags.sv
 rtl/ctrl/hnl_job_cpl_writer.sv
 rtl/ctrl/hnl_job_mgr.sv
 rtl/dma/hnl_dma_pkg.sv

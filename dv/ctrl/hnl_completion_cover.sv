@@ -8,7 +8,12 @@ module hnl_completion_cover
     input logic           i_rst_n,
     input logic           o_wdata_valid,
     input logic           i_wdata_ready,
-    input hnl_dma_wdata_t o_wdata
+    input hnl_dma_wdata_t o_wdata,
+    input logic           o_wreq_valid,
+    input logic           i_wreq_ready,
+    input hnl_queue_view_t [NUM_QUEUES-1:0] i_view,
+    input logic [QUEUE_W-1:0] cur_queue_r,
+    input logic [RING_IDX_W-1:0] cur_pos_r
 );
 
   logic [31:0] status_word;
@@ -32,6 +37,11 @@ module hnl_completion_cover
   endgroup
 
   job_status_cg job_status = new();
+
+  // A record written while the head waits below it
+  c_record_ahead :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wreq_valid && i_wreq_ready && cur_pos_r != i_view[cur_queue_r].cpl_head);
 
   always @(posedge i_clk) begin
     if (i_rst_n && o_wdata_valid && i_wdata_ready) begin

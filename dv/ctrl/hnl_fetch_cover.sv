@@ -8,7 +8,6 @@ module hnl_fetch_cover
     input logic                                           i_rst_n,
     input logic                                           i_enable,
     input hnl_queue_view_t [ NUM_QUEUES-1:0]              i_view,
-    input logic            [ NUM_QUEUES-1:0][PENDING_W-1:0] i_pending_cnt,
     input logic            [ NUM_QUEUES-1:0][PENDING_W-1:0] i_held_cnt,
     input logic                                           any_free,
     input logic            [ NUM_QUEUES-1:0]              eligible,
@@ -20,16 +19,17 @@ module hnl_fetch_cover
   logic [NUM_QUEUES-1:0] waiting;
   logic [NUM_QUEUES-1:0] cpl_ring_full;
   logic [NUM_QUEUES-1:0] held_full;
+  logic [NUM_QUEUES-1:0] flags_full;
 
   // Queues with posted descriptors that are held back
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic [RING_ROOM_W-1:0] ring_need;
-      ring_need = RING_ROOM_W'(i_view[q].wr_ptr - i_view[q].cpl_tail)
-          + RING_ROOM_W'(i_pending_cnt[q]) + 1'b1;
       waiting[q] = i_enable && i_view[q].enabled && !i_view[q].aborting && !i_view[q].halted
           && (i_view[q].fetch_ptr != i_view[q].desc_tail);
-      cpl_ring_full[q] = waiting[q] && (ring_need > (RING_ROOM_W'(1) << i_view[q].cpl_size));
+      cpl_ring_full[q] = waiting[q] && (RING_ROOM_W'(i_view[q].cpl_alloc - i_view[q].cpl_tail)
+                                        > RING_ROOM_W'(i_view[q].cpl_mask));
+      flags_full[q] = waiting[q] && (RING_ROOM_W'(i_view[q].cpl_alloc - i_view[q].cpl_head)
+                                     >= RING_ROOM_W'(CPL_FLAGS));
       held_full[q] = waiting[q] && (i_held_cnt[q] >= PENDING_W'(CPL_QUEUE_CAP));
     end
   end
@@ -51,6 +51,9 @@ module hnl_fetch_cover
 
   c_fetch_cpl_ring_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cpl_ring_full != '0);
+
+  c_fetch_flag_window :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) flags_full != '0);
 
   c_fetch_queue_cap :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) held_full != '0);

@@ -214,7 +214,11 @@ module tb_ctrl_jobs;
   int q_cpl_size[NUM_QUEUES];
   int unsigned q_tail[NUM_QUEUES];
   int unsigned q_next_record[NUM_QUEUES];
-  int unsigned q_write_index[NUM_QUEUES];
+  int unsigned q_pos_offset[NUM_QUEUES];
+  bit q_fail_valid[NUM_QUEUES];
+  int unsigned q_fail_pos[NUM_QUEUES];
+  bit written_at[int unsigned];
+  bit ok_at[int unsigned];
   int unsigned q_ack[NUM_QUEUES];
   int unsigned q_ok[NUM_QUEUES];
   int unsigned q_failed[NUM_QUEUES];
@@ -352,6 +356,7 @@ module tb_ctrl_jobs;
     longint due;
     logic error;
     logic [QUEUE_W-1:0] queue_id;
+    logic [15:0] pos;
   } response_t;
 
   write_t write_queue[$];
@@ -366,11 +371,20 @@ module tb_ctrl_jobs;
   assign cpl_wresp_valid = cpl_wresp_valid_q;
   assign cpl_wresp = cpl_wresp_q;
 
-  // Check one record against the descriptor and what its unit reported
-  function automatic void check_record(int q, logic [AXI_ADDR_W-1:0] addr, logic [255:0] beat);
+  // Whether position a lies at or above position b of one queue
+  function automatic bit at_or_above(int unsigned a, int unsigned b);
+    return ((a - b) & 16'hFFFF) < 16'h8000;
+  endfunction
+
+  // Check one record against the descriptor and what its unit reported, and
+  // return its record position. Records of one queue may arrive in any order,
+  // but each goes to the position its descriptor took.
+  function automatic int unsigned check_record(int q, logic [AXI_ADDR_W-1:0] addr,
+                                               logic [255:0] beat);
     logic [31:0] status;
     int unsigned ring_index;
     int unsigned ring_entries;
+    int unsigned pos;
     logic [AXI_ADDR_W-1:0] expected_addr;
     desc_t d;
     logic [31:0] want_tag;
@@ -380,35 +394,28 @@ module tb_ctrl_jobs;
     status = beat[CPL_STATUS*8+:32];
     ring_index = status[CPL_STATUS_RING_IDX_LSB+:16];
     ring_entries = 1 << q_cpl_size[q];
-    expected_addr = q_cpl_base[q] + AXI_ADDR_W'(32 * (q_write_index[q] % ring_entries));
+    pos = (ring_index - q_pos_offset[q]) & 16'hFFFF;
+    expected_addr = q_cpl_base[q] + AXI_ADDR_W'(32 * (pos % ring_entries));
+    if ($isunknown(status[CPL_STATUS_RING_IDX_LSB+:16])) begin
+      fail($sformatf("queue %0d record with an unknown descriptor index", q));
+    end
     if (`HNL_DIFFERS(addr, expected_addr)) begin
-      fail($sformatf("queue %0d record at 0x%0h, expected 0x%0h", q, addr, expected_addr));
+      fail($sformatf("queue %0d record for descriptor %0d at 0x%0h, expected 0x%0h", q,
+                     ring_index, addr, expected_addr));
     end
-    if (q_write_index[q] - q_ack[q] >= ring_entries) begin
+    if (((pos - q_ack[q]) & 16'hFFFF) >= ring_entries) begin
       fail($sformatf(
-           "queue %0d record %0d written over an unacknowledged one (ack %0d)",
-           q,
-           q_write_index[q],
-           q_ack[q]
-           ));
+           "queue %0d record %0d written over an unacknowledged one (ack %0d)", q, pos, q_ack[q]));
     end
-    q_write_index[q]++;
-    if ($isunknown(
-            status[CPL_STATUS_RING_IDX_LSB+:16]
-        ) || ring_index != (q_next_record[q] & 16'hFFFF)) begin
-      fail($sformatf(
-           "queue %0d record for descriptor %0d, expected %0d",
-           q,
-           ring_index,
-           q_next_record[q] & 16'hFFFF
-           ));
-      q_next_record[q] = ring_index;
+    if (written_at.exists(key(q, pos))) begin
+      fail($sformatf("queue %0d record position %0d written twice", q, pos));
     end
-    q_next_record[q]++;
+    written_at[key(q, pos)] = 1'b1;
+    if (at_or_above(ring_index, q_next_record[q])) q_next_record[q] = ring_index + 1;
     q_records[q]++;
     if (!descs.exists(key(q, ring_index))) begin
       fail($sformatf("queue %0d record for descriptor %0d that was never posted", q, ring_index));
-      return;
+      return pos;
     end
     d = descs[key(q, ring_index)];
     want_counts = '0;
@@ -455,6 +462,32 @@ module tb_ctrl_jobs;
            want_counts
            ));
     end
+    return pos;
+  endfunction
+
+  // A failed write at pos hides every record at or above the lowest failed position
+  function automatic void record_failed(int q, int unsigned pos);
+    if (q_fail_valid[q] && at_or_above(pos, q_fail_pos[q])) return;
+    q_fail_valid[q] = 1'b1;
+    q_fail_pos[q] = pos;
+    foreach (ok_at[k]) begin
+      if ((k >> 16) == q && at_or_above(k & 16'hFFFF, pos)) begin
+        ok_at.delete(k);
+        q_ok[q]--;
+        q_late_drops[q]++;
+      end
+    end
+  endfunction
+
+  // Enabling after a failed write goes on at the failed position
+  function automatic void restart_after_failure(int q, int unsigned desc_head);
+    if (!q_fail_valid[q]) return;
+    foreach (written_at[k]) begin
+      if ((k >> 16) == q && at_or_above(k & 16'hFFFF, q_fail_pos[q])) written_at.delete(k);
+    end
+    q_pos_offset[q] = (desc_head - q_fail_pos[q]) & 16'hFFFF;
+    q_fail_valid[q] = 1'b0;
+    q_failed[q] = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -483,26 +516,27 @@ module tb_ctrl_jobs;
         end
         write_queue.push_back('{addr: cpl_wreq.addr, queue_id: cpl_wreq.job_id[QUEUE_W-1:0]});
       end
-      cpl_wreq_ready_q <= ($urandom_range(99) >= stall_percent);
+      cpl_wreq_ready_q <= !cpl_block && ($urandom_range(99) >= stall_percent);
 
       // Data: store it unless an error is injected there, and check the record
       if (cpl_wdata_valid && cpl_wdata_ready_q) begin
         write_t w;
         bit failed;
+        int unsigned pos;
         if (write_queue.size() == 0) begin
           fail("completion data without a request");
         end else begin
           w = write_queue.pop_front();
           failed = cpl_error_at.exists(w.addr);
           if (cpl_wdata.last !== 1'b1) fail("completion record not in one beat");
-          check_record(int'(w.queue_id), w.addr, cpl_wdata.data);
+          pos = check_record(int'(w.queue_id), w.addr, cpl_wdata.data);
           if (!failed) begin
             for (int b = 0; b < cpl_bytes; b++) begin
               memory[w.addr+AXI_ADDR_W'(b)] = cpl_wdata.data[8*b+:8];
             end
           end
           response_queue.push_back('{due: cycle + $urandom_range(1, cpl_latency_max),
-                                   error: failed, queue_id: w.queue_id});
+                                   error: failed, queue_id: w.queue_id, pos: 16'(pos)});
         end
       end
       cpl_wdata_ready_q <= ($urandom_range(99) >= stall_percent);
@@ -519,10 +553,12 @@ module tb_ctrl_jobs;
         cpl_wresp_q.out_of_bounds <= 1'b0;
         if (r.error) begin
           q_failed[q]++;
-        end else if (q_failed[q] != 0) begin
+          record_failed(q, r.pos);
+        end else if (q_fail_valid[q] && at_or_above(r.pos, q_fail_pos[q])) begin
           q_late_drops[q]++;
         end else begin
           q_ok[q]++;
+          ok_at[key(q, r.pos)] = 1'b1;
           q_last_write_cycle[q] = cycle;
         end
       end
@@ -794,7 +830,6 @@ module tb_ctrl_jobs;
     };
     for (int n = 0; n < 8; n++) write_q(q, offsets[n], values[n]);
     read_q(q, Q_CPL_HEAD, head);
-    q_write_index[q] = head;
     q_ack[q] = head;
     write_q(q, Q_CPL_TAIL, head);
     write_q(q, Q_CTRL,
@@ -894,13 +929,16 @@ module tb_ctrl_jobs;
     write_q(q, Q_DESC_TAIL, q_tail[q]);
   endtask
 
-  // Acknowledge every record written so far
+  // Acknowledge every record that the head shows; each must have been written with OKAY
   task automatic acknowledge(input int q);
     logic [31:0] head;
     read_q(q, Q_CPL_HEAD, head);
-    // Records can land while the read is in flight, so the head may trail a little
-    if (((q_ok[q] - head) & 16'hFFFF) > 8) begin
-      fail($sformatf("queue %0d head %0d, %0d records written", q, head, q_ok[q]));
+    for (int unsigned pos = q_ack[q]; (pos & 16'hFFFF) != head; pos++) begin
+      if (!ok_at.exists(key(q, pos & 16'hFFFF))) begin
+        fail($sformatf("queue %0d head %0d shows position %0d, which has no record", q, head,
+                       pos & 16'hFFFF));
+        break;
+      end
     end
     q_ack[q] = head;
     write_q(q, Q_CPL_TAIL, head);
@@ -956,11 +994,26 @@ module tb_ctrl_jobs;
     end
   endtask
 
+  // The head passes written records one a cycle, so it may still be on its way
+  task automatic wait_head(input int q, input logic [31:0] want, input string what);
+    logic [31:0] head;
+    longint start;
+    start = cycle;
+    do begin
+      read_q(q, Q_CPL_HEAD, head);
+      if (cycle - start > 2 * CPL_FLAGS + 100) begin
+        fail($sformatf("%s: queue %0d completion head %0d, expected %0d", what, q, head, want));
+        break;
+      end
+    end while (head != want);
+  endtask
+
   // Every descriptor consumed so far has exactly one record, written or dropped
   task automatic check_accounts(input int q, input string what);
     logic [31:0] head;
     logic [31:0] cpl_head;
     logic [31:0] dropped;
+    wait_head(q, q_ok[q] & 16'hFFFF, what);
     read_q(q, Q_DESC_HEAD, head);
     read_q(q, Q_CPL_HEAD, cpl_head);
     read_q(q, Q_DROPPED, dropped);
@@ -1003,11 +1056,24 @@ module tb_ctrl_jobs;
   // Tests
   // ---------------------------------------------------------------------------
 
+  // Positions go on from the head, and descriptors from Q_DESC_HEAD
+  task automatic resync_positions(input int q);
+    logic [31:0] desc_head;
+    logic [31:0] cpl_head;
+    read_q(q, Q_DESC_HEAD, desc_head);
+    read_q(q, Q_CPL_HEAD, cpl_head);
+    q_pos_offset[q] = (desc_head - cpl_head) & 16'hFFFF;
+  endtask
+
   task automatic reset_reference();
+    written_at.delete();
+    ok_at.delete();
     for (int q = 0; q < NUM_QUEUES; q++) begin
       q_tail[q] = 0;
       q_next_record[q] = 0;
-      q_write_index[q] = 0;
+      q_pos_offset[q] = 0;
+      q_fail_valid[q] = 1'b0;
+      q_fail_pos[q] = 0;
       q_ack[q] = 0;
       q_ok[q] = 0;
       q_failed[q] = 0;
@@ -1220,6 +1286,7 @@ module tb_ctrl_jobs;
     q_discarded[0] += 4;
     check_accounts(0, "full ring");
     q_next_record[0] = q_tail[0];
+    resync_positions(0);
     q_aborting[0] = 1'b0;
     wait_ok(1, q_tail[1], "full ring, other queue");
     acknowledge(1);
@@ -1228,42 +1295,106 @@ module tb_ctrl_jobs;
     acknowledge(0);
   endtask
 
-  // A queue whose oldest job runs long holds at most its cap of entries
+  // A queue whose oldest job runs long writes the records behind it ahead of
+  // the head, holds at most its cap of entries and runs at most 128 positions
+  // past the head
+  bit cpl_block = 1'b0;
+
   task automatic test_queue_cap();
     int unsigned base;
     int unsigned long_tag;
+    int unsigned ok_before;
+    int unsigned other_before;
     logic [31:0] head;
-    $display("test: per-queue cap of the completion buffer (cycle %0d)", cycle);
+    logic [31:0] start_head;
+    $display("test: records ahead of a long job, per-queue cap and flag window (cycle %0d)",
+             cycle);
     setup_queue(0, 5, 6, 1'b0, 1'b0);
     setup_queue(1, 4, 4, 1'b0, 1'b0);
+    read_q(0, Q_CPL_HEAD, start_head);
     base = q_tail[0];
+    ok_before = q_ok[0];
     post(0, OP_DECODE, 4000);
     long_tag = descs[key(0, base)].tag;
     for (int n = 0; n < 28; n++) post(0, OP_DECODE, 20);
     doorbell(0);
     repeat (1500) @(posedge clk);
     read_q(0, Q_DESC_HEAD, head);
-    if (((head - base) & 16'hFFFF) != CPL_QUEUE_CAP) begin
-      fail($sformatf(
-           "queue cap: %0d descriptors fetched behind a long job, expected %0d",
-           (head - base) & 16'hFFFF,
-           CPL_QUEUE_CAP
-           ));
+    if (((head - base) & 16'hFFFF) != 29) begin
+      fail($sformatf("ahead: %0d descriptors fetched behind a long job, expected 29",
+                     (head - base) & 16'hFFFF));
     end
+    if (q_ok[0] != ok_before + 28) begin
+      fail($sformatf("ahead: %0d records written behind a long job, expected 28",
+                     q_ok[0] - ok_before));
+    end
+    check_q(0, Q_CPL_HEAD, start_head);
 
     // Another queue still gets entries and finishes first
     auto_ack[1] = 1'b1;
     for (int n = 0; n < 6; n++) post(1, OP_DECODE, 20);
     doorbell(1);
     wait_ok(1, q_ok[1] + 6, "queue cap, other queue");
-    if (result_of.exists(long_tag)) fail("queue cap: the other queue waited for the long job");
-    wait_ok(0, q_ok[0] + 29, "queue cap");
+    if (result_of.exists(long_tag)) fail("ahead: the other queue waited for the long job");
+    wait_ok(0, ok_before + 29, "ahead");
+    wait_idle("ahead");
+    wait_head(0, (start_head + 29) & 16'hFFFF, "ahead");
+    acknowledge(0);
+    acknowledge(1);
+    check_accounts(0, "ahead");
+    check_accounts(1, "ahead");
+
+    // With the completion port held, ended jobs keep their entries: the queue
+    // stops at its cap, and the other queue still fetches
+    cpl_block = 1'b1;
+    base = q_tail[0];
+    ok_before = q_ok[0];
+    other_before = q_ok[1];
+    for (int n = 0; n < 28; n++) post(0, OP_DECODE, 20);
+    doorbell(0);
+    repeat (1500) @(posedge clk);
+    read_q(0, Q_DESC_HEAD, head);
+    if (((head - base) & 16'hFFFF) != CPL_QUEUE_CAP) begin
+      fail($sformatf(
+           "queue cap: %0d descriptors fetched with the records held, expected %0d",
+           (head - base) & 16'hFFFF,
+           CPL_QUEUE_CAP
+           ));
+    end
+    base = q_tail[1];
+    for (int n = 0; n < 6; n++) post(1, OP_DECODE, 20);
+    doorbell(1);
+    repeat (500) @(posedge clk);
+    check_q(1, Q_DESC_HEAD, q_tail[1] & 16'hFFFF);
+    cpl_block = 1'b0;
+    wait_ok(0, ok_before + 28, "queue cap");
+    wait_ok(1, other_before + 6, "queue cap, other queue");
     wait_idle("queue cap");
     acknowledge(0);
     acknowledge(1);
     check_accounts(0, "queue cap");
     check_accounts(1, "queue cap");
     auto_ack[1] = 1'b0;
+
+    // A long job holds the head: the queue takes exactly 128 positions from it
+    setup_queue(0, 8, 8, 1'b0, 1'b0);
+    read_q(0, Q_CPL_HEAD, start_head);
+    base = q_tail[0];
+    ok_before = q_ok[0];
+    post(0, OP_DECODE, 9000);
+    for (int n = 0; n < CPL_FLAGS + 12; n++) post(0, OP_DECODE, 20);
+    doorbell(0);
+    repeat (7000) @(posedge clk);
+    read_q(0, Q_DESC_HEAD, head);
+    if (((head - base) & 16'hFFFF) != CPL_FLAGS) begin
+      fail($sformatf("flag window: %0d descriptors fetched behind a long job, expected %0d",
+                     (head - base) & 16'hFFFF, CPL_FLAGS));
+    end
+    check_q(0, Q_CPL_HEAD, start_head);
+    wait_ok(0, ok_before + CPL_FLAGS + 13, "flag window");
+    wait_idle("flag window");
+    acknowledge(0);
+    check_accounts(0, "flag window");
   endtask
 
   // Abort with jobs running, staged and posted but not fetched
@@ -1306,6 +1437,7 @@ module tb_ctrl_jobs;
     q_discarded[2] += (q_tail[2] - first) & 16'hFFFF;
     check_accounts(2, "abort");
     q_next_record[2] = q_tail[2];
+    resync_positions(2);
     q_aborting[2] = 1'b0;
 
     // Re-enable and run again
@@ -1380,7 +1512,7 @@ module tb_ctrl_jobs;
     setup_queue(3, 5, 4, 1'b1, 1'b1);
     good_before = q_ok[3];
     stops_seen = 0;
-    bad_addr = q_cpl_base[3] + AXI_ADDR_W'(32 * ((q_write_index[3] + 3) % 16));
+    bad_addr = q_cpl_base[3] + AXI_ADDR_W'(32 * ((q_ack[3] + 3) % 16));
     cpl_error_at[bad_addr] = 1'b1;
     for (int n = 0; n < 12; n++) post(3, OP_DECODE, 60 + 40 * n);
     doorbell(3);
@@ -1407,9 +1539,8 @@ module tb_ctrl_jobs;
       cpl_error_at.delete(bad_addr);
       acknowledge(3);
       write_q(3, Q_CTRL, 32'h1);
-      q_failed[3] = 0;
+      restart_after_failure(3, head);
       q_next_record[3] = head;
-      q_write_index[3] = q_ok[3];
       for (int n = 0; n < 4; n++) post(3, OP_DECODE, 40);
       doorbell(3);
       wait_ok(3, q_ok[3] + ((q_tail[3] - head) & 16'hFFFF), "after completion error");
@@ -1428,7 +1559,7 @@ module tb_ctrl_jobs;
     $display("test: enabling after a failed completion write (cycle %0d)", cycle);
     setup_queue(0, 4, 4, 1'b0, 1'b1);
     good_before = q_ok[0];
-    bad_addr = q_cpl_base[0] + AXI_ADDR_W'(32 * ((q_write_index[0] + 1) % 16));
+    bad_addr = q_cpl_base[0] + AXI_ADDR_W'(32 * ((q_ack[0] + 1) % 16));
     cpl_error_at[bad_addr] = 1'b1;
     post(0, OP_DECODE, 40);
     post(0, OP_DECODE, 60);
@@ -1469,9 +1600,8 @@ module tb_ctrl_jobs;
     // The queue runs again from the next descriptor. Enabling cleared
     // Q_DROPPED, so the two dropped records join the discarded count.
     q_discarded[0] += 2;
-    q_failed[0] = 0;
+    restart_after_failure(0, head);
     q_next_record[0] = head;
-    q_write_index[0] = q_ok[0];
     acknowledge(0);
     post(0, OP_DECODE, 40);
     doorbell(0);
@@ -1480,6 +1610,67 @@ module tb_ctrl_jobs;
     acknowledge(0);
     check_accounts(0, "enable after completion error");
     write_q(0, Q_CTRL, 32'h1);
+  endtask
+
+  // A record written ahead, then a failed write above it while the oldest job
+  // runs: the head passes the two below the failure and stops there
+  task automatic test_cpl_error_ahead();
+    logic [AXI_ADDR_W-1:0] bad_addr;
+    logic [31:0] start_head;
+    logic [31:0] head;
+    int unsigned ok_before;
+    int unsigned long_tag;
+    int unsigned base;
+    $display("test: failed completion write above a record written ahead (cycle %0d)", cycle);
+    setup_queue(2, 4, 4, 1'b0, 1'b1);
+    read_q(2, Q_CPL_HEAD, start_head);
+    ok_before = q_ok[2];
+    bad_addr = q_cpl_base[2] + AXI_ADDR_W'(32 * ((start_head + 2) % 16));
+    cpl_error_at[bad_addr] = 1'b1;
+    long_tag = next_tag;
+    base = q_tail[2];
+    post(2, OP_DECODE, 3000);
+    post(2, OP_DECODE, 20);
+    post(2, OP_DECODE, 40);
+    post(2, OP_DECODE, 6000);
+    doorbell(2);
+
+    // Fetching has stopped, the head waits for the oldest job, nothing halts yet
+    repeat (800) @(posedge clk);
+    if (result_of.exists(long_tag)) fail("failure ahead: the long job ended too soon");
+    if (q_failed[2] != 1) fail($sformatf("failure ahead: %0d failed writes", q_failed[2]));
+    check_q(2, Q_STATUS, 32'h1, 32'h3);
+    check_q(2, Q_CPL_HEAD, start_head);
+    check_q(2, Q_DROPPED, 32'd2);
+    write_q(2, Q_CTRL, 32'h8, AXI_RESP_SLVERR);
+    check_q(2, Q_CTRL, 32'h9);
+
+    // The oldest job ends: the head passes it and the record written ahead
+    wait_status(2, Q_STATUS_HALTED_BIT, 1'b1, "failure ahead");
+    check_q(2, Q_STATUS, 32'h0000_0212, 32'h0000_0F1F);
+    check_q(2, Q_CPL_HEAD, (start_head + 2) & 16'hFFFF);
+    if (q_ok[2] != ok_before + 2) begin
+      fail($sformatf("failure ahead: %0d records shown, expected 2", q_ok[2] - ok_before));
+    end
+    wait_idle("failure ahead");
+    check_q(2, Q_DROPPED, 32'd2);
+    read_q(2, Q_DESC_HEAD, head);
+    if (((head - base) & 16'hFFFF) != 4) fail("failure ahead: not four jobs fetched");
+
+    // Enabled again, the next job takes the failed position
+    cpl_error_at.delete(bad_addr);
+    acknowledge(2);
+    q_discarded[2] += 2;
+    write_q(2, Q_CTRL, 32'h9);
+    restart_after_failure(2, head);
+    check_q(2, Q_DROPPED, 32'h0);
+    for (int n = 0; n < 2; n++) post(2, OP_DECODE, 30);
+    doorbell(2);
+    wait_ok(2, ok_before + 4, "after failure ahead");
+    wait_idle("after failure ahead");
+    acknowledge(2);
+    check_accounts(2, "failure ahead");
+    write_q(2, Q_CTRL, 32'h1);
   endtask
 
   // Abort that also sets IRQ_ENABLE: the line rises with ABORT_DONE
@@ -1514,6 +1705,7 @@ module tb_ctrl_jobs;
     q_discarded[2] += (q_tail[2] - first) & 16'hFFFF;
     check_accounts(2, "abort with interrupt");
     q_next_record[2] = q_tail[2];
+    resync_positions(2);
     q_aborting[2] = 1'b0;
 
     // Enabling clears ABORT_DONE and the line
@@ -1816,6 +2008,7 @@ module tb_ctrl_jobs;
     test_desc_error();
     test_cpl_error();
     test_cpl_error_enable();
+    test_cpl_error_ahead();
     test_abort_irq();
     test_global_enable();
     test_interrupts();

@@ -94,8 +94,13 @@ package hnl_ctrl_pkg;
   localparam int CPL_WR_MAX = 4;
   localparam int CPL_WR_CNT_W = 3;
   localparam int PENDING_W = 6;
-  localparam int ORDER_PTR_W = 5;
   localparam int RING_SIZE_W = 4;
+  localparam int CPL_ADDR_LSB = 5;
+
+  // Written flags per queue, from the head on
+  localparam int CPL_FLAGS = 128;
+  localparam int CPL_FLAG_W = 7;
+  localparam int POS_CMP_W = CPL_FLAG_W + 1;
   localparam int RING_ROOM_W = RING_IDX_W + 1;
   localparam int DESC_BEATS = DESC_BYTES / BEAT_BYTES;
   localparam int CPL_COUNTS_W = 4 * COUNT_W;
@@ -125,17 +130,21 @@ package hnl_ctrl_pkg;
     logic high_priority;
     logic aborting;
     logic halted;
-    logic dropping;
+    logic failed;
     logic desc_stop;
     logic bounds_pending;
     logic [AXI_ADDR_W-1:0] desc_base;
-    logic [RING_SIZE_W-1:0] desc_size;
+    logic [RING_IDX_W-1:0] desc_mask;
     logic [RING_IDX_W-1:0] desc_tail;
     logic [RING_IDX_W-1:0] fetch_ptr;
     logic [AXI_ADDR_W-1:0] cpl_base;
     logic [RING_SIZE_W-1:0] cpl_size;
+    logic [RING_IDX_W-1:0] cpl_mask;
     logic [RING_IDX_W-1:0] cpl_tail;
-    logic [RING_IDX_W-1:0] wr_ptr;
+    logic [RING_IDX_W-1:0] cpl_head;
+    logic [RING_IDX_W-1:0] cpl_alloc;
+    logic [RING_IDX_W-1:0] fail_pos;
+    logic [AXI_ADDR_W-1:0] cpl_next_addr;
   } hnl_queue_view_t;
 
   // Per-queue events reported to the queue registers
@@ -143,12 +152,11 @@ package hnl_ctrl_pkg;
     logic fetch_issue;
     logic desc_consumed;
     logic desc_error;
-    logic wr_issue;
-    logic wr_ok;
-    logic halt_desc;
-    logic halt_cpl;
-    logic drop_pop;
-    logic drop_rsp;
+    logic desc_discard;
+    logic [RING_IDX_W-1:0] desc_pos;
+    logic head_step;
+    logic cpl_fail;
+    logic [RING_IDX_W-1:0] cpl_fail_pos;
     logic bounds_done;
   } hnl_queue_event_t;
 
@@ -166,6 +174,13 @@ package hnl_ctrl_pkg;
     CPLW_REQ,
     CPLW_DATA
   } hnl_cpl_writer_state_e;
+
+  // Order of two record positions of one queue, which lie within CPL_FLAGS of each other
+  function automatic logic pos_before(logic [POS_CMP_W-1:0] first, logic [POS_CMP_W-1:0] second);
+    logic [POS_CMP_W-1:0] diff;
+    diff = first - second;
+    return diff[POS_CMP_W-1];
+  endfunction
 
   // Round-robin pick over a request mask, starting after the last grant
   function automatic logic [NUM_QUEUES-1:0] rr_pick_queue(logic [NUM_QUEUES-1:0] request,

@@ -9,35 +9,34 @@ module hnl_job_cpl_writer
 
     input hnl_queue_view_t [NUM_QUEUES-1:0] i_view,
 
-    // Oldest entry of each queue
-    input  logic [NUM_QUEUES-1:0]               i_head_valid,
-    input  logic [NUM_QUEUES-1:0][JOB_ID_W-1:0] i_head_entry,
-    output logic [NUM_QUEUES-1:0]               o_head_pop,
-
     // Entry table
-    input hnl_entry_state_e [CPL_ENTRIES-1:0]                 i_ent_state,
-    input logic             [CPL_ENTRIES-1:0]                 i_ent_discard,
-    input logic             [CPL_ENTRIES-1:0]                 i_ent_counts_valid,
-    input hnl_job_status_e  [CPL_ENTRIES-1:0]                 i_ent_code,
-    input hnl_op_e          [CPL_ENTRIES-1:0]                 i_ent_op,
-    input logic             [CPL_ENTRIES-1:0][          31:0] i_ent_tag,
-    input logic             [CPL_ENTRIES-1:0][RING_IDX_W-1:0] i_ent_ring_idx,
+    input hnl_entry_state_e [CPL_ENTRIES-1:0]                           i_ent_state,
+    input logic             [CPL_ENTRIES-1:0]                           i_ent_discard,
+    input logic             [CPL_ENTRIES-1:0]                           i_ent_drop,
+    input logic             [CPL_ENTRIES-1:0][             QUEUE_W-1:0] i_ent_queue,
+    input logic             [CPL_ENTRIES-1:0][          RING_IDX_W-1:0] i_ent_pos,
+    input logic             [CPL_ENTRIES-1:0][AXI_ADDR_W-1:CPL_ADDR_LSB] i_ent_addr,
+    input logic             [CPL_ENTRIES-1:0]                           i_ent_counts_valid,
+    input hnl_job_status_e  [CPL_ENTRIES-1:0]                           i_ent_code,
+    input hnl_op_e          [CPL_ENTRIES-1:0]                           i_ent_op,
+    input logic             [CPL_ENTRIES-1:0][                    31:0] i_ent_tag,
+    input logic             [CPL_ENTRIES-1:0][          RING_IDX_W-1:0] i_ent_ring_idx,
 
     // Entry updates
-    output logic [NUM_QUEUES-1:0] o_pop_free,
-    output logic                  o_issue_valid,
-    output logic [  JOB_ID_W-1:0] o_issue_entry,
-    output logic                  o_rsp_free_valid,
-    output logic [  JOB_ID_W-1:0] o_rsp_free_entry,
+    output logic                o_free_valid,
+    output logic [JOB_ID_W-1:0] o_free_entry,
+    output logic                o_issue_valid,
+    output logic [JOB_ID_W-1:0] o_issue_entry,
+    output logic                o_rsp_free_valid,
+    output logic [JOB_ID_W-1:0] o_rsp_free_entry,
 
-    // Queue events
-    output logic [NUM_QUEUES-1:0] o_wr_issue,
-    output logic [NUM_QUEUES-1:0] o_wr_ok,
-    output logic [NUM_QUEUES-1:0] o_halt_desc,
-    output logic [NUM_QUEUES-1:0] o_halt_cpl,
-    output logic [NUM_QUEUES-1:0] o_drop_pop,
-    output logic [NUM_QUEUES-1:0] o_drop_rsp,
-    output logic [NUM_QUEUES-1:0][CPL_WR_CNT_W-1:0] o_out_cnt,
+    // Written flags and failed writes
+    output logic                  o_set_valid,
+    output logic [   QUEUE_W-1:0] o_set_queue,
+    output logic [RING_IDX_W-1:0] o_set_pos,
+    output logic                  o_fail_valid,
+    output logic [   QUEUE_W-1:0] o_fail_queue,
+    output logic [RING_IDX_W-1:0] o_fail_pos,
 
     // Job counts
     output logic                    o_counts_rd_en,
@@ -55,73 +54,98 @@ module hnl_job_cpl_writer
     input  hnl_dma_wresp_t i_wresp
 );
 
-  localparam int OUT_W = QUEUE_W + JOB_ID_W;
+  localparam int OUT_W = QUEUE_W + JOB_ID_W + RING_IDX_W;
+  localparam int NODES = 2 * CPL_ENTRIES - 1;
 
   typedef struct packed {
-    logic [QUEUE_W-1:0]  queue_id;
-    logic [JOB_ID_W-1:0] entry;
+    logic [QUEUE_W-1:0]    queue_id;
+    logic [JOB_ID_W-1:0]   entry;
+    logic [RING_IDX_W-1:0] pos;
   } out_tag_t;
 
-  hnl_cpl_writer_state_e                                      state_r;
-  logic                  [     QUEUE_W-1:0]                   last_queue_r;
-  logic                  [     QUEUE_W-1:0]                   cur_queue_r;
-  logic                  [    JOB_ID_W-1:0]                   cur_entry_r;
-  logic                  [  AXI_ADDR_W-1:0]                   cur_addr_r;
-  logic                  [  NUM_QUEUES-1:0][  AXI_ADDR_W-1:0] ring_addr_r;
-  logic                  [  AXI_DATA_W-1:0]                   beat_r;
-  logic                  [  NUM_QUEUES-1:0][CPL_WR_CNT_W-1:0] out_cnt_r;
-  logic                  [CPL_WR_CNT_W-1:0]                   out_total_r;
-  logic                  [  NUM_QUEUES-1:0]                   ring_room_r;
+  // One candidate of the pick tree
+  typedef struct packed {
+    logic                 valid;
+    logic [QUEUE_W-1:0]   rank;
+    logic [POS_CMP_W-1:0] pos;
+    logic [JOB_ID_W-1:0]  entry;
+  } candidate_t;
 
-  logic                  [  NUM_QUEUES-1:0]                   writable;
-  logic                  [  NUM_QUEUES-1:0]                   pick;
-  logic                  [     QUEUE_W-1:0]                   pick_queue;
-  logic                  [    JOB_ID_W-1:0]                   pick_entry;
-  logic                                                       issue;
-  logic                                                       out_push;
-  logic                                                       out_ready;
-  logic                                                       out_valid;
-  out_tag_t                                                   out_head;
-  out_tag_t                                                   out_tag;
-  logic                                                       rsp_take;
-  logic                                                       rsp_failed;
+  hnl_cpl_writer_state_e                    state_r;
+  logic                  [   QUEUE_W-1:0] last_queue_r;
+  logic                                   pick_valid_r;
+  logic                  [  JOB_ID_W-1:0] pick_entry_r;
+  logic                  [   QUEUE_W-1:0] cur_queue_r;
+  logic                  [  JOB_ID_W-1:0] cur_entry_r;
+  logic                  [RING_IDX_W-1:0] cur_pos_r;
+  logic                  [AXI_ADDR_W-1:0] cur_addr_r;
+  logic                  [AXI_DATA_W-1:0] beat_r;
+  logic                  [CPL_WR_CNT_W-1:0] out_total_r;
+
+  candidate_t            [     NODES-1:0] node;
+  logic                                   pick_live;
+  logic                                   pick_drop;
+  logic                                   issue;
+  logic                                   out_push;
+  logic                                   out_ready;
+  logic                                   out_valid;
+  out_tag_t                               out_head;
+  out_tag_t                               out_tag;
+  logic                                   rsp_take;
+  logic                                   rsp_failed;
+  logic                                   rsp_dropped;
 
   // ---------------------------------------------------------------------------
-  // Pick the next record in queue order
+  // Pick an ended job: round robin over queues, lowest position within one
   // ---------------------------------------------------------------------------
 
+  function automatic candidate_t better(candidate_t left, candidate_t right);
+    if (!right.valid) begin
+      return left;
+    end
+    if (!left.valid) begin
+      return right;
+    end
+    if (left.rank != right.rank) begin
+      return (right.rank < left.rank) ? right : left;
+    end
+    return pos_before(right.pos, left.pos) ? right : left;
+  endfunction
+
+  // Leaves are the entries, and node i takes the better of nodes 2i+1 and 2i+2
   always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic done;
-      done = i_head_valid[q] && (i_ent_state[i_head_entry[q]] == ENT_DONE);
-
-      // Drop records of a halted queue and discarded fetches without a write
-      o_pop_free[q] = done && (i_ent_discard[i_head_entry[q]] || i_view[q].dropping);
-      o_drop_pop[q] = done && !i_ent_discard[i_head_entry[q]] && i_view[q].dropping;
-
-      // A full ring holds the record back
-      writable[q] = done && !i_ent_discard[i_head_entry[q]] && !i_view[q].dropping
-          && ring_room_r[q];
+    for (int e = 0; e < CPL_ENTRIES; e++) begin
+      node[CPL_ENTRIES-1+e].valid = i_ent_state[e] == ENT_DONE;
+      node[CPL_ENTRIES-1+e].rank = i_ent_queue[e] - last_queue_r - 1'b1;
+      node[CPL_ENTRIES-1+e].pos = i_ent_pos[e][POS_CMP_W-1:0];
+      node[CPL_ENTRIES-1+e].entry = JOB_ID_W'(e);
+    end
+    for (int n = CPL_ENTRIES - 2; n >= 0; n--) begin
+      node[n] = better(node[2*n+1], node[2*n+2]);
     end
   end
 
-  assign pick = rr_pick_queue(writable, last_queue_r);
-  assign pick_queue = queue_index(pick);
-  assign pick_entry = i_head_entry[pick_queue];
-  assign issue = (state_r == CPLW_IDLE) && (pick != '0)
+  // The registered pick can be a cycle old, so check that it is still an ended job
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+      pick_entry_r <= '0;
+    end else begin
+      pick_valid_r <= node[0].valid;
+      pick_entry_r <= node[0].entry;
+    end
+  end
+
+  assign pick_live = pick_valid_r && (i_ent_state[pick_entry_r] == ENT_DONE);
+  assign pick_drop = i_ent_discard[pick_entry_r] || i_ent_drop[pick_entry_r];
+  assign issue = pick_live && !pick_drop && (state_r == CPLW_IDLE)
       && (out_total_r < CPL_WR_CNT_W'(CPL_WR_MAX));
 
-  always_comb begin
-    o_head_pop = o_pop_free;
-    o_wr_issue = '0;
-    if (issue) begin
-      o_head_pop[pick_queue] = 1'b1;
-      o_wr_issue[pick_queue] = 1'b1;
-    end
-  end
-
+  // Free discarded fetches and dropped records without a write
+  assign o_free_valid = pick_live && pick_drop;
+  assign o_free_entry = pick_entry_r;
   assign o_issue_valid = issue;
-  assign o_issue_entry = pick_entry;
+  assign o_issue_entry = pick_entry_r;
 
   // Read the job counts from the registered entry, a cycle after the pick, so that the pick
   // does not reach the counts memory. The read repeats while the request waits, because
@@ -139,6 +163,7 @@ module hnl_job_cpl_writer
       last_queue_r <= QUEUE_W'(NUM_QUEUES - 1);
       cur_queue_r <= '0;
       cur_entry_r <= '0;
+      cur_pos_r <= '0;
       cur_addr_r <= '0;
       beat_r <= '0;
     end else begin
@@ -146,14 +171,15 @@ module hnl_job_cpl_writer
         CPLW_IDLE: begin
           if (issue) begin
             state_r <= CPLW_READ;
-            last_queue_r <= pick_queue;
-            cur_queue_r <= pick_queue;
-            cur_entry_r <= pick_entry;
+            last_queue_r <= i_ent_queue[pick_entry_r];
+            cur_queue_r <= i_ent_queue[pick_entry_r];
+            cur_entry_r <= pick_entry_r;
+            cur_pos_r <= i_ent_pos[pick_entry_r];
           end
         end
         CPLW_READ: begin
           logic [31:0] status_word;
-          cur_addr_r <= ring_addr_r[cur_queue_r];
+          cur_addr_r <= {i_ent_addr[cur_entry_r], CPL_ADDR_LSB'(0)};
           status_word = '0;
           status_word[CPL_STATUS_CODE_LSB+:8] = i_ent_code[cur_entry_r];
           status_word[CPL_STATUS_OP_LSB+:8] = 8'(i_ent_op[cur_entry_r]);
@@ -197,6 +223,7 @@ module hnl_job_cpl_writer
   assign out_push = o_wreq_valid && i_wreq_ready;
   assign out_tag.queue_id = cur_queue_r;
   assign out_tag.entry = cur_entry_r;
+  assign out_tag.pos = cur_pos_r;
   assign rsp_take = i_wresp_valid && i_rst_n;
   assign rsp_failed = i_wresp.error;
 
@@ -214,62 +241,28 @@ module hnl_job_cpl_writer
       .o_data (out_head)
   );
 
-  always_comb begin
-    o_wr_ok = '0;
-    o_halt_desc = '0;
-    o_halt_cpl = '0;
-    o_drop_rsp = '0;
-    if (rsp_take) begin
-      if (rsp_failed || i_view[out_head.queue_id].dropping) begin
-        o_drop_rsp[out_head.queue_id] = 1'b1;
-        o_halt_cpl[out_head.queue_id] = rsp_failed && !i_view[out_head.queue_id].halted;
-      end else begin
-        o_wr_ok[out_head.queue_id] = 1'b1;
-        o_halt_desc[out_head.queue_id] = (i_ent_code[out_head.entry] == JOB_DESC_ERROR);
-      end
-    end
-  end
+  // A record at or above a failed position sets no flag
+  assign rsp_dropped = i_view[out_head.queue_id].failed
+      && !pos_before(out_head.pos[POS_CMP_W-1:0], i_view[out_head.queue_id].fail_pos[POS_CMP_W-1:0]);
+
+  assign o_set_valid = rsp_take && !rsp_failed && !rsp_dropped;
+  assign o_set_queue = out_head.queue_id;
+  assign o_set_pos = out_head.pos;
+  assign o_fail_valid = rsp_take && rsp_failed;
+  assign o_fail_queue = out_head.queue_id;
+  assign o_fail_pos = out_head.pos;
 
   assign o_rsp_free_valid = rsp_take;
   assign o_rsp_free_entry = out_head.entry;
 
-  // Room and next record address of each ring, registered: issues are four
-  // cycles apart, so each one sees the pointer step of the one before, and
-  // acknowledgements only add room
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ring_room_r <= '0;
-      ring_addr_r <= '0;
-    end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        logic [RING_IDX_W-1:0] slot;
-        ring_room_r[q] <= RING_ROOM_W'(i_view[q].wr_ptr - i_view[q].cpl_tail)
-            < (RING_ROOM_W'(1) << i_view[q].cpl_size);
-
-        // An address is read only in the cycle after its queue's issue, which needs a head
-        slot = i_view[q].wr_ptr & RING_IDX_W'((RING_ROOM_W'(1) << i_view[q].cpl_size) - 1'b1);
-        if ((state_r == CPLW_IDLE) && i_head_valid[q]) begin
-          ring_addr_r[q] <= i_view[q].cpl_base + (AXI_ADDR_W'(slot) << 5);
-        end
-      end
-    end
-  end
-
   // Count writes from issue to response
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_cnt_r   <= '0;
       out_total_r <= '0;
     end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        out_cnt_r[q] <= out_cnt_r[q] + CPL_WR_CNT_W'(o_wr_issue[q])
-            - CPL_WR_CNT_W'(rsp_take && out_head.queue_id == QUEUE_W'(q));
-      end
       out_total_r <= out_total_r + CPL_WR_CNT_W'(issue) - CPL_WR_CNT_W'(rsp_take);
     end
   end
-
-  assign o_out_cnt = out_cnt_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -298,21 +291,34 @@ module hnl_job_cpl_writer
   ))
   else $error("%m: completion data dropped before it was taken");
 
-  a_issue_with_room :
+  // A record goes to its own position, inside the room that software has acknowledged
+  a_write_own_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue |-> RING_ROOM_W'(i_view[pick_queue].wr_ptr - i_view[pick_queue].cpl_tail)
-                < (RING_ROOM_W'(1) << i_view[pick_queue].cpl_size))
-  else $error("%m: completion written into a full ring");
+      o_wreq_valid |-> o_wreq.addr == i_view[cur_queue_r].cpl_base
+          + (AXI_ADDR_W'(cur_pos_r & i_view[cur_queue_r].cpl_mask) << CPL_ADDR_LSB)
+          && RING_ROOM_W'(cur_pos_r - i_view[cur_queue_r].cpl_tail)
+             <= RING_ROOM_W'(i_view[cur_queue_r].cpl_mask))
+  else $error("%m: record of position %0d sent to %h", cur_pos_r, o_wreq.addr);
+
+  a_write_at_or_past_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wreq_valid |-> RING_ROOM_W'(cur_pos_r - i_view[cur_queue_r].cpl_head) < RING_ROOM_W'(CPL_FLAGS))
+  else $error("%m: record of position %0d written behind the head", cur_pos_r);
 
   a_issue_done_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue |-> i_ent_state[pick_entry] == ENT_DONE && !i_ent_discard[pick_entry])
+      issue |-> i_ent_state[pick_entry_r] == ENT_DONE && !i_ent_discard[pick_entry_r])
   else $error("%m: record written before its job reported done");
 
   a_response_entry_writing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rsp_take |-> i_ent_state[out_head.entry] == ENT_WRITE)
   else $error("%m: response for an entry that is not being written");
+
+  a_flag_on_okay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_set_valid |-> rsp_take && !i_wresp.error)
+  else $error("%m: written flag set without an OKAY response");
 `endif
 
 endmodule

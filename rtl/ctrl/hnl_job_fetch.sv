@@ -9,7 +9,6 @@ module hnl_job_fetch
 
     input logic                                             i_enable,
     input hnl_queue_view_t [ NUM_QUEUES-1:0]                i_view,
-    input logic            [ NUM_QUEUES-1:0][PENDING_W-1:0] i_pending_cnt,
     input logic            [ NUM_QUEUES-1:0][PENDING_W-1:0] i_held_cnt,
     input logic            [CPL_ENTRIES-1:0]                i_entry_free,
 
@@ -26,6 +25,8 @@ module hnl_job_fetch
     output logic               [  JOB_ID_W-1:0] o_alloc_entry,
     output logic               [   QUEUE_W-1:0] o_alloc_queue,
     output logic               [RING_IDX_W-1:0] o_alloc_ring_idx,
+    output logic               [RING_IDX_W-1:0] o_alloc_pos,
+    output logic [AXI_ADDR_W-1:CPL_ADDR_LSB]    o_alloc_addr,
     output logic                                o_ret_valid,
     output logic               [  JOB_ID_W-1:0] o_ret_entry,
     output hnl_fetch_outcome_e                  o_ret_outcome,
@@ -37,6 +38,8 @@ module hnl_job_fetch
     output logic [NUM_QUEUES-1:0] o_fetch_issue,
     output logic [NUM_QUEUES-1:0] o_desc_consumed,
     output logic [NUM_QUEUES-1:0] o_desc_error,
+    output logic [NUM_QUEUES-1:0] o_desc_discard,
+    output logic [RING_IDX_W-1:0] o_ret_pos,
 
     // Staged jobs, one FIFO per queue
     output logic     [NUM_QUEUES-1:0] o_stage_valid,
@@ -44,13 +47,14 @@ module hnl_job_fetch
     input  logic     [NUM_QUEUES-1:0] i_stage_pop
 );
 
-  localparam int RETURN_W = QUEUE_W + JOB_ID_W + RING_IDX_W;
+  localparam int RETURN_W = QUEUE_W + JOB_ID_W + 2 * RING_IDX_W;
   localparam int JOB_W = $bits(hnl_job_t);
 
   typedef struct packed {
     logic [QUEUE_W-1:0] queue_id;
     logic [JOB_ID_W-1:0] entry;
     logic [RING_IDX_W-1:0] ring_idx;
+    logic [RING_IDX_W-1:0] cpl_pos;
   } fetch_tag_t;
 
   logic                                           req_valid_r;
@@ -102,7 +106,8 @@ module hnl_job_fetch
     end
   end
 
-  // A queue fetches only with room for every record it has in flight. The
+  // A queue fetches only with room in its ring for every record it has in
+  // flight, and with the new record position inside its written flags. The
   // room and the next address are registered: grants are at least two cycles
   // apart, so each grant sees the effect of the one before, and every other
   // change to them only adds room.
@@ -113,22 +118,16 @@ module hnl_job_fetch
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [RING_ROOM_W-1:0] ring_used;
-        logic [RING_ROOM_W-1:0] ring_need;
-        logic [ RING_IDX_W-1:0] slot;
-        logic                   room;
-        ring_used = RING_ROOM_W'(i_view[q].wr_ptr - i_view[q].cpl_tail);
-        ring_need = ring_used + RING_ROOM_W'(i_pending_cnt[q]) + 1'b1;
-        room = (i_view[q].fetch_ptr != i_view[q].desc_tail)
+        logic [RING_ROOM_W-1:0] ahead;
+        ring_used = RING_ROOM_W'(i_view[q].cpl_alloc - i_view[q].cpl_tail);
+        ahead = RING_ROOM_W'(i_view[q].cpl_alloc - i_view[q].cpl_head);
+        room_r[q] <= (i_view[q].fetch_ptr != i_view[q].desc_tail)
             && (i_held_cnt[q] < PENDING_W'(CPL_QUEUE_CAP))
-            && (ring_need <= (RING_ROOM_W'(1) << i_view[q].cpl_size))
+            && (ring_used <= RING_ROOM_W'(i_view[q].cpl_mask))
+            && (ahead < RING_ROOM_W'(CPL_FLAGS))
             && (32'(fetch_cnt_r[q]) + 32'(staged_cnt_r[q]) < STAGE_DEPTH);
-        room_r[q] <= room;
-
-        // Only a queue with room can be granted next cycle, so only its address is needed
-        slot = i_view[q].fetch_ptr & RING_IDX_W'((RING_ROOM_W'(1) << i_view[q].desc_size) - 1'b1);
-        if (room) begin
-          next_addr_r[q] <= i_view[q].desc_base + (AXI_ADDR_W'(slot) << 6);
-        end
+        next_addr_r[q] <= i_view[q].desc_base
+            + (AXI_ADDR_W'(i_view[q].fetch_ptr & i_view[q].desc_mask) << 6);
       end
     end
   end
@@ -137,7 +136,7 @@ module hnl_job_fetch
     for (int q = 0; q < NUM_QUEUES; q++) begin
       high[q] = i_view[q].high_priority;
       eligible[q] = i_enable && i_view[q].enabled && !i_view[q].aborting && !i_view[q].halted
-          && !i_view[q].desc_stop && !i_view[q].bounds_pending && room_r[q]
+          && !i_view[q].failed && !i_view[q].desc_stop && !i_view[q].bounds_pending && room_r[q]
           && any_free && return_ready && !req_valid_r;
     end
   end
@@ -149,11 +148,14 @@ module hnl_job_fetch
   assign grant_tag.queue_id = grant_queue;
   assign grant_tag.entry = free_entry;
   assign grant_tag.ring_idx = i_view[grant_queue].fetch_ptr;
+  assign grant_tag.cpl_pos = i_view[grant_queue].cpl_alloc;
 
   assign o_alloc_valid = grant_valid;
   assign o_alloc_entry = free_entry;
   assign o_alloc_queue = grant_queue;
   assign o_alloc_ring_idx = grant_tag.ring_idx;
+  assign o_alloc_pos = grant_tag.cpl_pos;
+  assign o_alloc_addr = i_view[grant_queue].cpl_next_addr[AXI_ADDR_W-1:CPL_ADDR_LSB];
   assign o_fetch_issue = grant;
 
   // Hold the read request until the DMA takes it
@@ -254,7 +256,7 @@ module hnl_job_fetch
   // Decide what the descriptor becomes
   assign desc_failed = beat_error_r || i_desc_rdata.error;
   assign queue_stopped = i_view[return_tag.queue_id].aborting || i_view[return_tag.queue_id].halted
-      || i_view[return_tag.queue_id].desc_stop;
+      || i_view[return_tag.queue_id].failed || i_view[return_tag.queue_id].desc_stop;
   assign bad_descriptor = !(parsed.op == OP_ENCODE || parsed.op == OP_DECODE)
       || (parsed.chain_len == '0);
 
@@ -266,9 +268,11 @@ module hnl_job_fetch
     o_ret_code = JOB_OK;
     o_desc_consumed = '0;
     o_desc_error = '0;
+    o_desc_discard = '0;
     stage_push = '0;
     if (queue_stopped) begin
       o_ret_outcome = FETCH_DISCARD;
+      o_desc_discard[return_tag.queue_id] = desc_done;
     end else if (desc_failed) begin
       o_ret_outcome = FETCH_COMPLETE;
       o_ret_code = JOB_DESC_ERROR;
@@ -320,6 +324,8 @@ module hnl_job_fetch
     end
   end
 
+  assign o_ret_pos = return_tag.cpl_pos;
+
   // Assertions
 `ifndef SYNTHESIS
   logic unused_fields;
@@ -338,6 +344,19 @@ module hnl_job_fetch
       grant_valid |-> (i_view[grant_queue].fetch_ptr != i_view[grant_queue].desc_tail)
                       && (i_held_cnt[grant_queue] < PENDING_W'(CPL_QUEUE_CAP)))
   else $error("%m: fetch granted without posts or entries");
+
+  a_grant_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant_valid |->
+          RING_ROOM_W'(i_view[grant_queue].cpl_alloc - i_view[grant_queue].cpl_tail)
+              <= RING_ROOM_W'(i_view[grant_queue].cpl_mask)
+          && RING_ROOM_W'(i_view[grant_queue].cpl_alloc - i_view[grant_queue].cpl_head)
+              < RING_ROOM_W'(CPL_FLAGS)
+          && i_view[grant_queue].cpl_next_addr == i_view[grant_queue].cpl_base
+              + (AXI_ADDR_W'(i_view[grant_queue].cpl_alloc & i_view[grant_queue].cpl_mask)
+                 << CPL_ADDR_LSB))
+  else $error("%m: record position %0d taken without room or with a stale address",
+              i_view[grant_queue].cpl_alloc);
 
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant))

@@ -84,6 +84,9 @@ module hnl_job_mgr
   hnl_entry_state_e   [ CPL_ENTRIES-1:0]                   ent_state_r;
   logic               [ CPL_ENTRIES-1:0][     QUEUE_W-1:0] ent_queue_r;
   logic               [ CPL_ENTRIES-1:0][  RING_IDX_W-1:0] ent_ring_idx_r;
+  logic               [ CPL_ENTRIES-1:0][  RING_IDX_W-1:0] ent_pos_r;
+  logic [CPL_ENTRIES-1:0][AXI_ADDR_W-1:CPL_ADDR_LSB]       ent_addr_r;
+  logic               [ CPL_ENTRIES-1:0]                   ent_drop_r;
   hnl_op_e            [ CPL_ENTRIES-1:0]                   ent_op_r;
   logic               [ CPL_ENTRIES-1:0][            31:0] ent_tag_r;
   hnl_job_status_e    [ CPL_ENTRIES-1:0]                   ent_code_r;
@@ -91,14 +94,8 @@ module hnl_job_mgr
   logic               [ CPL_ENTRIES-1:0]                   ent_discard_r;
   logic               [ CPL_ENTRIES-1:0]                   ent_free;
 
-  // Per-queue order of entries and their counts
-  logic               [  NUM_QUEUES-1:0][   PENDING_W-1:0] pending_cnt_r;
-  logic               [  NUM_QUEUES-1:0][   PENDING_W-1:0] held_cnt;
-  logic               [  NUM_QUEUES-1:0]                   order_head_valid;
-  logic               [  NUM_QUEUES-1:0][    JOB_ID_W-1:0] order_head_entry;
-  logic               [  NUM_QUEUES-1:0]                   order_push;
-  logic               [  NUM_QUEUES-1:0]                   order_ready;
-  logic               [  NUM_QUEUES-1:0]                   order_pop;
+  // Entries held by each queue
+  logic               [  NUM_QUEUES-1:0][   PENDING_W-1:0] held_cnt_r;
   logic               [  NUM_QUEUES-1:0]                   idle;
 
   // Units: decoder slots and the encoder
@@ -148,6 +145,8 @@ module hnl_job_mgr
   logic               [    JOB_ID_W-1:0]                   alloc_entry;
   logic               [     QUEUE_W-1:0]                   alloc_queue;
   logic               [  RING_IDX_W-1:0]                   alloc_ring_idx;
+  logic               [  RING_IDX_W-1:0]                   alloc_pos;
+  logic [AXI_ADDR_W-1:CPL_ADDR_LSB]                        alloc_addr;
   logic                                                    ret_valid;
   logic               [    JOB_ID_W-1:0]                   ret_entry;
   hnl_fetch_outcome_e                                      ret_outcome;
@@ -157,22 +156,27 @@ module hnl_job_mgr
   logic               [  NUM_QUEUES-1:0]                   fetch_issue;
   logic               [  NUM_QUEUES-1:0]                   desc_consumed;
   logic               [  NUM_QUEUES-1:0]                   desc_error;
+  logic               [  NUM_QUEUES-1:0]                   desc_discard;
+  logic               [  RING_IDX_W-1:0]                   ret_pos;
   logic               [  NUM_QUEUES-1:0]                   stage_valid;
   hnl_job_t           [  NUM_QUEUES-1:0]                   stage_job;
   logic               [  NUM_QUEUES-1:0]                   stage_pop;
 
-  logic               [  NUM_QUEUES-1:0]                   pop_free;
+  logic                                                    free_valid;
+  logic               [    JOB_ID_W-1:0]                   free_entry;
   logic                                                    issue_valid;
   logic               [    JOB_ID_W-1:0]                   issue_entry;
   logic                                                    rsp_free_valid;
   logic               [    JOB_ID_W-1:0]                   rsp_free_entry;
-  logic               [  NUM_QUEUES-1:0]                   wr_issue;
-  logic               [  NUM_QUEUES-1:0]                   wr_ok;
-  logic               [  NUM_QUEUES-1:0]                   halt_desc;
-  logic               [  NUM_QUEUES-1:0]                   halt_cpl;
-  logic               [  NUM_QUEUES-1:0]                   drop_pop;
-  logic               [  NUM_QUEUES-1:0]                   drop_rsp;
-  logic               [  NUM_QUEUES-1:0][CPL_WR_CNT_W-1:0] out_cnt;
+  logic                                                    set_valid;
+  logic               [     QUEUE_W-1:0]                   set_queue;
+  logic               [  RING_IDX_W-1:0]                   set_pos;
+  logic                                                    fail_valid;
+  logic               [     QUEUE_W-1:0]                   fail_queue;
+  logic               [  RING_IDX_W-1:0]                   fail_pos;
+  logic               [  NUM_QUEUES-1:0]                   head_step;
+  logic               [  NUM_QUEUES-1:0]                   flags_clear;
+  logic               [  NUM_QUEUES-1:0][  RING_IDX_W-1:0] head;
   logic                                                    counts_rd_en;
   logic               [    JOB_ID_W-1:0]                   counts_rd_addr;
   logic               [CPL_COUNTS_W-1:0]                   counts_rd_data;
@@ -208,16 +212,15 @@ module hnl_job_mgr
       queue_event[q].fetch_issue = fetch_issue[q];
       queue_event[q].desc_consumed = desc_consumed[q];
       queue_event[q].desc_error = desc_error[q];
-      queue_event[q].wr_issue = wr_issue[q];
-      queue_event[q].wr_ok = wr_ok[q];
-      queue_event[q].halt_desc = halt_desc[q];
-      queue_event[q].halt_cpl = halt_cpl[q];
-      queue_event[q].drop_pop = drop_pop[q];
-      queue_event[q].drop_rsp = drop_rsp[q];
+      queue_event[q].desc_discard = desc_discard[q];
+      queue_event[q].desc_pos = ret_pos;
+      queue_event[q].head_step = head_step[q];
+      queue_event[q].cpl_fail = fail_valid && (fail_queue == QUEUE_W'(q));
+      queue_event[q].cpl_fail_pos = fail_pos;
       queue_event[q].bounds_done = bounds_queue_valid && (bounds_queue == QUEUE_W'(q))
           && (seq_r == SEQ_IDLE || seq_r == SEQ_DISPATCH);
-      held_cnt[q] = pending_cnt_r[q] + PENDING_W'(out_cnt[q]);
-      idle[q] = (pending_cnt_r[q] == '0) && (out_cnt[q] == '0);
+      idle[q] = held_cnt_r[q] == '0;
+      head[q] = view[q].cpl_head;
     end
   end
 
@@ -230,7 +233,19 @@ module hnl_job_mgr
       .i_event(queue_event),
       .i_idle(idle),
       .o_view(view),
+      .o_flags_clear(flags_clear),
       .o_irq(o_irq)
+  );
+
+  hnl_job_cpl_flags u_cpl_flags (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_set_valid(set_valid),
+      .i_set_queue(set_queue),
+      .i_set_pos(set_pos),
+      .i_clear(flags_clear),
+      .i_head(head),
+      .o_step(head_step)
   );
 
   hnl_job_fetch u_fetch (
@@ -238,8 +253,7 @@ module hnl_job_mgr
       .i_rst_n(i_rst_n),
       .i_enable(i_enable),
       .i_view(view),
-      .i_pending_cnt(pending_cnt_r),
-      .i_held_cnt(held_cnt),
+      .i_held_cnt(held_cnt_r),
       .i_entry_free(ent_free),
       .o_desc_req_valid(o_desc_req_valid),
       .o_desc_req(o_desc_req),
@@ -251,6 +265,8 @@ module hnl_job_mgr
       .o_alloc_entry(alloc_entry),
       .o_alloc_queue(alloc_queue),
       .o_alloc_ring_idx(alloc_ring_idx),
+      .o_alloc_pos(alloc_pos),
+      .o_alloc_addr(alloc_addr),
       .o_ret_valid(ret_valid),
       .o_ret_entry(ret_entry),
       .o_ret_outcome(ret_outcome),
@@ -260,6 +276,8 @@ module hnl_job_mgr
       .o_fetch_issue(fetch_issue),
       .o_desc_consumed(desc_consumed),
       .o_desc_error(desc_error),
+      .o_desc_discard(desc_discard),
+      .o_ret_pos(ret_pos),
       .o_stage_valid(stage_valid),
       .o_stage_job(stage_job),
       .i_stage_pop(stage_pop)
@@ -269,28 +287,29 @@ module hnl_job_mgr
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_view(view),
-      .i_head_valid(order_head_valid),
-      .i_head_entry(order_head_entry),
-      .o_head_pop(order_pop),
       .i_ent_state(ent_state_r),
       .i_ent_discard(ent_discard_r),
+      .i_ent_drop(ent_drop_r),
+      .i_ent_queue(ent_queue_r),
+      .i_ent_pos(ent_pos_r),
+      .i_ent_addr(ent_addr_r),
       .i_ent_counts_valid(ent_counts_valid_r),
       .i_ent_code(ent_code_r),
       .i_ent_op(ent_op_r),
       .i_ent_tag(ent_tag_r),
       .i_ent_ring_idx(ent_ring_idx_r),
-      .o_pop_free(pop_free),
+      .o_free_valid(free_valid),
+      .o_free_entry(free_entry),
       .o_issue_valid(issue_valid),
       .o_issue_entry(issue_entry),
       .o_rsp_free_valid(rsp_free_valid),
       .o_rsp_free_entry(rsp_free_entry),
-      .o_wr_issue(wr_issue),
-      .o_wr_ok(wr_ok),
-      .o_halt_desc(halt_desc),
-      .o_halt_cpl(halt_cpl),
-      .o_drop_pop(drop_pop),
-      .o_drop_rsp(drop_rsp),
-      .o_out_cnt(out_cnt),
+      .o_set_valid(set_valid),
+      .o_set_queue(set_queue),
+      .o_set_pos(set_pos),
+      .o_fail_valid(fail_valid),
+      .o_fail_queue(fail_queue),
+      .o_fail_pos(fail_pos),
       .o_counts_rd_en(counts_rd_en),
       .o_counts_rd_addr(counts_rd_addr),
       .i_counts_rd_data(counts_rd_data),
@@ -305,37 +324,24 @@ module hnl_job_mgr
   );
 
   // ---------------------------------------------------------------------------
-  // Entry order per queue
+  // Entries held per queue
   // ---------------------------------------------------------------------------
 
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_order
-    assign order_push[q] = alloc_valid && (alloc_queue == QUEUE_W'(q));
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_held
+    logic taken;
+    logic freed;
+    logic answered;
 
-    hnl_sync_fifo #(
-        .DEPTH(CPL_QUEUE_CAP),
-        .WIDTH(JOB_ID_W),
-        .REGISTER_HEAD(1'b1)
-    ) u_order_fifo (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(order_push[q]),
-        .o_ready(order_ready[q]),
-        .i_data (alloc_entry),
-        .o_valid(order_head_valid[q]),
-        .i_ready(order_pop[q]),
-        .o_data (order_head_entry[q])
-    );
+    assign taken = alloc_valid && (alloc_queue == QUEUE_W'(q));
+    assign freed = free_valid && (ent_queue_r[free_entry] == QUEUE_W'(q));
+    assign answered = rsp_free_valid && (ent_queue_r[rsp_free_entry] == QUEUE_W'(q));
 
-    // Form both counts ahead of the pop, which comes late from the completion writer's pick
     always_ff @(posedge i_clk) begin
-      logic [PENDING_W-1:0] pending_kept;
-      pending_kept = pending_cnt_r[q] + PENDING_W'(order_push[q]);
       if (!i_rst_n) begin
-        pending_cnt_r[q] <= '0;
-      end else if (order_pop[q] && order_head_valid[q]) begin
-        pending_cnt_r[q] <= pending_kept - 1'b1;
+        held_cnt_r[q] <= '0;
       end else begin
-        pending_cnt_r[q] <= pending_kept;
+        held_cnt_r[q] <= held_cnt_r[q] + PENDING_W'(taken) - PENDING_W'(freed)
+            - PENDING_W'(answered);
       end
     end
   end
@@ -346,17 +352,20 @@ module hnl_job_mgr
 
   for (genvar e = 0; e < CPL_ENTRIES; e++) begin : g_entry
     logic done_here;
-    logic pop_free_here;
+    logic free_here;
 
     assign ent_free[e] = (ent_state_r[e] == ENT_FREE);
     assign done_here   = done_store_r && (done_job_r == JOB_ID_W'(e));
+    assign free_here   = (free_valid && free_entry == JOB_ID_W'(e))
+        || (rsp_free_valid && rsp_free_entry == JOB_ID_W'(e));
 
-    always_comb begin
-      pop_free_here = 1'b0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (pop_free[q] && order_head_entry[q] == JOB_ID_W'(e)) begin
-          pop_free_here = 1'b1;
-        end
+    // Mark jobs at or above a failed record position of their queue, a cycle late
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ent_drop_r[e] <= 1'b0;
+      end else begin
+        ent_drop_r[e] <= !ent_free[e] && view[ent_queue_r[e]].failed
+            && !pos_before(ent_pos_r[e][POS_CMP_W-1:0], view[ent_queue_r[e]].fail_pos[POS_CMP_W-1:0]);
       end
     end
 
@@ -365,6 +374,8 @@ module hnl_job_mgr
         ent_state_r[e] <= ENT_FREE;
         ent_queue_r[e] <= '0;
         ent_ring_idx_r[e] <= '0;
+        ent_pos_r[e] <= '0;
+        ent_addr_r[e] <= '0;
         ent_op_r[e] <= OP_NONE;
         ent_tag_r[e] <= '0;
         ent_code_r[e] <= JOB_OK;
@@ -376,6 +387,8 @@ module hnl_job_mgr
           ent_state_r[e] <= ENT_FETCH;
           ent_queue_r[e] <= alloc_queue;
           ent_ring_idx_r[e] <= alloc_ring_idx;
+          ent_pos_r[e] <= alloc_pos;
+          ent_addr_r[e] <= alloc_addr;
           ent_op_r[e] <= OP_NONE;
           ent_tag_r[e] <= '0;
           ent_code_r[e] <= JOB_OK;
@@ -418,7 +431,7 @@ module hnl_job_mgr
         if (issue_valid && issue_entry == JOB_ID_W'(e)) begin
           ent_state_r[e] <= ENT_WRITE;
         end
-        if (pop_free_here || (rsp_free_valid && rsp_free_entry == JOB_ID_W'(e))) begin
+        if (free_here) begin
           ent_state_r[e] <= ENT_FREE;
         end
       end
@@ -497,8 +510,8 @@ module hnl_job_mgr
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic open;
       open = i_enable && view[q].enabled && !view[q].aborting && !view[q].halted;
-      flush[q] = stage_valid[q] && (view[q].aborting || view[q].dropping);
-      runnable[q] = open && stage_valid[q]
+      flush[q] = stage_valid[q] && (view[q].aborting || ent_drop_r[stage_job[q].job_id]);
+      runnable[q] = open && stage_valid[q] && !ent_drop_r[stage_job[q].job_id]
           && ((stage_job[q].op == OP_DECODE) ? decode_ready : encode_ready);
       wants_wake[q] = open && stage_valid[q] && (stage_job[q].op == OP_DECODE) && !decode_ready;
     end
@@ -752,13 +765,14 @@ module hnl_job_mgr
     for (int u = 0; u < UNITS; u++) begin
       logic [QUEUE_W-1:0] unit_queue;
       unit_queue   = ent_queue_r[unit_job_r[u]];
-      unit_stop[u] = unit_busy_r[u] && (view[unit_queue].aborting || view[unit_queue].dropping);
+      unit_stop[u] = unit_busy_r[u] && (view[unit_queue].aborting || ent_drop_r[unit_job_r[u]]);
     end
     for (int s = 0; s < CORE_SLOTS; s++) begin
       logic [QUEUE_W-1:0] next_queue;
       next_queue = ent_queue_r[unit_job_next_r[s]];
       o_slot_stop[s] = unit_stop[s] ? STOP_ABORT : STOP_NONE;
-      o_slot_stop_next[s] = (unit_next_r[s] && (view[next_queue].aborting || view[next_queue].dropping))
+      o_slot_stop_next[s] = (unit_next_r[s]
+          && (view[next_queue].aborting || ent_drop_r[unit_job_next_r[s]]))
           ? STOP_ABORT : STOP_NONE;
     end
     o_enc_stop = unit_stop[ENCODER_UNIT] ? STOP_ABORT : STOP_NONE;
@@ -835,10 +849,6 @@ module hnl_job_mgr
       ({i_enc_done_valid, i_done_valid} & ~unit_busy_r) == '0)
   else $error("%m: done report from a unit with no job");
 
-  a_order_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (order_push & ~order_ready) == '0)
-  else $error("%m: order FIFO overflow");
-
   a_alloc_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc_valid |-> ent_state_r[alloc_entry] == ENT_FREE)
@@ -868,51 +878,64 @@ module hnl_job_mgr
 
   a_queue_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      held_cnt[0] <= PENDING_W'(CPL_QUEUE_CAP) && held_cnt[1] <= PENDING_W'(CPL_QUEUE_CAP)
-      && held_cnt[2] <= PENDING_W'(CPL_QUEUE_CAP) && held_cnt[3] <= PENDING_W'(CPL_QUEUE_CAP))
+      held_cnt_r[0] <= PENDING_W'(CPL_QUEUE_CAP) && held_cnt_r[1] <= PENDING_W'(CPL_QUEUE_CAP)
+      && held_cnt_r[2] <= PENDING_W'(CPL_QUEUE_CAP) && held_cnt_r[3] <= PENDING_W'(CPL_QUEUE_CAP))
   else $error("%m: a queue holds more completion entries than its cap");
 
+  a_alloc_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc_valid |-> {alloc_addr, CPL_ADDR_LSB'(0)} == view[alloc_queue].cpl_base
+          + (AXI_ADDR_W'(alloc_pos & view[alloc_queue].cpl_mask) << CPL_ADDR_LSB))
+  else $error("%m: record position %0d given a stale address", alloc_pos);
+
+  a_one_free_a_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_valid && rsp_free_valid |-> free_entry != rsp_free_entry)
+  else $error("%m: one entry freed twice");
+
   // Count the entries of each queue in the table
-  int table_pending[NUM_QUEUES];
   int table_held[NUM_QUEUES];
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      table_pending[q] = 0;
       table_held[q] = 0;
       for (int e = 0; e < CPL_ENTRIES; e++) begin
         if (ent_state_r[e] != ENT_FREE && ent_queue_r[e] == QUEUE_W'(q)) begin
           table_held[q]++;
-          if (ent_state_r[e] != ENT_WRITE) begin
-            table_pending[q]++;
-          end
         end
       end
     end
   end
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_check
-    a_pending_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        table_pending[q] == int'(pending_cnt_r[q]))
-    else
-      $error(
-          "%m: queue %0d counts %0d pending entries, the table holds %0d",
-          q,
-          pending_cnt_r[q],
-          table_pending[q]
-      );
-
     a_held_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) table_held[q] == int'(held_cnt[q]))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) table_held[q] == int'(held_cnt_r[q]))
     else
       $error(
           "%m: queue %0d counts %0d held entries, the table holds %0d",
           q,
-          held_cnt[q],
+          held_cnt_r[q],
           table_held[q]
       );
+
+    // Every held entry's position lies between the head and the next position
+    a_entry_in_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        entries_in_window(q))
+    else $error("%m: queue %0d holds an entry outside its record positions", q);
   end
+
+  function automatic logic entries_in_window(int q);
+    for (int e = 0; e < CPL_ENTRIES; e++) begin
+      if (ent_state_r[e] != ENT_FREE && ent_state_r[e] != ENT_FETCH && !ent_discard_r[e]
+          && ent_queue_r[e] == QUEUE_W'(q)
+          && RING_ROOM_W'(ent_pos_r[e] - view[q].cpl_head)
+             >= RING_ROOM_W'(view[q].cpl_alloc - view[q].cpl_head)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 `endif
 
 endmodule

@@ -16,6 +16,7 @@ module hnl_job_queue_regs
     input  hnl_queue_event_t [NUM_QUEUES-1:0] i_event,
     input  logic             [NUM_QUEUES-1:0] i_idle,
     output hnl_queue_view_t  [NUM_QUEUES-1:0] o_view,
+    output logic             [NUM_QUEUES-1:0] o_flags_clear,
     output logic             [NUM_QUEUES-1:0] o_irq
 );
 
@@ -41,21 +42,24 @@ module hnl_job_queue_regs
   logic             [NUM_QUEUES-1:0][RING_SIZE_W-1:0] cpl_size_r;
   logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] cpl_tail_r;
   logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] cpl_head_r;
-  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] wr_ptr_r;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] alloc_r;
+  logic             [NUM_QUEUES-1:0]                  fail_r;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] fail_pos_r;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] desc_error_pos_r;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] desc_mask_r;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] cpl_mask_r;
+  logic             [NUM_QUEUES-1:0][ AXI_ADDR_W-1:0] cpl_next_addr_r;
   logic             [NUM_QUEUES-1:0][IRQ_COUNT_W-1:0] irq_count_r;
   logic             [NUM_QUEUES-1:0][IRQ_TIMER_W-1:0] irq_timeout_r;
   logic             [NUM_QUEUES-1:0][IRQ_TIMER_W-1:0] irq_timer_r;
-  logic             [NUM_QUEUES-1:0][    COUNT_W-1:0] dropped_r;
   logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] abort_first_r;
   logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] abort_count_r;
   logic             [NUM_QUEUES-1:0]                  irq_r;
   logic             [NUM_QUEUES-1:0]                  ack_seen_r;
-  logic             [NUM_QUEUES-1:0]                  drop_pop_r;
   logic             [NUM_QUEUES-1:0]                  tail_pending_r;
   logic             [NUM_QUEUES-1:0]                  ack_pending_r;
   logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] tail_value_r;
   logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] ack_value_r;
-  logic             [NUM_QUEUES-1:0]                  drop_rsp_r;
   hnl_reg_rsp_t                                       rsp_r;
 
   logic             [   QUEUE_W-1:0]                  bus_queue;
@@ -71,6 +75,8 @@ module hnl_job_queue_regs
   logic             [NUM_QUEUES-1:0]                  ack_too_far;
   logic             [NUM_QUEUES-1:0]                  ctrl_locked;
   logic             [NUM_QUEUES-1:0]                  config_locked;
+  logic             [NUM_QUEUES-1:0]                  settled;
+  logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] dropped;
 
   assign bus_queue  = i_req.addr[9:8];
   assign bus_offset = i_req.addr[7:0];
@@ -78,6 +84,10 @@ module hnl_job_queue_regs
 
   function automatic logic [RING_ROOM_W-1:0] ring_entries(logic [RING_SIZE_W-1:0] size);
     return RING_ROOM_W'(1) << size;
+  endfunction
+
+  function automatic logic [RING_IDX_W-1:0] ring_mask(logic [RING_SIZE_W-1:0] size);
+    return RING_IDX_W'(ring_entries(size) - 1'b1);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -143,7 +153,7 @@ module hnl_job_queue_regs
       Q_IRQ_COUNT: read_value[IRQ_COUNT_W-1:0] = irq_count_r[bus_queue];
       Q_IRQ_TIMEOUT: read_value = irq_timeout_r[bus_queue];
       Q_DROPPED: begin
-        read_value = dropped_r[bus_queue];
+        read_value[RING_IDX_W-1:0] = dropped[bus_queue];
         write_refused = 1'b1;
       end
       Q_ABORT_FIRST: begin
@@ -196,6 +206,8 @@ module hnl_job_queue_regs
     logic [RING_IDX_W-1:0] new_ack;
     logic enable_rise;
     logic abort_finish;
+    logic fail_lower;
+    logic give_back;
 
     // Each register's write enable holds only its own checks, so the tail
     // arithmetic stays off the enables of the others
@@ -206,10 +218,26 @@ module hnl_job_queue_regs
     assign ack_write = ack_pending_r[q] && !ack_too_far[q];
     assign enable_rise = ctrl_write && !merged[Q_CTRL_ABORT_BIT] && merged[Q_CTRL_ENABLE_BIT]
         && !enable_r[q];
-    assign abort_finish = aborting_r[q] && i_idle[q];
-    assign ctrl_locked[q] = aborting_r[q] || (halted_r[q] && !i_idle[q]);
+    assign abort_finish = aborting_r[q] && settled[q];
+    assign ctrl_locked[q] = aborting_r[q] || (fail_r[q] && !halted_r[q])
+        || ((halted_r[q] || desc_stop_r[q]) && !settled[q]);
     assign config_locked[q] = enable_r[q] || !i_idle[q] || aborting_r[q];
     assign unacked[q] = cpl_head_r[q] - cpl_tail_r[q];
+
+    // No job in flight: none holds an entry, and the head has passed every
+    // position or waits at a failed one
+    assign settled[q] = i_idle[q]
+        && ((cpl_head_r[q] == alloc_r[q]) || (fail_r[q] && cpl_head_r[q] == fail_pos_r[q]));
+    assign dropped[q] = fail_r[q] ? alloc_r[q] - fail_pos_r[q] : '0;
+
+    // Keep the lowest failed position
+    assign fail_lower = i_event[q].cpl_fail
+        && (!fail_r[q]
+            || pos_before(i_event[q].cpl_fail_pos[POS_CMP_W-1:0], fail_pos_r[q][POS_CMP_W-1:0]));
+
+    // A fetch discarded after a stop gives its position back, unless the
+    // queue drops records, where it counts as dropped
+    assign give_back = i_event[q].desc_discard && !fail_r[q] && !i_event[q].cpl_fail;
 
     // Merge tail writes into each queue's own registers, off the read mux
     always_comb begin
@@ -245,17 +273,20 @@ module hnl_job_queue_regs
         cpl_size_r[q] <= '0;
         cpl_tail_r[q] <= '0;
         cpl_head_r[q] <= '0;
-        wr_ptr_r[q] <= '0;
+        alloc_r[q] <= '0;
+        fail_r[q] <= 1'b0;
+        fail_pos_r[q] <= '0;
+        desc_error_pos_r[q] <= '0;
+        desc_mask_r[q] <= '0;
+        cpl_mask_r[q] <= '0;
+        cpl_next_addr_r[q] <= '0;
         irq_count_r[q] <= '0;
         irq_timeout_r[q] <= '0;
         irq_timer_r[q] <= '0;
-        dropped_r[q] <= '0;
         abort_first_r[q] <= '0;
         abort_count_r[q] <= '0;
         irq_r[q] <= 1'b0;
         ack_seen_r[q] <= 1'b0;
-        drop_pop_r[q] <= 1'b0;
-        drop_rsp_r[q] <= 1'b0;
         tail_pending_r[q] <= 1'b0;
         ack_pending_r[q] <= 1'b0;
         tail_value_r[q] <= '0;
@@ -279,11 +310,13 @@ module hnl_job_queue_regs
             Q_DESC_BASE_HI: desc_base_r[q][AXI_ADDR_W-1:32] <= merged[BASE_HI_W-1:0];
             Q_DESC_SIZE: begin
               desc_size_r[q] <= merged[RING_SIZE_W-1:0];
+              desc_mask_r[q] <= ring_mask(merged[RING_SIZE_W-1:0]);
             end
             Q_CPL_BASE_LO: cpl_base_r[q][31:0] <= {merged[31:CPL_ALIGN_W], CPL_ALIGN_W'(0)};
             Q_CPL_BASE_HI: cpl_base_r[q][AXI_ADDR_W-1:32] <= merged[BASE_HI_W-1:0];
             Q_CPL_SIZE: begin
               cpl_size_r[q] <= merged[RING_SIZE_W-1:0];
+              cpl_mask_r[q] <= ring_mask(merged[RING_SIZE_W-1:0]);
             end
             default: ;
           endcase
@@ -321,8 +354,12 @@ module hnl_job_queue_regs
         if (enable_rise && i_idle[q]) begin
           desc_stop_r[q] <= 1'b0;
           fetch_ptr_r[q] <= desc_head_r[q];
-          wr_ptr_r[q] <= cpl_head_r[q];
           bounds_pending_r[q] <= 1'b1;
+        end
+
+        // Go on at the failed position, which the head has reached
+        if (enable_rise && fail_r[q]) begin
+          fail_r[q] <= 1'b0;
         end
 
         // Ring progress
@@ -334,34 +371,43 @@ module hnl_job_queue_regs
         end
         if (i_event[q].desc_error) begin
           desc_stop_r[q] <= 1'b1;
+          desc_error_pos_r[q] <= i_event[q].desc_pos;
         end
-        if (i_event[q].wr_issue) begin
-          wr_ptr_r[q] <= wr_ptr_r[q] + 1'b1;
-        end
-        if (i_event[q].wr_ok) begin
+        if (i_event[q].head_step) begin
           cpl_head_r[q] <= cpl_head_r[q] + 1'b1;
         end
         if (i_event[q].bounds_done) begin
           bounds_pending_r[q] <= 1'b0;
         end
-        // Count drops a cycle late, off the completion writer's paths
-        drop_pop_r[q] <= i_event[q].drop_pop;
-        drop_rsp_r[q] <= i_event[q].drop_rsp;
-        if (drop_pop_r[q] || drop_rsp_r[q]) begin
-          dropped_r[q] <= dropped_r[q] + COUNT_W'(drop_pop_r[q]) + COUNT_W'(drop_rsp_r[q]);
+
+        // Record positions
+        if (enable_rise && fail_r[q]) begin
+          alloc_r[q] <= cpl_head_r[q];
+        end else if (i_event[q].fetch_issue || give_back) begin
+          alloc_r[q] <= alloc_r[q] + RING_IDX_W'(i_event[q].fetch_issue) - RING_IDX_W'(give_back);
+        end
+        if (fail_lower) begin
+          fail_r[q] <= 1'b1;
+          fail_pos_r[q] <= i_event[q].cpl_fail_pos;
         end
 
-        // A drop counted in the enabling cycle happened before the write, so
-        // the clear overrides it
-        if (enable_rise) begin
-          dropped_r[q] <= '0;
-        end
+        // Address of the next position. Fetches are at least two cycles apart,
+        // so each one sees the step of the one before.
+        cpl_next_addr_r[q] <= cpl_base_r[q]
+            + (AXI_ADDR_W'(alloc_r[q] & cpl_mask_r[q]) << CPL_ADDR_LSB);
 
-        // Halt the queue on an error
-        if ((i_event[q].halt_cpl || i_event[q].halt_desc) && !halted_r[q]) begin
-          halted_r[q] <= 1'b1;
-          enable_r[q] <= 1'b0;
-          cause_r[q]  <= i_event[q].halt_cpl ? Q_CAUSE_CPL_WRITE_ERROR : Q_CAUSE_DESC_ERROR;
+        // Halt once the head has passed a descriptor error record or reached a failed one
+        if (!halted_r[q]) begin
+          if (fail_r[q] && cpl_head_r[q] == fail_pos_r[q]) begin
+            halted_r[q] <= 1'b1;
+            enable_r[q] <= 1'b0;
+            cause_r[q] <= Q_CAUSE_CPL_WRITE_ERROR;
+          end else if (desc_stop_r[q] && i_event[q].head_step
+                       && cpl_head_r[q] == desc_error_pos_r[q]) begin
+            halted_r[q] <= 1'b1;
+            enable_r[q] <= 1'b0;
+            cause_r[q] <= Q_CAUSE_DESC_ERROR;
+          end
         end
 
         // Finish an abort once every record is written or dropped
@@ -405,18 +451,25 @@ module hnl_job_queue_regs
       o_view[q].high_priority = high_r[q];
       o_view[q].aborting = aborting_r[q];
       o_view[q].halted = halted_r[q];
-      o_view[q].dropping = halted_r[q] && (cause_r[q] == Q_CAUSE_CPL_WRITE_ERROR);
+      o_view[q].failed = fail_r[q];
       o_view[q].desc_stop = desc_stop_r[q];
       o_view[q].bounds_pending = bounds_pending_r[q];
       o_view[q].desc_base = desc_base_r[q];
-      o_view[q].desc_size = desc_size_r[q];
+      o_view[q].desc_mask = desc_mask_r[q];
       o_view[q].desc_tail = desc_tail_r[q];
       o_view[q].fetch_ptr = fetch_ptr_r[q];
       o_view[q].cpl_base = cpl_base_r[q];
       o_view[q].cpl_size = cpl_size_r[q];
+      o_view[q].cpl_mask = cpl_mask_r[q];
       o_view[q].cpl_tail = cpl_tail_r[q];
-      o_view[q].wr_ptr = wr_ptr_r[q];
+      o_view[q].cpl_head = cpl_head_r[q];
+      o_view[q].cpl_alloc = alloc_r[q];
+      o_view[q].fail_pos = fail_pos_r[q];
+      o_view[q].cpl_next_addr = cpl_next_addr_r[q];
     end
+
+    // A queue that goes on after a failed write starts with no written flags
+    assign o_flags_clear[q] = enable_rise && fail_r[q];
   end
 
   assign o_irq = irq_r;
@@ -442,17 +495,38 @@ module hnl_job_queue_regs
         i_event[q].desc_consumed |-> desc_head_r[q] != fetch_ptr_r[q])
     else $error("%m: queue %0d consumed a descriptor it did not fetch", q);
 
-    a_written_behind_issued :
+    a_head_behind_alloc :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_event[q].wr_ok |-> cpl_head_r[q] != wr_ptr_r[q])
-    else $error("%m: queue %0d wrote a record it did not issue", q);
+        i_event[q].head_step |-> cpl_head_r[q] != alloc_r[q])
+    else $error("%m: queue %0d head passed a position no job took", q);
+
+    a_head_stops_at_failure :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_event[q].head_step && fail_r[q] |-> cpl_head_r[q] != fail_pos_r[q])
+    else $error("%m: queue %0d head passed a failed record", q);
+
+    a_head_steps_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_event[q].head_step |=> cpl_head_r[q] == $past(cpl_head_r[q]) + 1'b1)
+    else $error("%m: queue %0d head did not move over its written record", q);
 
     a_ring_never_overfull :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        RING_ROOM_W'(wr_ptr_r[q] - cpl_tail_r[q]) <= ring_entries(
+        RING_ROOM_W'(alloc_r[q] - cpl_tail_r[q]) <= ring_entries(
         cpl_size_r[q]
     ))
     else $error("%m: queue %0d completion ring holds more than its size", q);
+
+    a_alloc_within_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        RING_ROOM_W'(alloc_r[q] - cpl_head_r[q]) <= RING_ROOM_W'(CPL_FLAGS))
+    else $error("%m: queue %0d took a position beyond its written flags", q);
+
+    a_failure_in_flight :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fail_r[q] |-> RING_ROOM_W'(fail_pos_r[q] - cpl_head_r[q])
+                      < RING_ROOM_W'(alloc_r[q] - cpl_head_r[q]))
+    else $error("%m: queue %0d failed position lies outside its fetched positions", q);
 
     a_stopped_queue_disabled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -462,7 +536,7 @@ module hnl_job_queue_regs
     a_no_fetch_while_stopped :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_event[q].fetch_issue |-> enable_r[q] && !aborting_r[q] && !halted_r[q]
-                                   && !desc_stop_r[q])
+                                   && !desc_stop_r[q] && !fail_r[q])
     else $error("%m: queue %0d fetched while stopped", q);
   end
 `endif
