@@ -783,11 +783,30 @@ class Checker:
             self.result(f"profile of job{entry['index']}", labels == {entry["label"]},
                         f"matched {sorted(labels)}, expected {entry['label']}")
 
+    @staticmethod
+    def shown_cycles(slots):
+        """Cycle by which the head can show each position of a ring that has not wrapped: the
+        latest response among that position and every one below it."""
+        first = {}
+        for slot, cycle in slots:
+            first.setdefault(slot, cycle)
+        shown = []
+        latest = None
+        for position in range(len(first)):
+            if position not in first:
+                break
+            latest = first[position] if latest is None else max(latest, first[position])
+            shown.append(latest)
+        return shown
+
     def record_order(self, check):
+        """Records may land in any order, but each goes to its own position once, and the
+        positions written are exactly the next ones of the ring."""
         slots = [slot for slot, _ in self.record_slots(check["base"], check["entries"])]
         expected = [i % check["entries"] for i in range(len(slots))]
-        self.result(f"record order, queue {check['queue']}", slots == expected,
-                    f"{len(slots)} records" if slots == expected else f"slots {slots}")
+        ok = sorted(slots) == sorted(expected)
+        self.result(f"record order, queue {check['queue']}", ok,
+                    f"{len(slots)} records at their positions" if ok else f"slots {slots}")
 
     def irq_count(self, check):
         slots = self.record_slots(check["base"], check["entries"])
@@ -796,7 +815,11 @@ class Checker:
         if len(slots) < check["count"] or not rises:
             self.result(name, False, f"{len(slots)} records and {len(rises)} rises")
             return
-        cause = slots[check["count"] - 1][1]
+        shown = self.shown_cycles(slots)
+        if len(shown) < check["count"]:
+            self.result(name, False, f"positions 0 to {check['count'] - 1} not all written")
+            return
+        cause = shown[check["count"] - 1]
         delay = rises[0] - cause
         self.result(name, 0 <= delay <= IRQ_SLACK, f"rose {delay} cycles after record {check['count']}")
 
@@ -807,7 +830,11 @@ class Checker:
         if not slots or not rises:
             self.result(name, False, f"{len(slots)} records and {len(rises)} rises")
             return
-        delay = rises[0] - slots[0][1]
+        shown = self.shown_cycles(slots)
+        if not shown:
+            self.result(name, False, "position 0 not written")
+            return
+        delay = rises[0] - shown[0]
         ok = check["timeout"] <= delay <= check["timeout"] + IRQ_SLACK
         self.result(name, ok, f"rose {delay} cycles after the first record, timeout {check['timeout']}")
 

@@ -1,11 +1,12 @@
 // Job and DMA ordering checks
 
-// Job manager: records written once, in queue order, and within the bound
+// Job manager: each record written once at its own position, shown only after
+// its OKAY response, and the head and the writer within their bounds
 module hnl_order_job_checks
   import hnl_pkg::*;
   import hnl_ctrl_pkg::*;
 #(
-    parameter int BOUND = 15
+    parameter int BOUND = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -14,22 +15,26 @@ module hnl_order_job_checks
     input logic [  JOB_ID_W-1:0] i_alloc_entry,
     input logic [   QUEUE_W-1:0] i_alloc_queue,
     input logic [RING_IDX_W-1:0] i_alloc_ring_idx,
+    input logic [RING_IDX_W-1:0] i_alloc_pos,
     input logic                  i_ret_valid,
     input logic [  JOB_ID_W-1:0] i_ret_entry,
     input hnl_fetch_outcome_e    i_ret_outcome,
 
-    input hnl_entry_state_e [CPL_ENTRIES-1:0]               i_ent_state,
-    input logic             [CPL_ENTRIES-1:0]               i_ent_discard,
-    input logic             [ NUM_QUEUES-1:0]               i_head_valid,
-    input logic             [ NUM_QUEUES-1:0][JOB_ID_W-1:0] i_head_entry,
-    input hnl_queue_view_t  [ NUM_QUEUES-1:0]               i_view,
+    input hnl_entry_state_e [CPL_ENTRIES-1:0] i_ent_state,
+    input logic             [CPL_ENTRIES-1:0] i_ent_discard,
+    input logic             [CPL_ENTRIES-1:0] i_ent_drop,
+    input hnl_queue_view_t  [ NUM_QUEUES-1:0] i_view,
+    input logic             [ NUM_QUEUES-1:0] i_head_step,
+    input logic             [ NUM_QUEUES-1:0] i_flags_clear,
 
     input logic                    i_issue_valid,
-    input logic [    JOB_ID_W-1:0] i_issue_entry,
-    input logic [  NUM_QUEUES-1:0] i_pop_free,
+    input logic                    i_free_valid,
+    input logic [    JOB_ID_W-1:0] i_free_entry,
     input logic                    i_rsp_free_valid,
     input logic [    JOB_ID_W-1:0] i_rsp_free_entry,
+    input logic                    i_rsp_error,
     input logic [    JOB_ID_W-1:0] i_cur_entry,
+    input logic                    i_writer_idle,
     input logic [CPL_WR_CNT_W-1:0] i_out_total,
 
     input logic           i_wreq_valid,
@@ -45,49 +50,46 @@ module hnl_order_job_checks
   logic [CPL_ENTRIES-1:0] excused_r;
   logic [CPL_ENTRIES-1:0][QUEUE_W-1:0] queue_r;
   logic [CPL_ENTRIES-1:0][RING_IDX_W-1:0] ring_r;
-  logic [CPL_ENTRIES-1:0][31:0] seq_r;
-  logic [NUM_QUEUES-1:0][31:0] next_seq_r;
-  logic [NUM_QUEUES-1:0][7:0] wait_r;
+  logic [CPL_ENTRIES-1:0][RING_IDX_W-1:0] pos_r;
+  logic [NUM_QUEUES-1:0][CPL_FLAGS-1:0] answered_r;
+  logic [NUM_QUEUES-1:0] fail_seen_r;
+  logic [NUM_QUEUES-1:0][RING_IDX_W-1:0] fail_pos_r;
+  logic [7:0] wait_r;
 
   logic record_fire;
+  logic request_fire;
   logic [RING_IDX_W-1:0] record_ring_idx;
   logic [CPL_ENTRIES-1:0] freed;
   logic [CPL_ENTRIES-1:0] may_drop;
-  logic older_unwritten;
-  logic [NUM_QUEUES-1:0] head_ready;
-  logic stalled;
+  logic [QUEUE_W-1:0] answer_queue;
+  logic [RING_IDX_W-1:0] answer_pos;
+  logic answer_shown;
+  logic writable;
   int records_seen;
+  int positions_shown;
 
   assign record_fire = i_wdata_valid && i_wdata_ready;
+  assign request_fire = i_wreq_valid && i_wreq_ready;
   assign record_ring_idx = i_wdata.data[CPL_STATUS*8+CPL_STATUS_RING_IDX_LSB+:RING_IDX_W];
+  assign answer_queue = queue_r[i_rsp_free_entry];
+  assign answer_pos = pos_r[i_rsp_free_entry];
+
+  // An answer shows its record unless it failed or lies at or above a failed position
+  assign answer_shown = i_rsp_free_valid && !i_rsp_error
+      && !(fail_seen_r[answer_queue]
+           && ((answer_pos - fail_pos_r[answer_queue]) & 16'h8000) == '0);
 
   // Find entries leaving the table and entries whose record may be dropped
   always_comb begin
     for (int e = 0; e < CPL_ENTRIES; e++) begin
-      freed[e] = i_rsp_free_valid && i_rsp_free_entry == JOB_ID_W'(e);
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (i_pop_free[q] && i_head_entry[q] == JOB_ID_W'(e)) begin
-          freed[e] = 1'b1;
-        end
-      end
+      freed[e] = (i_rsp_free_valid && i_rsp_free_entry == JOB_ID_W'(e))
+          || (i_free_valid && i_free_entry == JOB_ID_W'(e));
       may_drop[e] = (i_ret_valid && i_ret_entry == JOB_ID_W'(e) && i_ret_outcome == FETCH_DISCARD)
-          || i_view[queue_r[e]].dropping;
+          || i_ent_drop[e];
     end
   end
 
-  // Look for an older job of the same queue still waiting for its record
-  always_comb begin
-    older_unwritten = 1'b0;
-    for (int e = 0; e < CPL_ENTRIES; e++) begin
-      if (live_r[e] && !written_r[e] && JOB_ID_W'(e) != i_cur_entry
-          && queue_r[e] == queue_r[i_cur_entry]
-          && $signed(seq_r[e] - seq_r[i_cur_entry]) < 0) begin
-        older_unwritten = 1'b1;
-      end
-    end
-  end
-
-  // Track every entry from its fetch until it is free
+  // Track every entry from its fetch until it is free, and every answered position
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r <= '0;
@@ -95,9 +97,12 @@ module hnl_order_job_checks
       excused_r <= '0;
       queue_r <= '0;
       ring_r <= '0;
-      seq_r <= '0;
-      next_seq_r <= '0;
+      pos_r <= '0;
+      answered_r <= '0;
+      fail_seen_r <= '0;
+      fail_pos_r <= '0;
       records_seen <= 0;
+      positions_shown <= 0;
     end else begin
       records_seen <= records_seen + int'(record_fire);
       for (int e = 0; e < CPL_ENTRIES; e++) begin
@@ -117,42 +122,52 @@ module hnl_order_job_checks
         excused_r[i_alloc_entry] <= 1'b0;
         queue_r[i_alloc_entry] <= i_alloc_queue;
         ring_r[i_alloc_entry] <= i_alloc_ring_idx;
-        seq_r[i_alloc_entry] <= next_seq_r[i_alloc_queue];
-        next_seq_r[i_alloc_queue] <= next_seq_r[i_alloc_queue] + 1;
+        pos_r[i_alloc_entry] <= i_alloc_pos;
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (i_head_step[q]) begin
+          answered_r[q][i_view[q].cpl_head[CPL_FLAG_W-1:0]] <= 1'b0;
+          positions_shown <= positions_shown + 1;
+        end
+        if (i_flags_clear[q]) begin
+          answered_r[q] <= '0;
+          fail_seen_r[q] <= 1'b0;
+        end
+      end
+      if (answer_shown) begin
+        answered_r[answer_queue][answer_pos[CPL_FLAG_W-1:0]] <= 1'b1;
+      end
+      if (i_rsp_free_valid && i_rsp_error && (!fail_seen_r[answer_queue]
+          || ((answer_pos - fail_pos_r[answer_queue]) & 16'h8000) != '0)) begin
+        fail_seen_r[answer_queue] <= 1'b1;
+        fail_pos_r[answer_queue] <= answer_pos;
       end
     end
   end
 
-  // Count the cycles a finished head job waits while the completion port moves
-  assign stalled = (i_wreq_valid && !i_wreq_ready) || (i_wdata_valid && !i_wdata_ready)
-      || (int'(i_out_total) >= CPL_WR_MAX);
-
+  // Count the cycles in which an ended job waits while the writer could take it
   always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      head_ready[q] = i_head_valid[q] && i_ent_state[i_head_entry[q]] == ENT_DONE
-          && !i_ent_discard[i_head_entry[q]] && !i_view[q].dropping
-          && (RING_ROOM_W'(i_view[q].wr_ptr - i_view[q].cpl_tail)
-              < (RING_ROOM_W'(1) << i_view[q].cpl_size))
-          && !(i_issue_valid && i_issue_entry == i_head_entry[q]);
+    writable = 1'b0;
+    for (int e = 0; e < CPL_ENTRIES; e++) begin
+      if (i_ent_state[e] == ENT_DONE && !i_ent_discard[e] && !i_ent_drop[e]) begin
+        writable = 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wait_r <= '0;
-    end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (!head_ready[q]) begin
-          wait_r[q] <= '0;
-        end else if (!stalled && wait_r[q] != '1) begin
-          wait_r[q] <= wait_r[q] + 1'b1;
-        end
-      end
+    end else if (!(writable && i_writer_idle && int'(i_out_total) < CPL_WR_MAX) || i_issue_valid) begin
+      wait_r <= '0;
+    end else if (wait_r != '1) begin
+      wait_r <= wait_r + 1'b1;
     end
   end
 
   // Report what was followed
-  final $display("%m: %0d completion records checked", records_seen);
+  final $display("%m: %0d completion records checked, %0d positions shown", records_seen,
+                 positions_shown);
 
   // Assertions
   a_record_once :
@@ -167,15 +182,24 @@ module hnl_order_job_checks
   else $error("%m: record of entry %0d names ring index %0d of queue %0d", i_cur_entry,
               record_ring_idx, i_wreq.job_id);
 
+  a_record_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      request_fire |-> i_wreq.addr == i_view[queue_r[i_cur_entry]].cpl_base
+          + (AXI_ADDR_W'(pos_r[i_cur_entry] & i_view[queue_r[i_cur_entry]].cpl_mask) << 5)
+          && RING_ROOM_W'(pos_r[i_cur_entry] - i_view[queue_r[i_cur_entry]].cpl_tail)
+             <= RING_ROOM_W'(i_view[queue_r[i_cur_entry]].cpl_mask))
+  else $error("%m: record of position %0d sent to 0x%0h", pos_r[i_cur_entry], i_wreq.addr);
+
   a_record_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !$isunknown({i_alloc_valid, i_ret_valid, i_rsp_free_valid, i_pop_free, i_head_valid, record_fire})
+      !$isunknown({i_alloc_valid, i_ret_valid, i_rsp_free_valid, i_free_valid, i_head_step,
+                   record_fire})
       && (!record_fire || !$isunknown({i_cur_entry, record_ring_idx, i_wreq.job_id})))
   else $error("%m: unknown handshake or record field");
 
-  a_record_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_fire |-> !older_unwritten)
-  else $error("%m: record of entry %0d written ahead of an older job of its queue", i_cur_entry);
+  a_writer_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wait_r) <= BOUND)
+  else $error("%m: an ended job waited %0d cycles for an idle writer", wait_r);
 
   for (genvar e = 0; e < CPL_ENTRIES; e++) begin : g_entry_check
     a_record_not_lost :
@@ -187,9 +211,24 @@ module hnl_order_job_checks
   end
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_check
-    a_record_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wait_r[q]) <= BOUND)
-    else $error("%m: queue %0d head record waited more than %0d cycles", q, BOUND);
+    logic [CPL_FLAG_W-1:0] head_slot;
+    assign head_slot = i_view[q].cpl_head[CPL_FLAG_W-1:0];
+
+    a_shown_after_okay :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_head_step[q] |-> answered_r[q][head_slot])
+    else $error("%m: queue %0d head passed position %0d before its OKAY response", q,
+                i_view[q].cpl_head);
+
+    a_answer_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        answer_shown && answer_queue == QUEUE_W'(q) |-> !answered_r[q][answer_pos[CPL_FLAG_W-1:0]])
+    else $error("%m: queue %0d position %0d answered twice", q, answer_pos);
+
+    a_head_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        answered_r[q][head_slot] && !i_flags_clear[q] |-> i_head_step[q])
+    else $error("%m: queue %0d head waits at written position %0d", q, i_view[q].cpl_head);
   end
 
 endmodule
@@ -511,20 +550,24 @@ bind hnl_job_mgr hnl_order_job_checks u_order_checks (
     .i_alloc_entry(alloc_entry),
     .i_alloc_queue(alloc_queue),
     .i_alloc_ring_idx(alloc_ring_idx),
+    .i_alloc_pos(alloc_pos),
     .i_ret_valid(ret_valid),
     .i_ret_entry(ret_entry),
     .i_ret_outcome(ret_outcome),
     .i_ent_state(ent_state_r),
     .i_ent_discard(ent_discard_r),
-    .i_head_valid(order_head_valid),
-    .i_head_entry(order_head_entry),
+    .i_ent_drop(ent_drop_r),
     .i_view(view),
+    .i_head_step(head_step),
+    .i_flags_clear(flags_clear),
     .i_issue_valid(issue_valid),
-    .i_issue_entry(issue_entry),
-    .i_pop_free(pop_free),
+    .i_free_valid(free_valid),
+    .i_free_entry(free_entry),
     .i_rsp_free_valid(rsp_free_valid),
     .i_rsp_free_entry(rsp_free_entry),
+    .i_rsp_error(i_cpl_wresp.error),
     .i_cur_entry(u_cpl_writer.cur_entry_r),
+    .i_writer_idle(u_cpl_writer.state_r == CPLW_IDLE),
     .i_out_total(u_cpl_writer.out_total_r),
     .i_wreq_valid(o_cpl_wreq_valid),
     .i_wreq_ready(i_cpl_wreq_ready),
