@@ -635,18 +635,18 @@ of a name.
      - registers
      - 0
      - Descriptor reads in flight.
-   * - Completion order
-     - u_job_mgr.g_order[*].u_order_fifo
-     - 4 × (20 × 5)
+   * - Completion written flags
+     - u_job_mgr.u_cpl_flags
+     - 4 × 128
      - registers
      - 0
-     - Jobs of each queue in the order that their completions are written.
+     - One flag for each record position from each queue's head on.
    * - Completion writes
      - u_job_mgr.u_cpl_writer.u_outstanding
-     - 4 × 7
+     - 4 × 23
      - registers
      - 0
-     - Completion record writes in flight.
+     - Completion record writes in flight, with their queue, entry and position.
    * - Total
      -
      -
@@ -669,16 +669,20 @@ Completion records
 ~~~~~~~~~~~~~~~~~~
 
 The completion buffer has 32 entries, and one queue holds at most 20 of them, so each
-other queue keeps 4. A fetch allocates an entry and gives the job the next record
-position of its queue. The record's memory address, base + (position mod 2^S) · 32, is
-formed then from a registered copy of the queue's next address and kept with the
-entry, together with the position. The ring mask is registered when ``Q_CPL_SIZE`` is
+other queue keeps 4. A fetch allocates an entry, and the descriptor's return gives the
+job the next record position of its queue. The record's memory address, base +
+(position mod 2^S) · 32, is taken then from a registered copy of the queue's next
+address and kept with the entry, together with the position. Returns of one queue are
+at least two cycles apart, so the copy has always caught up. The ring mask is registered when ``Q_CPL_SIZE`` is
 written, so neither the mask nor the address add lies on the writer's path. A fetch
 needs all of these:
 
 - the queue holds fewer than 20 entries;
 - the new position is below the ring tail + 2^S, so every record in flight has room;
 - the new position is below the head + 128, inside the written flags.
+
+The new position is the next one plus the descriptor reads of the queue still in
+flight, since each of them will take a position when it returns.
 
 The writer takes the record of any job that has ended, not only the oldest. Every
 entry in the done state is a candidate, and a compare tree over the 32 entries picks
@@ -699,17 +703,16 @@ positions in k cycles. The four queues' flags take 512 flops.
 
 A descriptor read error stops the queue's fetch, and the queue keeps the error
 record's position. The queue halts when the head passes it. A fetch whose descriptor
-returns after the queue has stopped (abort, descriptor error) is discarded and gives
-its position back. Such fetches are always the youngest of their queue, because
-descriptors return in request order.
+returns after the queue has stopped (abort, descriptor error, failed record write) is
+discarded and takes no position.
 
 A failed record write latches the lowest failed position p and stops the fetch. Every
 entry compares its position with p in a registered flag, and an entry at or above p is
 dropped: its record is not written, a running job on it stops as for an abort, and a
 staged job on it is not dispatched. A write response at or above p sets no flag. Jobs
 below p run on and are written, and the head passes them and stops at p, where the
-queue halts. The dropped count is the allocation pointer minus p. When the queue is
-enabled again, the allocation pointer returns to p and every written flag of the queue
+queue halts. The dropped count is the next position minus p. When the queue is
+enabled again, the next position returns to p and every written flag of the queue
 is cleared, which also clears the flags of records written ahead above p. The enable is
 refused until no job of the queue holds an entry and the head has reached p, so no
 late record can land at a reused position. The same test ends an abort.

@@ -4,26 +4,28 @@ module hnl_fv_cpl_writer
   import hnl_pkg::*;
   import hnl_ctrl_pkg::*;
 #(
-    parameter int BOUND = 15
+    parameter int BOUND = 3
 ) (
     input logic i_clk,
 
-    // Queue state, oldest entries and the entry table, every field free
-    input hnl_queue_view_t  [ NUM_QUEUES-1:0]                 i_view,
-    input logic             [ NUM_QUEUES-1:0]                 i_head_valid,
-    input logic             [ NUM_QUEUES-1:0][  JOB_ID_W-1:0] i_head_entry,
-    input hnl_entry_state_e [CPL_ENTRIES-1:0]                 i_ent_state,
-    input logic             [CPL_ENTRIES-1:0]                 i_ent_discard,
-    input logic             [CPL_ENTRIES-1:0]                 i_ent_counts_valid,
-    input hnl_job_status_e  [CPL_ENTRIES-1:0]                 i_ent_code,
-    input hnl_op_e          [CPL_ENTRIES-1:0]                 i_ent_op,
-    input logic             [CPL_ENTRIES-1:0][          31:0] i_ent_tag,
-    input logic             [CPL_ENTRIES-1:0][RING_IDX_W-1:0] i_ent_ring_idx,
-    input logic             [CPL_COUNTS_W-1:0]                i_counts_rd_data,
+    // Queue state and the entry table, every field free
+    input hnl_queue_view_t  [ NUM_QUEUES-1:0]                            i_view,
+    input hnl_entry_state_e [CPL_ENTRIES-1:0]                            i_ent_state,
+    input logic             [CPL_ENTRIES-1:0]                            i_ent_discard,
+    input logic             [CPL_ENTRIES-1:0]                            i_ent_drop,
+    input logic             [CPL_ENTRIES-1:0][              QUEUE_W-1:0] i_ent_queue,
+    input logic             [CPL_ENTRIES-1:0][           RING_IDX_W-1:0] i_ent_pos,
+    input logic             [CPL_ENTRIES-1:0][AXI_ADDR_W-1:CPL_ADDR_LSB] i_ent_addr,
+    input logic             [CPL_ENTRIES-1:0]                            i_ent_counts_valid,
+    input hnl_job_status_e  [CPL_ENTRIES-1:0]                            i_ent_code,
+    input hnl_op_e          [CPL_ENTRIES-1:0]                            i_ent_op,
+    input logic             [CPL_ENTRIES-1:0][                     31:0] i_ent_tag,
+    input logic             [CPL_ENTRIES-1:0][           RING_IDX_W-1:0] i_ent_ring_idx,
+    input logic             [CPL_COUNTS_W-1:0]                           i_counts_rd_data,
 
     // Completion port
-    input logic           i_wresp_error,
-    input logic           i_wresp_oob
+    input logic i_wresp_error,
+    input logic i_wresp_oob
 );
 
   localparam int WAIT_W = $clog2(BOUND + 2);
@@ -35,19 +37,18 @@ module hnl_fv_cpl_writer
   always_ff @(posedge i_clk) started_r <= 1'b1;
   assign rst_n = started_r;
 
-  logic [NUM_QUEUES-1:0] head_pop;
-  logic [NUM_QUEUES-1:0] pop_free;
+  logic free_valid;
+  logic [JOB_ID_W-1:0] free_entry;
   logic issue_valid;
   logic [JOB_ID_W-1:0] issue_entry;
   logic rsp_free_valid;
   logic [JOB_ID_W-1:0] rsp_free_entry;
-  logic [NUM_QUEUES-1:0] wr_issue;
-  logic [NUM_QUEUES-1:0] wr_ok;
-  logic [NUM_QUEUES-1:0] halt_desc;
-  logic [NUM_QUEUES-1:0] halt_cpl;
-  logic [NUM_QUEUES-1:0] drop_pop;
-  logic [NUM_QUEUES-1:0] drop_rsp;
-  logic [NUM_QUEUES-1:0][CPL_WR_CNT_W-1:0] out_cnt;
+  logic set_valid;
+  logic [QUEUE_W-1:0] set_queue;
+  logic [RING_IDX_W-1:0] set_pos;
+  logic fail_valid;
+  logic [QUEUE_W-1:0] fail_queue;
+  logic [RING_IDX_W-1:0] fail_pos;
   logic counts_rd_en;
   logic [JOB_ID_W-1:0] counts_rd_addr;
   logic wreq_valid;
@@ -74,28 +75,29 @@ module hnl_fv_cpl_writer
       .i_clk(i_clk),
       .i_rst_n(rst_n),
       .i_view(i_view),
-      .i_head_valid(i_head_valid),
-      .i_head_entry(i_head_entry),
-      .o_head_pop(head_pop),
       .i_ent_state(i_ent_state),
       .i_ent_discard(i_ent_discard),
+      .i_ent_drop(i_ent_drop),
+      .i_ent_queue(i_ent_queue),
+      .i_ent_pos(i_ent_pos),
+      .i_ent_addr(i_ent_addr),
       .i_ent_counts_valid(i_ent_counts_valid),
       .i_ent_code(i_ent_code),
       .i_ent_op(i_ent_op),
       .i_ent_tag(i_ent_tag),
       .i_ent_ring_idx(i_ent_ring_idx),
-      .o_pop_free(pop_free),
+      .o_free_valid(free_valid),
+      .o_free_entry(free_entry),
       .o_issue_valid(issue_valid),
       .o_issue_entry(issue_entry),
       .o_rsp_free_valid(rsp_free_valid),
       .o_rsp_free_entry(rsp_free_entry),
-      .o_wr_issue(wr_issue),
-      .o_wr_ok(wr_ok),
-      .o_halt_desc(halt_desc),
-      .o_halt_cpl(halt_cpl),
-      .o_drop_pop(drop_pop),
-      .o_drop_rsp(drop_rsp),
-      .o_out_cnt(out_cnt),
+      .o_set_valid(set_valid),
+      .o_set_queue(set_queue),
+      .o_set_pos(set_pos),
+      .o_fail_valid(fail_valid),
+      .o_fail_queue(fail_queue),
+      .o_fail_pos(fail_pos),
       .o_counts_rd_en(counts_rd_en),
       .o_counts_rd_addr(counts_rd_addr),
       .i_counts_rd_data(i_counts_rd_data),
@@ -110,51 +112,78 @@ module hnl_fv_cpl_writer
   );
 
   // ---------------------------------------------------------------------------
-  // Followed queue: its head job done, kept, with ring room
+  // Followed entry: ended, kept, waiting for an idle writer with room
   // ---------------------------------------------------------------------------
 
-  logic [QUEUE_W-1:0] queue_id;
-  logic [JOB_ID_W-1:0] head;
+  logic [JOB_ID_W-1:0] entry;
   logic ready;
   logic ready_r;
-  logic [JOB_ID_W-1:0] head_r;
-  hnl_queue_view_t view_r;
   logic [WAIT_W-1:0] wait_r;
+  logic idle;
 
-  // No reset and no initial value, so the solver picks the queue once
-  always_ff @(posedge i_clk) queue_id <= queue_id;
+  // No reset and no initial value, so the solver picks the entry once
+  always_ff @(posedge i_clk) entry <= entry;
 
-  assign head = i_head_entry[queue_id];
-  assign ready = i_head_valid[queue_id] && i_ent_state[head] == ENT_DONE && !i_ent_discard[head]
-      && !i_view[queue_id].dropping
-      && (RING_ROOM_W'(i_view[queue_id].wr_ptr - i_view[queue_id].cpl_tail)
-          < (RING_ROOM_W'(1) << i_view[queue_id].cpl_size));
+  assign idle = u_writer.state_r == CPLW_IDLE && int'(u_writer.out_total_r) < CPL_WR_MAX;
+  assign ready = i_ent_state[entry] == ENT_DONE && !i_ent_discard[entry] && !i_ent_drop[entry];
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       ready_r <= 1'b0;
-      head_r <= '0;
-      view_r <= '0;
       wait_r <= '0;
     end else begin
-      ready_r <= ready && !(issue_valid && issue_entry == head && wr_issue[queue_id]);
-      head_r <= head;
-      view_r <= i_view[queue_id];
-      wait_r <= (ready && !(issue_valid && wr_issue[queue_id]))
-          ? ((wait_r == WAIT_W'(BOUND + 1)) ? wait_r : wait_r + 1'b1) : '0;
+      ready_r <= ready && !(issue_valid && issue_entry == entry);
+      if (!(ready && idle) || issue_valid || free_valid) begin
+        wait_r <= '0;
+      end else if (wait_r != WAIT_W'(BOUND + 1)) begin
+        wait_r <= wait_r + 1'b1;
+      end
     end
   end
 
-  // The job manager holds a waiting head as it is: the same entry, still done,
-  // and a queue state that changes only by adding ring room
-  a_env_head_held :
-  assume property (@(posedge i_clk) !rst_n || !ready_r
-      || (i_head_valid[queue_id] && head == head_r && i_ent_state[head] == ENT_DONE
-          && !i_ent_discard[head] && !i_view[queue_id].dropping
-          && i_view[queue_id].wr_ptr == view_r.wr_ptr && i_view[queue_id].cpl_tail == view_r.cpl_tail
-          && i_view[queue_id].cpl_size == view_r.cpl_size));
+  // The job manager holds a waiting entry as it is: still done and kept, on
+  // its queue and position, until the writer takes it
+  a_env_entry_held :
+  assume property (@(posedge i_clk) !rst_n || !ready_r || ready);
 
-  // A finished head job with ring room is issued within BOUND cycles
+  // Every ended job stays ended, on its queue and position, until the writer
+  // issues or frees it, as in the job manager; a drop mark may still rise
+  hnl_entry_state_e [CPL_ENTRIES-1:0] state_r;
+  logic [CPL_ENTRIES-1:0] discard_r;
+  logic [CPL_ENTRIES-1:0] drop_r;
+  logic [CPL_ENTRIES-1:0][QUEUE_W-1:0] queue_r;
+  logic [CPL_ENTRIES-1:0][RING_IDX_W-1:0] pos_r;
+  logic [CPL_ENTRIES-1:0] acted_r;
+
+  always_ff @(posedge i_clk) begin
+    state_r <= i_ent_state;
+    discard_r <= i_ent_discard;
+    drop_r <= i_ent_drop;
+    queue_r <= i_ent_queue;
+    pos_r <= i_ent_pos;
+    for (int e = 0; e < CPL_ENTRIES; e++) begin
+      acted_r[e] <= (issue_valid && issue_entry == JOB_ID_W'(e))
+          || (free_valid && free_entry == JOB_ID_W'(e));
+    end
+  end
+
+  a_env_done_held :
+  assume property (@(posedge i_clk) !rst_n || !started_r || done_held());
+
+  function automatic logic done_held();
+    for (int e = 0; e < CPL_ENTRIES; e++) begin
+      if (state_r[e] == ENT_DONE && !acted_r[e]
+          && !(i_ent_state[e] == ENT_DONE && i_ent_discard[e] == discard_r[e]
+               && (i_ent_drop[e] || !drop_r[e]) && i_ent_queue[e] == queue_r[e]
+               && i_ent_pos[e] == pos_r[e])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // While an ended job waits and the writer is idle with room, the writer
+  // issues a record or frees a dropped one within BOUND cycles
   p_record_bound :
   assert property (@(posedge i_clk) !rst_n || int'(wait_r) <= BOUND);
 
@@ -172,13 +201,9 @@ module hnl_fv_cpl_writer
           && int'(u_writer.u_outstanding.count_r)
              == int'(open_r) + int'(u_writer.state_r == CPLW_DATA)));
 
-  // The followed queue's registered ring room is that of its view a cycle
-  // ago, and a waiting head was ready a cycle ago
-  a_inv_room :
-  assert property (@(posedge i_clk) !rst_n
-      || ((!ready_r || u_writer.ring_room_r[queue_id]
-               == (RING_ROOM_W'(view_r.wr_ptr - view_r.cpl_tail)
-                   < (RING_ROOM_W'(1) << view_r.cpl_size)))
-          && (wait_r == '0 || ready_r)));
+  // A waiting entry was ready a cycle ago, and a pick two cycles old is a
+  // candidate or was one
+  a_inv_wait :
+  assert property (@(posedge i_clk) !rst_n || wait_r == '0 || ready_r);
 
 endmodule

@@ -256,24 +256,33 @@ module hnl_fv_job_mgr
       .i_alloc_queue(u_mgr.alloc_queue),
       .i_alloc_ring_idx(u_mgr.alloc_ring_idx),
       .i_ret_valid(u_mgr.ret_valid),
+      .i_ret_pos(u_mgr.ret_pos),
       .i_ret_entry(u_mgr.ret_entry),
       .i_ret_outcome(u_mgr.ret_outcome),
-      .i_head_entry(u_mgr.order_head_entry),
       .i_view(u_mgr.view),
-      .i_pop_free(u_mgr.pop_free),
+      .i_head_step(u_mgr.head_step),
+      .i_flags_clear(u_mgr.flags_clear),
+      .i_written(u_mgr.u_cpl_flags.written_r),
+      .i_ent_drop(u_mgr.ent_drop_r),
+      .i_free_valid(u_mgr.free_valid),
+      .i_free_entry(u_mgr.free_entry),
       .i_rsp_free_valid(u_mgr.rsp_free_valid),
       .i_rsp_free_entry(u_mgr.rsp_free_entry),
+      .i_rsp_error(i_cpl_wresp.error),
+      .i_set_valid(u_mgr.set_valid),
+      .i_set_queue(u_mgr.set_queue),
+      .i_set_pos(u_mgr.set_pos),
       .i_cur_entry(u_mgr.u_cpl_writer.cur_entry_r),
+      .i_wreq_fire(cpl_wreq_valid && i_cpl_wreq_ready),
+      .i_wreq(cpl_wreq),
       .i_wdata_fire(cpl_wdata_valid && i_cpl_wdata_ready),
-      .i_wdata(cpl_wdata),
-      .i_wreq(cpl_wreq)
+      .i_wdata(cpl_wdata)
   );
 
   // ---------------------------------------------------------------------------
   // Invariants
   // ---------------------------------------------------------------------------
 
-  localparam int ORDER_PTR_W = $clog2(CPL_QUEUE_CAP);
   localparam int RETURN_PTR_W = $clog2(FETCH_MAX);
   localparam int STAGE_PTR_W = $clog2(STAGE_DEPTH);
   localparam int OUT_PTR_W = $clog2(CPL_WR_MAX);
@@ -285,13 +294,12 @@ module hnl_fv_job_mgr
   } fetch_tag_t;
 
   typedef struct packed {
-    logic [QUEUE_W-1:0]  queue_id;
-    logic [JOB_ID_W-1:0] entry;
+    logic [QUEUE_W-1:0]    queue_id;
+    logic [JOB_ID_W-1:0]   entry;
+    logic [RING_IDX_W-1:0] pos;
   } out_tag_t;
 
   // View every FIFO that names entries as a list, oldest first
-  logic [NUM_QUEUES-1:0][CPL_QUEUE_CAP-1:0][JOB_ID_W-1:0] order_list;
-  logic [NUM_QUEUES-1:0][CPL_QUEUE_CAP-1:0] order_held;
   fetch_tag_t [FETCH_MAX-1:0] return_list;
   logic [FETCH_MAX-1:0] return_held;
   logic [NUM_QUEUES-1:0][STAGE_DEPTH-1:0][JOB_ID_W-1:0] stage_list;
@@ -300,12 +308,6 @@ module hnl_fv_job_mgr
   logic [CPL_WR_MAX-1:0] out_held;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_lists
-    for (genvar k = 0; k < CPL_QUEUE_CAP; k++) begin : g_order
-      assign order_list[q][k] = u_mgr.g_order[q].u_order_fifo.entries_r[
-          next_index(u_mgr.g_order[q].u_order_fifo.rd_ptr_r, k)];
-      assign order_held[q][k] = k < int'(u_mgr.g_order[q].u_order_fifo.count_r);
-    end
-
     for (genvar k = 0; k < STAGE_DEPTH; k++) begin : g_stage
       hnl_job_t job;
       assign job = u_mgr.u_fetch.g_stage[q].u_stage_fifo.entries_r[
@@ -327,33 +329,37 @@ module hnl_fv_job_mgr
     assign out_held[k] = k < int'(u_mgr.u_cpl_writer.u_outstanding.count_r);
   end
 
-  // The order FIFOs are not a power of two deep
-  function automatic logic [ORDER_PTR_W-1:0] next_index(logic [ORDER_PTR_W-1:0] ptr, int k);
-    logic [ORDER_PTR_W:0] sum;
-    sum = (ORDER_PTR_W + 1)'(ptr) + (ORDER_PTR_W + 1)'(k);
-    return ORDER_PTR_W'((sum >= (ORDER_PTR_W + 1)'(CPL_QUEUE_CAP))
-                        ? sum - (ORDER_PTR_W + 1)'(CPL_QUEUE_CAP) : sum);
+  function automatic logic writer_reading();
+    return u_mgr.u_cpl_writer.state_r == CPLW_READ || u_mgr.u_cpl_writer.state_r == CPLW_REQ;
+  endfunction
+
+  function automatic logic [RING_ROOM_W-1:0] ahead_of_head(int q, logic [RING_IDX_W-1:0] pos);
+    return RING_ROOM_W'(pos - u_mgr.view[q].cpl_head);
+  endfunction
+
+  function automatic logic [RING_ROOM_W-1:0] fetched(int q);
+    return RING_ROOM_W'(u_mgr.view[q].cpl_alloc - u_mgr.view[q].cpl_head);
+  endfunction
+
+  // Positions taken and reads in flight, each of which will take one
+  function automatic logic [RING_ROOM_W-1:0] claimed(int q);
+    return fetched(q) + RING_ROOM_W'(u_mgr.u_fetch.fetch_cnt_r[q]);
+  endfunction
+
+  function automatic logic fresh_address(int q);
+    return u_mgr.view[q].cpl_next_addr == u_mgr.view[q].cpl_base
+        + (AXI_ADDR_W'(u_mgr.view[q].cpl_alloc & u_mgr.view[q].cpl_mask) << CPL_ADDR_LSB);
+  endfunction
+
+  // An entry that holds a record position: one whose descriptor has returned
+  // and was not discarded
+  function automatic logic positioned(int e);
+    return u_mgr.ent_state_r[e] != ENT_FREE && u_mgr.ent_state_r[e] != ENT_FETCH
+        && !u_mgr.ent_discard_r[e];
   endfunction
 
   // FIFO pointers and counts agree
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_fifo_check
-    a_inv_order_fifo :
-    assert property (@(posedge i_clk) !rst_n
-        || (int'(u_mgr.g_order[q].u_order_fifo.count_r) <= CPL_QUEUE_CAP
-            && int'(u_mgr.g_order[q].u_order_fifo.rd_ptr_r) < CPL_QUEUE_CAP
-            && u_mgr.g_order[q].u_order_fifo.wr_ptr_r
-               == next_index(u_mgr.g_order[q].u_order_fifo.rd_ptr_r,
-                             int'(u_mgr.g_order[q].u_order_fifo.count_r))));
-    // The order FIFO's head and flags are registers that follow its count
-    a_inv_order_head :
-    assert property (@(posedge i_clk) !rst_n
-        || (u_mgr.g_order[q].u_order_fifo.g_head.valid_r
-            == (u_mgr.g_order[q].u_order_fifo.count_r != '0)
-            && u_mgr.g_order[q].u_order_fifo.g_head.ready_r
-               == (int'(u_mgr.g_order[q].u_order_fifo.count_r) != CPL_QUEUE_CAP)
-            && (!u_mgr.g_order[q].u_order_fifo.g_head.valid_r
-                || u_mgr.g_order[q].u_order_fifo.g_head.head_r
-                   == order_list[q][0])));
     a_inv_stage_fifo :
     assert property (@(posedge i_clk) !rst_n
         || (int'(u_mgr.u_fetch.g_stage[q].u_stage_fifo.count_r) <= STAGE_DEPTH
@@ -361,20 +367,9 @@ module hnl_fv_job_mgr
                == STAGE_PTR_W'(u_mgr.u_fetch.g_stage[q].u_stage_fifo.rd_ptr_r
                                + u_mgr.u_fetch.g_stage[q].u_stage_fifo.count_r)));
 
-    // No queue overfills its order or staging FIFO: the fetch grant reads
-    // its room from a register, so the count may be at the limit while a
-    // request is still held
-    a_inv_order_room :
-    assert property (@(posedge i_clk) !rst_n
-        || (u_mgr.pending_cnt_r[q] == PENDING_W'(u_mgr.g_order[q].u_order_fifo.count_r)
-            && int'(u_mgr.held_cnt[q]) <= CPL_QUEUE_CAP
-            && (!u_mgr.u_fetch.room_r[q] || u_mgr.u_fetch.req_valid_r
-                || int'(u_mgr.held_cnt[q]) < CPL_QUEUE_CAP)));
-    a_inv_out_count :
-    assert property (@(posedge i_clk) !rst_n
-        || int'(u_mgr.u_cpl_writer.out_cnt_r[q]) == writes_of(q)
-           + int'(writer_reading() && u_mgr.u_cpl_writer.cur_queue_r == QUEUE_W'(q)));
-
+    // No queue overfills its staging FIFO: the fetch grant reads its room
+    // from a register, so the count may be at the limit while a request is
+    // still held
     a_inv_stage_room :
     assert property (@(posedge i_clk) !rst_n
         || (int'(u_mgr.u_fetch.staged_cnt_r[q]) == int'(u_mgr.u_fetch.g_stage[q].u_stage_fifo.count_r)
@@ -383,6 +378,67 @@ module hnl_fv_job_mgr
             && (!u_mgr.u_fetch.room_r[q] || u_mgr.u_fetch.req_valid_r
                 || int'(u_mgr.u_fetch.fetch_cnt_r[q]) + int'(u_mgr.u_fetch.staged_cnt_r[q])
                    < STAGE_DEPTH)));
+
+    // Held entries and fetches are counted, and the positions claimed stay
+    // inside the written flags; a registered room lets the next fetch claim one more
+    a_inv_held :
+    assert property (@(posedge i_clk) !rst_n
+        || (int'(u_mgr.held_cnt_r[q]) == held_of(q) && fetching_of(q) == returns_of(q)));
+    a_inv_window :
+    assert property (@(posedge i_clk) !rst_n
+        || (claimed(q) <= RING_ROOM_W'(CPL_FLAGS)
+            && (!u_mgr.u_fetch.room_r[q] || u_mgr.u_fetch.req_valid_r
+                || claimed(q) < RING_ROOM_W'(CPL_FLAGS))
+            && (!u_mgr.view[q].failed
+                || ahead_of_head(q, u_mgr.view[q].fail_pos) < fetched(q))));
+
+    // A set flag lies between the head and the next position and has no
+    // entry left at its position, and the flag at the head is clear while
+    // the head waits at a failed position
+    a_inv_flags :
+    assert property (@(posedge i_clk) !rst_n || flags_ok(q));
+
+    // The next address is that of the next position whenever a descriptor of
+    // the queue can return, and the registered room is that of the present
+    // pointers whenever the queue can be granted a fetch
+    a_inv_next_addr :
+    assert property (@(posedge i_clk) !rst_n || fresh_address(q) || returns_of(q) == 0
+        || !u_mgr.u_fetch.beat_second_r);
+    a_inv_room :
+    assert property (@(posedge i_clk) !rst_n || !u_mgr.u_fetch.room_r[q]
+        || RING_ROOM_W'(u_mgr.view[q].cpl_alloc - u_mgr.view[q].cpl_tail)
+           + RING_ROOM_W'(u_mgr.u_fetch.fetch_cnt_r[q]) <= RING_ROOM_W'(u_mgr.view[q].cpl_mask)
+        || u_mgr.u_fetch.req_valid_r || !u_mgr.view[q].enabled || u_mgr.view[q].bounds_pending);
+
+    // The tail lies at or behind the head, and the head at or behind the next position
+    a_inv_tail :
+    assert property (@(posedge i_clk) !rst_n
+        || fetched(q) <= RING_ROOM_W'(u_mgr.view[q].cpl_alloc - u_mgr.view[q].cpl_tail));
+  end
+
+  // Every positioned entry lies between its queue's head and next position, no
+  // two share a position, and an entry's mark of a failed position is current
+  for (genvar e = 0; e < CPL_ENTRIES; e++) begin : g_entry_check
+    a_inv_entry_window :
+    assert property (@(posedge i_clk) !rst_n || !positioned(e)
+        || ahead_of_head(int'(u_mgr.ent_queue_r[e]), u_mgr.ent_pos_r[e])
+           < fetched(int'(u_mgr.ent_queue_r[e])));
+    a_inv_entry_room :
+    assert property (@(posedge i_clk) !rst_n || !positioned(e)
+        || (RING_ROOM_W'(u_mgr.ent_pos_r[e] - u_mgr.view[u_mgr.ent_queue_r[e]].cpl_tail)
+               <= RING_ROOM_W'(u_mgr.view[u_mgr.ent_queue_r[e]].cpl_mask)
+            && ahead_of_head(int'(u_mgr.ent_queue_r[e]), u_mgr.ent_pos_r[e])
+               <= RING_ROOM_W'(u_mgr.ent_pos_r[e] - u_mgr.view[u_mgr.ent_queue_r[e]].cpl_tail)));
+    a_inv_entry_address :
+    assert property (@(posedge i_clk) !rst_n || !positioned(e)
+        || {u_mgr.ent_addr_r[e], CPL_ADDR_LSB'(0)} == u_mgr.view[u_mgr.ent_queue_r[e]].cpl_base
+           + (AXI_ADDR_W'(u_mgr.ent_pos_r[e] & u_mgr.view[u_mgr.ent_queue_r[e]].cpl_mask)
+              << CPL_ADDR_LSB));
+    for (genvar f = e + 1; f < CPL_ENTRIES; f++) begin : g_pair
+      a_inv_distinct :
+      assert property (@(posedge i_clk) !rst_n || !(positioned(e) && positioned(f))
+          || u_mgr.ent_queue_r[e] != u_mgr.ent_queue_r[f] || u_mgr.ent_pos_r[e] != u_mgr.ent_pos_r[f]);
+    end
   end
 
   // A slot holds a next job only behind a first one
@@ -419,21 +475,6 @@ module hnl_fv_job_mgr
           && int'(u_mgr.u_cpl_writer.u_outstanding.count_r)
              == int'(cpl_open_r) + int'(u_mgr.u_cpl_writer.state_r == CPLW_DATA)));
 
-  function automatic logic writer_reading();
-    return u_mgr.u_cpl_writer.state_r == CPLW_READ || u_mgr.u_cpl_writer.state_r == CPLW_REQ;
-  endfunction
-
-  function automatic int writes_of(int q);
-    int count;
-    count = 0;
-    for (int k = 0; k < CPL_WR_MAX; k++) begin
-      if (out_held[k] && int'(out_list[k].queue_id) == q) begin
-        count++;
-      end
-    end
-    return count;
-  endfunction
-
   function automatic int returns_of(int q);
     int count;
     count = 0;
@@ -445,32 +486,61 @@ module hnl_fv_job_mgr
     return count;
   endfunction
 
+  function automatic int fetching_of(int q);
+    int count;
+    count = 0;
+    for (int e = 0; e < CPL_ENTRIES; e++) begin
+      if (u_mgr.ent_state_r[e] == ENT_FETCH && int'(u_mgr.ent_queue_r[e]) == q) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int held_of(int q);
+    int count;
+    count = 0;
+    for (int e = 0; e < CPL_ENTRIES; e++) begin
+      if (u_mgr.ent_state_r[e] != ENT_FREE && int'(u_mgr.ent_queue_r[e]) == q) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic logic flags_ok(int q);
+    for (int s = 0; s < CPL_FLAGS; s++) begin
+      logic [RING_IDX_W-1:0] pos;
+      pos = u_mgr.view[q].cpl_head + RING_IDX_W'((s - int'(u_mgr.view[q].cpl_head[CPL_FLAG_W-1:0]))
+                                               & (CPL_FLAGS - 1));
+      if (u_mgr.u_cpl_flags.written_r[q][s]) begin
+        if (ahead_of_head(q, pos) >= fetched(q)) begin
+          return 1'b0;
+        end
+        if (u_mgr.view[q].failed && pos == u_mgr.view[q].fail_pos) begin
+          return 1'b0;
+        end
+        for (int e = 0; e < CPL_ENTRIES; e++) begin
+          if (positioned(e) && int'(u_mgr.ent_queue_r[e]) == q && u_mgr.ent_pos_r[e] == pos) begin
+            return 1'b0;
+          end
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // Where each followed entry is, by its state, whether or not a job on it is followed
   for (genvar f = 0; f < 2; f++) begin : g_follow
-    logic armed;
     logic [JOB_ID_W-1:0] entry;
     logic [QUEUE_W-1:0] queue_id;
-    logic [RING_IDX_W-1:0] ring_idx;
-    logic written;
     hnl_entry_state_e state;
     int in_return;
     int in_stage;
-    int in_order;
     int in_units;
     int in_out;
-    int order_pos;
     int out_pos;
     logic in_writer;
-
-    if (f == 0) begin : g_first
-      assign armed = u_props.first_r.armed;
-      assign written = u_props.first_r.written;
-      assign ring_idx = u_props.first_r.ring_idx;
-    end else begin : g_second
-      assign armed = u_props.second_r.armed;
-      assign written = u_props.second_r.written;
-      assign ring_idx = u_props.second_r.ring_idx;
-    end
 
     assign entry = follow_entry[f];
     assign queue_id = u_mgr.ent_queue_r[entry];
@@ -486,18 +556,10 @@ module hnl_fv_job_mgr
         end
       end
       in_stage = 0;
-      in_order = 0;
-      order_pos = 0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         for (int k = 0; k < STAGE_DEPTH; k++) begin
           if (stage_held[q][k] && stage_list[q][k] == entry) begin
             in_stage += (q == int'(queue_id)) ? 1 : 2;
-          end
-        end
-        for (int k = CPL_QUEUE_CAP - 1; k >= 0; k--) begin
-          if (order_held[q][k] && order_list[q][k] == entry) begin
-            in_order += (q == int'(queue_id)) ? 1 : 2;
-            order_pos = k;
           end
         end
       end
@@ -516,24 +578,22 @@ module hnl_fv_job_mgr
       out_pos = 0;
       for (int k = CPL_WR_MAX - 1; k >= 0; k--) begin
         if (out_held[k] && out_list[k].entry == entry) begin
-          in_out++;
+          in_out += (out_list[k].queue_id == queue_id
+                     && out_list[k].pos == u_mgr.ent_pos_r[entry]) ? 1 : 2;
           out_pos = k;
         end
       end
     end
 
     // Every structure that names the entry agrees with its state: fetched,
-    // staged, running, in its queue's order until it is issued, then in the
-    // writer and among the writes waiting for their response
+    // staged, running, then in the writer and among the writes waiting for
+    // their response
     a_inv_fetching :
     assert property (@(posedge i_clk) !rst_n || in_return == int'(state == ENT_FETCH));
     a_inv_staged :
     assert property (@(posedge i_clk) !rst_n || in_stage == int'(state == ENT_STAGED));
     a_inv_running :
     assert property (@(posedge i_clk) !rst_n || in_units == int'(state == ENT_RUN));
-    a_inv_ordered :
-    assert property (@(posedge i_clk) !rst_n
-        || in_order == int'(state != ENT_FREE && state != ENT_WRITE));
     a_inv_writing :
     assert property (@(posedge i_clk) !rst_n
         || (int'(in_writer && u_mgr.u_cpl_writer.state_r != CPLW_DATA) + in_out
@@ -544,49 +604,79 @@ module hnl_fv_job_mgr
     assert property (@(posedge i_clk) !rst_n || !u_mgr.ent_discard_r[entry]
         || state == ENT_DONE || state == ENT_FREE);
 
-    // The record being built names the entry's queue and ring index
+    // The record being built names the entry's queue, position and ring index
     a_inv_record :
     assert property (@(posedge i_clk) !rst_n || !in_writer
         || (u_mgr.u_cpl_writer.cur_queue_r == queue_id
+            && u_mgr.u_cpl_writer.cur_pos_r == u_mgr.ent_pos_r[entry]
             && (u_mgr.u_cpl_writer.state_r == CPLW_READ
-                || u_mgr.u_cpl_writer.beat_r[CPL_STATUS*8+CPL_STATUS_RING_IDX_LSB+:RING_IDX_W]
-                   == u_mgr.ent_ring_idx_r[entry])));
-
-    // A followed job owns its entry until the entry is free, and its record
-    // counts as written once the writer has sent the data
-    a_inv_followed :
-    assert property (@(posedge i_clk) !rst_n || !armed
-        || (state != ENT_FREE && u_mgr.ent_ring_idx_r[entry] == ring_idx
-            && written == (state == ENT_WRITE && !in_writer)));
+                || (u_mgr.u_cpl_writer.beat_r[CPL_STATUS*8+CPL_STATUS_RING_IDX_LSB+:RING_IDX_W]
+                    == u_mgr.ent_ring_idx_r[entry]
+                    && u_mgr.u_cpl_writer.cur_addr_r == {u_mgr.ent_addr_r[entry], CPL_ADDR_LSB'(0)}))));
   end
 
-  // The followed jobs are the ones on the followed entries, and a discarded
-  // fetch of the first is excused from its record
-  a_inv_first :
-  assert property (@(posedge i_clk) !rst_n || !u_props.first_r.armed
-      || (u_props.first_r.entry == follow_entry[0]
-          && u_props.first_r.queue_id == g_follow[0].queue_id
-          && (!u_mgr.ent_discard_r[follow_entry[0]] || u_props.first_r.excused)));
-  a_inv_second :
-  assert property (@(posedge i_clk) !rst_n || !u_props.second_r.armed
-      || (u_props.second_r.entry == follow_entry[1]
-          && u_props.second_r.queue_id == g_follow[1].queue_id));
+  // A followed job owns its entry until the entry is free, with its queue,
+  // position and ring index, and its record counts as written once the
+  // writer has sent the data. Once free it waits for the head with its flag
+  // set, unless its answer was an error or came at or above a failed position.
+  typedef struct packed {
+    logic held;
+    logic waiting;
+    logic [JOB_ID_W-1:0] entry;
+    logic [QUEUE_W-1:0] queue_id;
+    logic [RING_IDX_W-1:0] ring_idx;
+    logic [RING_IDX_W-1:0] pos;
+    logic placed;
+    logic written;
+    logic shown_ok;
+    logic excused;
+  } follow_view_t;
 
-  // The second job is behind the first in their queue's order
+  for (genvar f = 0; f < 2; f++) begin : g_followed
+    follow_view_t job;
+
+    if (f == 0) begin : g_first
+      assign job = u_props.first_r;
+    end else begin : g_second
+      assign job = u_props.second_r;
+    end
+
+    a_inv_followed :
+    assert property (@(posedge i_clk) !rst_n || !job.held
+        || (job.entry == follow_entry[f] && g_follow[f].state != ENT_FREE && !job.waiting
+            && u_mgr.ent_queue_r[job.entry] == job.queue_id
+            && u_mgr.ent_ring_idx_r[job.entry] == job.ring_idx
+            && job.placed == positioned(int'(job.entry))
+            && (!job.placed || (u_mgr.ent_pos_r[job.entry] == job.pos
+                && !u_mgr.u_cpl_flags.written_r[job.queue_id][job.pos[CPL_FLAG_W-1:0]]))
+            && job.written == (g_follow[f].state == ENT_WRITE && !g_follow[f].in_writer)
+            && !job.shown_ok
+            && (!u_mgr.ent_discard_r[job.entry] || job.excused)));
+    a_inv_waiting :
+    assert property (@(posedge i_clk) !rst_n || !job.waiting
+        || (!job.held && job.written && job.placed
+            && ahead_of_head(int'(job.queue_id), job.pos) < fetched(int'(job.queue_id))
+            && u_mgr.u_cpl_flags.written_r[job.queue_id][job.pos[CPL_FLAG_W-1:0]] == job.shown_ok
+            && (job.shown_ok || u_mgr.view[job.queue_id].failed)));
+    a_inv_tracked_window :
+    assert property (@(posedge i_clk) !rst_n || !job.held || !positioned(int'(job.entry))
+        || ahead_of_head(int'(job.queue_id), job.pos) < fetched(int'(job.queue_id)));
+  end
+
+  // The second job is placed behind the first in their queue's positions
   a_inv_order :
-  assert property (@(posedge i_clk) !rst_n || !(u_props.first_r.armed && u_props.second_r.armed)
+  assert property (@(posedge i_clk) !rst_n
+      || !((u_props.second_r.held && u_props.second_r.placed) || u_props.second_r.waiting)
+      || (!(u_props.first_r.held && !u_props.first_r.placed)
+          && (!((u_props.first_r.held && u_props.first_r.placed) || u_props.first_r.waiting)
+              || (u_props.second_r.queue_id == u_props.first_r.queue_id
+                  && follow_entry[1] != follow_entry[0]
+                  && ahead_of_head(int'(u_props.first_r.queue_id), u_props.first_r.pos)
+                     < ahead_of_head(int'(u_props.first_r.queue_id), u_props.second_r.pos)))));
+  a_inv_second_held :
+  assert property (@(posedge i_clk) !rst_n || !u_props.second_r.held
       || (u_props.second_r.queue_id == u_props.first_r.queue_id
           && follow_entry[1] != follow_entry[0]
-          && (g_follow[0].in_order == 0
-              || (g_follow[1].in_order == 1 && g_follow[0].order_pos < g_follow[1].order_pos))));
-
-  function automatic logic return_queue_ok(logic [JOB_ID_W-1:0] entry, logic [QUEUE_W-1:0] queue_id);
-    for (int k = 0; k < FETCH_MAX; k++) begin
-      if (return_held[k] && return_list[k].entry == entry && return_list[k].queue_id != queue_id) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
+          && (u_props.first_r.held || u_props.first_r.waiting || u_props.second_r.placed)));
 
 endmodule

@@ -26,18 +26,20 @@ job_bound: prep -top hnl_fv_cpl_writer
 
 # Data that no property reads is left free: the job counts and tags, which
 # only fill records, the descriptor's first beat, which the environment could
-# send with any value anyway, and the queues' ring pointers, addresses,
-# descriptor stops and interrupt state, which only hold back or discard a fetch
-# or hold back a record
+# send with any value anyway, and the queues' descriptor ring state, tail
+# values being checked and interrupt state, which only hold back or discard a
+# fetch. The completion ring's registers stay, because the properties read
+# the record positions and addresses.
 job_once: cutpoint hnl_fv_job_mgr/t:$mem_v2 hnl_fv_job_mgr/*u_counts* %i
 job_order: cutpoint hnl_fv_job_mgr/t:$mem_v2 hnl_fv_job_mgr/*u_counts* %i
 job_once: cutpoint hnl_fv_job_mgr/w:u_mgr.ent_tag_r hnl_fv_job_mgr/w:u_mgr.u_fetch.beat0_r
 job_order: cutpoint hnl_fv_job_mgr/w:u_mgr.ent_tag_r hnl_fv_job_mgr/w:u_mgr.u_fetch.beat0_r
-job_once: cutpoint hnl_fv_job_mgr/w:u_mgr.u_queue_regs.desc_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.cpl_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.*_ptr_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.irq_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.*_value_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.abort_*_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.dropped_r
-job_order: cutpoint hnl_fv_job_mgr/w:u_mgr.u_queue_regs.desc_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.cpl_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.*_ptr_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.irq_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.*_value_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.abort_*_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.dropped_r
+job_once: cutpoint hnl_fv_job_mgr/w:u_mgr.u_queue_regs.desc_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.fetch_ptr_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.irq_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.*_value_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.abort_*_r
+job_order: cutpoint hnl_fv_job_mgr/w:u_mgr.u_queue_regs.desc_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.fetch_ptr_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.irq_* hnl_fv_job_mgr/w:u_mgr.u_queue_regs.*_value_r hnl_fv_job_mgr/w:u_mgr.u_queue_regs.abort_*_r
 
-# The record and fetch addresses only fill the bus requests
-job_once: cutpoint hnl_fv_job_mgr/w:u_mgr.u_cpl_writer.ring_addr_r hnl_fv_job_mgr/w:u_mgr.u_fetch.next_addr_r
+# The descriptor address only fills the read requests
+job_once: cutpoint hnl_fv_job_mgr/w:u_mgr.u_fetch.next_addr_r
+job_order: cutpoint hnl_fv_job_mgr/w:u_mgr.u_fetch.next_addr_r
 
 [files]
 ../build/formal/job.f

@@ -15,8 +15,8 @@ module hnl_order_job_checks
     input logic [  JOB_ID_W-1:0] i_alloc_entry,
     input logic [   QUEUE_W-1:0] i_alloc_queue,
     input logic [RING_IDX_W-1:0] i_alloc_ring_idx,
-    input logic [RING_IDX_W-1:0] i_alloc_pos,
     input logic                  i_ret_valid,
+    input logic [RING_IDX_W-1:0] i_ret_pos,
     input logic [  JOB_ID_W-1:0] i_ret_entry,
     input hnl_fetch_outcome_e    i_ret_outcome,
 
@@ -122,7 +122,9 @@ module hnl_order_job_checks
         excused_r[i_alloc_entry] <= 1'b0;
         queue_r[i_alloc_entry] <= i_alloc_queue;
         ring_r[i_alloc_entry] <= i_alloc_ring_idx;
-        pos_r[i_alloc_entry] <= i_alloc_pos;
+      end
+      if (i_ret_valid && i_ret_outcome != FETCH_DISCARD) begin
+        pos_r[i_ret_entry] <= i_ret_pos;
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (i_head_step[q]) begin
@@ -550,8 +552,8 @@ bind hnl_job_mgr hnl_order_job_checks u_order_checks (
     .i_alloc_entry(alloc_entry),
     .i_alloc_queue(alloc_queue),
     .i_alloc_ring_idx(alloc_ring_idx),
-    .i_alloc_pos(alloc_pos),
     .i_ret_valid(ret_valid),
+    .i_ret_pos(ret_pos),
     .i_ret_entry(ret_entry),
     .i_ret_outcome(ret_outcome),
     .i_ent_state(ent_state_r),

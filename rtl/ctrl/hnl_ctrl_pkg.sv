@@ -152,7 +152,7 @@ package hnl_ctrl_pkg;
     logic fetch_issue;
     logic desc_consumed;
     logic desc_error;
-    logic desc_discard;
+    logic cpl_take;
     logic [RING_IDX_W-1:0] desc_pos;
     logic head_step;
     logic cpl_fail;

@@ -12,9 +12,9 @@ module hnl_job_cpl_flags
     input logic [   QUEUE_W-1:0] i_set_queue,
     input logic [RING_IDX_W-1:0] i_set_pos,
 
-    input logic [NUM_QUEUES-1:0]                 i_clear,
-    input logic [NUM_QUEUES-1:0][RING_IDX_W-1:0] i_head,
-    output logic [NUM_QUEUES-1:0]                o_step
+    input  logic [NUM_QUEUES-1:0]                 i_clear,
+    input  logic [NUM_QUEUES-1:0][RING_IDX_W-1:0] i_head,
+    output logic [NUM_QUEUES-1:0]                 o_step
 );
 
   logic [NUM_QUEUES-1:0][CPL_FLAGS-1:0] written_r;
@@ -25,8 +25,8 @@ module hnl_job_cpl_flags
     logic set_here;
 
     assign head_slot = i_head[q][CPL_FLAG_W-1:0];
-    assign set_slot = i_set_pos[CPL_FLAG_W-1:0];
-    assign set_here = i_set_valid && (i_set_queue == QUEUE_W'(q));
+    assign set_slot  = i_set_pos[CPL_FLAG_W-1:0];
+    assign set_here  = i_set_valid && (i_set_queue == QUEUE_W'(q));
     assign o_step[q] = written_r[q][head_slot];
 
     always_ff @(posedge i_clk) begin

@@ -10,17 +10,17 @@ module hnl_job_cpl_writer
     input hnl_queue_view_t [NUM_QUEUES-1:0] i_view,
 
     // Entry table
-    input hnl_entry_state_e [CPL_ENTRIES-1:0]                           i_ent_state,
-    input logic             [CPL_ENTRIES-1:0]                           i_ent_discard,
-    input logic             [CPL_ENTRIES-1:0]                           i_ent_drop,
-    input logic             [CPL_ENTRIES-1:0][             QUEUE_W-1:0] i_ent_queue,
-    input logic             [CPL_ENTRIES-1:0][          RING_IDX_W-1:0] i_ent_pos,
+    input hnl_entry_state_e [CPL_ENTRIES-1:0]                            i_ent_state,
+    input logic             [CPL_ENTRIES-1:0]                            i_ent_discard,
+    input logic             [CPL_ENTRIES-1:0]                            i_ent_drop,
+    input logic             [CPL_ENTRIES-1:0][              QUEUE_W-1:0] i_ent_queue,
+    input logic             [CPL_ENTRIES-1:0][           RING_IDX_W-1:0] i_ent_pos,
     input logic             [CPL_ENTRIES-1:0][AXI_ADDR_W-1:CPL_ADDR_LSB] i_ent_addr,
-    input logic             [CPL_ENTRIES-1:0]                           i_ent_counts_valid,
-    input hnl_job_status_e  [CPL_ENTRIES-1:0]                           i_ent_code,
-    input hnl_op_e          [CPL_ENTRIES-1:0]                           i_ent_op,
-    input logic             [CPL_ENTRIES-1:0][                    31:0] i_ent_tag,
-    input logic             [CPL_ENTRIES-1:0][          RING_IDX_W-1:0] i_ent_ring_idx,
+    input logic             [CPL_ENTRIES-1:0]                            i_ent_counts_valid,
+    input hnl_job_status_e  [CPL_ENTRIES-1:0]                            i_ent_code,
+    input hnl_op_e          [CPL_ENTRIES-1:0]                            i_ent_op,
+    input logic             [CPL_ENTRIES-1:0][                     31:0] i_ent_tag,
+    input logic             [CPL_ENTRIES-1:0][           RING_IDX_W-1:0] i_ent_ring_idx,
 
     // Entry updates
     output logic                o_free_valid,
@@ -55,7 +55,8 @@ module hnl_job_cpl_writer
 );
 
   localparam int OUT_W = QUEUE_W + JOB_ID_W + RING_IDX_W;
-  localparam int NODES = 2 * CPL_ENTRIES - 1;
+  localparam int GROUPS = 4;
+  localparam int GROUP_SIZE = CPL_ENTRIES / GROUPS;
 
   typedef struct packed {
     logic [QUEUE_W-1:0]    queue_id;
@@ -72,28 +73,33 @@ module hnl_job_cpl_writer
   } candidate_t;
 
   hnl_cpl_writer_state_e                    state_r;
-  logic                  [   QUEUE_W-1:0] last_queue_r;
-  logic                                   pick_valid_r;
-  logic                  [  JOB_ID_W-1:0] pick_entry_r;
-  logic                  [   QUEUE_W-1:0] cur_queue_r;
-  logic                  [  JOB_ID_W-1:0] cur_entry_r;
-  logic                  [RING_IDX_W-1:0] cur_pos_r;
-  logic                  [AXI_ADDR_W-1:0] cur_addr_r;
-  logic                  [AXI_DATA_W-1:0] beat_r;
+  logic                  [     QUEUE_W-1:0] last_queue_r;
+  logic                                     pick_valid_r;
+  logic                  [    JOB_ID_W-1:0] pick_entry_r;
+  logic                  [     QUEUE_W-1:0] cur_queue_r;
+  logic                  [    JOB_ID_W-1:0] cur_entry_r;
+  logic                  [  RING_IDX_W-1:0] cur_pos_r;
+  logic                  [  AXI_ADDR_W-1:0] cur_addr_r;
+  logic                  [  AXI_DATA_W-1:0] beat_r;
   logic                  [CPL_WR_CNT_W-1:0] out_total_r;
 
-  candidate_t            [     NODES-1:0] node;
-  logic                                   pick_live;
-  logic                                   pick_drop;
-  logic                                   issue;
-  logic                                   out_push;
-  logic                                   out_ready;
-  logic                                   out_valid;
-  out_tag_t                               out_head;
-  out_tag_t                               out_tag;
-  logic                                   rsp_take;
-  logic                                   rsp_failed;
-  logic                                   rsp_dropped;
+  candidate_t            [      GROUPS-1:0] group_r;
+  candidate_t            [      GROUPS-1:0] group_best;
+  // The rank and position of the final pick are not needed past the compare
+  /* verilator lint_off UNUSEDSIGNAL */
+  candidate_t                               best;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     pick_live;
+  logic                                     pick_drop;
+  logic                                     issue;
+  logic                                     out_push;
+  logic                                     out_ready;
+  logic                                     out_valid;
+  out_tag_t                                 out_head;
+  out_tag_t                                 out_tag;
+  logic                                     rsp_take;
+  logic                                     rsp_failed;
+  logic                                     rsp_dropped;
 
   // ---------------------------------------------------------------------------
   // Pick an ended job: round robin over queues, lowest position within one
@@ -112,27 +118,38 @@ module hnl_job_cpl_writer
     return pos_before(right.pos, left.pos) ? right : left;
   endfunction
 
-  // Leaves are the entries, and node i takes the better of nodes 2i+1 and 2i+2
+  // Pick in two registered stages, the best of each group of eight entries
+  // and then the best of the groups, because one tree over all 32 does not
+  // fit the clock period
   always_comb begin
-    for (int e = 0; e < CPL_ENTRIES; e++) begin
-      node[CPL_ENTRIES-1+e].valid = i_ent_state[e] == ENT_DONE;
-      node[CPL_ENTRIES-1+e].rank = i_ent_queue[e] - last_queue_r - 1'b1;
-      node[CPL_ENTRIES-1+e].pos = i_ent_pos[e][POS_CMP_W-1:0];
-      node[CPL_ENTRIES-1+e].entry = JOB_ID_W'(e);
+    for (int g = 0; g < GROUPS; g++) begin
+      candidate_t node[2*GROUP_SIZE-1];
+      for (int k = 0; k < GROUP_SIZE; k++) begin
+        int e;
+        e = g * GROUP_SIZE + k;
+        node[GROUP_SIZE-1+k].valid = i_ent_state[e] == ENT_DONE;
+        node[GROUP_SIZE-1+k].rank = i_ent_queue[e] - last_queue_r - 1'b1;
+        node[GROUP_SIZE-1+k].pos = i_ent_pos[e][POS_CMP_W-1:0];
+        node[GROUP_SIZE-1+k].entry = JOB_ID_W'(e);
+      end
+      for (int n = GROUP_SIZE - 2; n >= 0; n--) begin
+        node[n] = better(node[2*n+1], node[2*n+2]);
+      end
+      group_best[g] = node[0];
     end
-    for (int n = CPL_ENTRIES - 2; n >= 0; n--) begin
-      node[n] = better(node[2*n+1], node[2*n+2]);
-    end
+    best = better(better(group_r[0], group_r[1]), better(group_r[2], group_r[3]));
   end
 
-  // The registered pick can be a cycle old, so check that it is still an ended job
+  // The registered pick can be two cycles old, so check that it is still an ended job
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      group_r <= '0;
       pick_valid_r <= 1'b0;
       pick_entry_r <= '0;
     end else begin
-      pick_valid_r <= node[0].valid;
-      pick_entry_r <= node[0].entry;
+      group_r <= group_best;
+      pick_valid_r <= best.valid;
+      pick_entry_r <= best.entry;
     end
   end
 
@@ -242,8 +259,9 @@ module hnl_job_cpl_writer
   );
 
   // A record at or above a failed position sets no flag
-  assign rsp_dropped = i_view[out_head.queue_id].failed
-      && !pos_before(out_head.pos[POS_CMP_W-1:0], i_view[out_head.queue_id].fail_pos[POS_CMP_W-1:0]);
+  assign rsp_dropped = i_view[out_head.queue_id].failed && !pos_before(
+      out_head.pos[POS_CMP_W-1:0], i_view[out_head.queue_id].fail_pos[POS_CMP_W-1:0]
+  );
 
   assign o_set_valid = rsp_take && !rsp_failed && !rsp_dropped;
   assign o_set_queue = out_head.queue_id;

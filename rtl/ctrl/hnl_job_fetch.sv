@@ -25,8 +25,6 @@ module hnl_job_fetch
     output logic               [  JOB_ID_W-1:0] o_alloc_entry,
     output logic               [   QUEUE_W-1:0] o_alloc_queue,
     output logic               [RING_IDX_W-1:0] o_alloc_ring_idx,
-    output logic               [RING_IDX_W-1:0] o_alloc_pos,
-    output logic [AXI_ADDR_W-1:CPL_ADDR_LSB]    o_alloc_addr,
     output logic                                o_ret_valid,
     output logic               [  JOB_ID_W-1:0] o_ret_entry,
     output hnl_fetch_outcome_e                  o_ret_outcome,
@@ -38,8 +36,9 @@ module hnl_job_fetch
     output logic [NUM_QUEUES-1:0] o_fetch_issue,
     output logic [NUM_QUEUES-1:0] o_desc_consumed,
     output logic [NUM_QUEUES-1:0] o_desc_error,
-    output logic [NUM_QUEUES-1:0] o_desc_discard,
+    output logic [NUM_QUEUES-1:0] o_cpl_take,
     output logic [RING_IDX_W-1:0] o_ret_pos,
+    output logic [AXI_ADDR_W-1:CPL_ADDR_LSB] o_ret_addr,
 
     // Staged jobs, one FIFO per queue
     output logic     [NUM_QUEUES-1:0] o_stage_valid,
@@ -47,14 +46,13 @@ module hnl_job_fetch
     input  logic     [NUM_QUEUES-1:0] i_stage_pop
 );
 
-  localparam int RETURN_W = QUEUE_W + JOB_ID_W + 2 * RING_IDX_W;
+  localparam int RETURN_W = QUEUE_W + JOB_ID_W + RING_IDX_W;
   localparam int JOB_W = $bits(hnl_job_t);
 
   typedef struct packed {
     logic [QUEUE_W-1:0] queue_id;
     logic [JOB_ID_W-1:0] entry;
     logic [RING_IDX_W-1:0] ring_idx;
-    logic [RING_IDX_W-1:0] cpl_pos;
   } fetch_tag_t;
 
   logic                                           req_valid_r;
@@ -107,10 +105,11 @@ module hnl_job_fetch
   end
 
   // A queue fetches only with room in its ring for every record it has in
-  // flight, and with the new record position inside its written flags. The
-  // room and the next address are registered: grants are at least two cycles
-  // apart, so each grant sees the effect of the one before, and every other
-  // change to them only adds room.
+  // flight, and with the new record position inside its written flags. A
+  // descriptor takes its position when it returns, so the reads in flight
+  // count too. The room and the next address are registered: grants are at
+  // least two cycles apart, so each grant sees the effect of the one before,
+  // and every other change to them only adds room.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       room_r <= '0;
@@ -119,8 +118,10 @@ module hnl_job_fetch
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [RING_ROOM_W-1:0] ring_used;
         logic [RING_ROOM_W-1:0] ahead;
-        ring_used = RING_ROOM_W'(i_view[q].cpl_alloc - i_view[q].cpl_tail);
-        ahead = RING_ROOM_W'(i_view[q].cpl_alloc - i_view[q].cpl_head);
+        ring_used = RING_ROOM_W'(i_view[q].cpl_alloc - i_view[q].cpl_tail)
+            + RING_ROOM_W'(fetch_cnt_r[q]);
+        ahead = RING_ROOM_W'(i_view[q].cpl_alloc - i_view[q].cpl_head)
+            + RING_ROOM_W'(fetch_cnt_r[q]);
         room_r[q] <= (i_view[q].fetch_ptr != i_view[q].desc_tail)
             && (i_held_cnt[q] < PENDING_W'(CPL_QUEUE_CAP))
             && (ring_used <= RING_ROOM_W'(i_view[q].cpl_mask))
@@ -148,14 +149,11 @@ module hnl_job_fetch
   assign grant_tag.queue_id = grant_queue;
   assign grant_tag.entry = free_entry;
   assign grant_tag.ring_idx = i_view[grant_queue].fetch_ptr;
-  assign grant_tag.cpl_pos = i_view[grant_queue].cpl_alloc;
 
   assign o_alloc_valid = grant_valid;
   assign o_alloc_entry = free_entry;
   assign o_alloc_queue = grant_queue;
   assign o_alloc_ring_idx = grant_tag.ring_idx;
-  assign o_alloc_pos = grant_tag.cpl_pos;
-  assign o_alloc_addr = i_view[grant_queue].cpl_next_addr[AXI_ADDR_W-1:CPL_ADDR_LSB];
   assign o_fetch_issue = grant;
 
   // Hold the read request until the DMA takes it
@@ -268,23 +266,25 @@ module hnl_job_fetch
     o_ret_code = JOB_OK;
     o_desc_consumed = '0;
     o_desc_error = '0;
-    o_desc_discard = '0;
+    o_cpl_take = '0;
     stage_push = '0;
     if (queue_stopped) begin
       o_ret_outcome = FETCH_DISCARD;
-      o_desc_discard[return_tag.queue_id] = desc_done;
     end else if (desc_failed) begin
       o_ret_outcome = FETCH_COMPLETE;
       o_ret_code = JOB_DESC_ERROR;
       o_desc_consumed[return_tag.queue_id] = desc_done;
+      o_cpl_take[return_tag.queue_id] = desc_done;
       o_desc_error[return_tag.queue_id] = desc_done;
     end else if (bad_descriptor) begin
       o_ret_outcome = FETCH_COMPLETE;
       o_ret_code = JOB_BAD_DESCRIPTOR;
       o_desc_consumed[return_tag.queue_id] = desc_done;
+      o_cpl_take[return_tag.queue_id] = desc_done;
     end else begin
       o_ret_outcome = FETCH_STAGED;
       o_desc_consumed[return_tag.queue_id] = desc_done;
+      o_cpl_take[return_tag.queue_id] = desc_done;
       stage_push[return_tag.queue_id] = desc_done;
     end
   end
@@ -324,7 +324,11 @@ module hnl_job_fetch
     end
   end
 
-  assign o_ret_pos = return_tag.cpl_pos;
+  // A descriptor that returns takes the next record position of its queue.
+  // Returns of one queue are two beats apart, so the registered next address
+  // has caught up with the position taken by the one before.
+  assign o_ret_pos  = i_view[return_tag.queue_id].cpl_alloc;
+  assign o_ret_addr = i_view[return_tag.queue_id].cpl_next_addr[AXI_ADDR_W-1:CPL_ADDR_LSB];
 
   // Assertions
 `ifndef SYNTHESIS
@@ -349,14 +353,16 @@ module hnl_job_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       grant_valid |->
           RING_ROOM_W'(i_view[grant_queue].cpl_alloc - i_view[grant_queue].cpl_tail)
-              <= RING_ROOM_W'(i_view[grant_queue].cpl_mask)
+              + RING_ROOM_W'(fetch_cnt_r[grant_queue]) <= RING_ROOM_W'(i_view[grant_queue].cpl_mask)
           && RING_ROOM_W'(i_view[grant_queue].cpl_alloc - i_view[grant_queue].cpl_head)
-              < RING_ROOM_W'(CPL_FLAGS)
-          && i_view[grant_queue].cpl_next_addr == i_view[grant_queue].cpl_base
-              + (AXI_ADDR_W'(i_view[grant_queue].cpl_alloc & i_view[grant_queue].cpl_mask)
-                 << CPL_ADDR_LSB))
-  else $error("%m: record position %0d taken without room or with a stale address",
-              i_view[grant_queue].cpl_alloc);
+              + RING_ROOM_W'(fetch_cnt_r[grant_queue]) < RING_ROOM_W'(CPL_FLAGS))
+  else $error("%m: fetch granted without a record position in room");
+
+  a_take_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cpl_take != '0 |-> {o_ret_addr, CPL_ADDR_LSB'(0)} == i_view[return_tag.queue_id].cpl_base
+          + (AXI_ADDR_W'(o_ret_pos & i_view[return_tag.queue_id].cpl_mask) << CPL_ADDR_LSB))
+  else $error("%m: record position %0d given a stale address", o_ret_pos);
 
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant))

@@ -81,127 +81,126 @@ module hnl_job_mgr
   localparam int UNIT_INDEX_W = $clog2(UNITS);
 
   // Completion buffer entries
-  hnl_entry_state_e   [ CPL_ENTRIES-1:0]                   ent_state_r;
-  logic               [ CPL_ENTRIES-1:0][     QUEUE_W-1:0] ent_queue_r;
-  logic               [ CPL_ENTRIES-1:0][  RING_IDX_W-1:0] ent_ring_idx_r;
-  logic               [ CPL_ENTRIES-1:0][  RING_IDX_W-1:0] ent_pos_r;
-  logic [CPL_ENTRIES-1:0][AXI_ADDR_W-1:CPL_ADDR_LSB]       ent_addr_r;
-  logic               [ CPL_ENTRIES-1:0]                   ent_drop_r;
-  hnl_op_e            [ CPL_ENTRIES-1:0]                   ent_op_r;
-  logic               [ CPL_ENTRIES-1:0][            31:0] ent_tag_r;
-  hnl_job_status_e    [ CPL_ENTRIES-1:0]                   ent_code_r;
-  logic               [ CPL_ENTRIES-1:0]                   ent_counts_valid_r;
-  logic               [ CPL_ENTRIES-1:0]                   ent_discard_r;
-  logic               [ CPL_ENTRIES-1:0]                   ent_free;
+  hnl_entry_state_e   [          CPL_ENTRIES-1:0]                            ent_state_r;
+  logic               [          CPL_ENTRIES-1:0][              QUEUE_W-1:0] ent_queue_r;
+  logic               [          CPL_ENTRIES-1:0][           RING_IDX_W-1:0] ent_ring_idx_r;
+  logic               [          CPL_ENTRIES-1:0][           RING_IDX_W-1:0] ent_pos_r;
+  logic               [          CPL_ENTRIES-1:0][AXI_ADDR_W-1:CPL_ADDR_LSB] ent_addr_r;
+  logic               [          CPL_ENTRIES-1:0]                            ent_drop_r;
+  hnl_op_e            [          CPL_ENTRIES-1:0]                            ent_op_r;
+  logic               [          CPL_ENTRIES-1:0][                     31:0] ent_tag_r;
+  hnl_job_status_e    [          CPL_ENTRIES-1:0]                            ent_code_r;
+  logic               [          CPL_ENTRIES-1:0]                            ent_counts_valid_r;
+  logic               [          CPL_ENTRIES-1:0]                            ent_discard_r;
+  logic               [          CPL_ENTRIES-1:0]                            ent_free;
 
   // Entries held by each queue
-  logic               [  NUM_QUEUES-1:0][   PENDING_W-1:0] held_cnt_r;
-  logic               [  NUM_QUEUES-1:0]                   idle;
+  logic               [           NUM_QUEUES-1:0][            PENDING_W-1:0] held_cnt_r;
+  logic               [           NUM_QUEUES-1:0]                            idle;
 
   // Units: decoder slots and the encoder
-  logic               [       UNITS-1:0]                   unit_busy_r;
-  logic               [       UNITS-1:0][    JOB_ID_W-1:0] unit_job_r;
-  logic               [       UNITS-1:0]                   unit_free;
-  logic               [       UNITS-1:0]                   done_valid;
-  hnl_job_result_t    [       UNITS-1:0]                   done_result;
-  logic               [       UNITS-1:0]                   done_grant;
+  logic               [                UNITS-1:0]                            unit_busy_r;
+  logic               [                UNITS-1:0][             JOB_ID_W-1:0] unit_job_r;
+  logic               [                UNITS-1:0]                            unit_free;
+  logic               [                UNITS-1:0]                            done_valid;
+  hnl_job_result_t    [                UNITS-1:0]                            done_result;
+  logic               [                UNITS-1:0]                            done_grant;
   // Units past the encoder never ask, so the top of the full-size pick is unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               [   NUM_UNITS-1:0]                   done_pick;
+  logic               [            NUM_UNITS-1:0]                            done_pick;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic               [      UNIT_W-1:0]                   done_unit;
-  logic               [      UNIT_W-1:0]                   done_last_r;
-  logic                                                    done_take;
-  logic               [    JOB_ID_W-1:0]                   done_job;
-  hnl_job_result_t                                         done_report;
-  logic                                                    done_store_r;
-  logic               [    JOB_ID_W-1:0]                   done_job_r;
-  hnl_job_result_t                                         done_report_r;
-  logic               [       UNITS-1:0]                   unit_stop;
+  logic               [               UNIT_W-1:0]                            done_unit;
+  logic               [               UNIT_W-1:0]                            done_last_r;
+  logic                                                                      done_take;
+  logic               [             JOB_ID_W-1:0]                            done_job;
+  hnl_job_result_t                                                           done_report;
+  logic                                                                      done_store_r;
+  logic               [             JOB_ID_W-1:0]                            done_job_r;
+  hnl_job_result_t                                                           done_report_r;
+  logic               [                UNITS-1:0]                            unit_stop;
 
   // A slot holds up to two jobs: the one in unit_job_r and a next one
-  logic               [  CORE_SLOTS-1:0]                   unit_next_r;
-  logic               [  CORE_SLOTS-1:0][    JOB_ID_W-1:0] unit_job_next_r;
-  logic               [  CORE_SLOTS-1:0]                   slot_in_seq;
-  logic               [  CORE_SLOTS-1:0]                   slot_empty;
-  logic               [  CORE_SLOTS-1:0]                   slot_second;
-  logic               [  CORE_SLOTS-1:0]                   awake_empty;
-  logic               [  CORE_SLOTS-1:0]                   awake_retiring;
-  logic               [  CORE_SLOTS-1:0]                   awake_pick;
+  logic               [           CORE_SLOTS-1:0]                            unit_next_r;
+  logic               [           CORE_SLOTS-1:0][             JOB_ID_W-1:0] unit_job_next_r;
+  logic               [           CORE_SLOTS-1:0]                            slot_in_seq;
+  logic               [           CORE_SLOTS-1:0]                            slot_empty;
+  logic               [           CORE_SLOTS-1:0]                            slot_second;
+  logic               [           CORE_SLOTS-1:0]                            awake_empty;
+  logic               [           CORE_SLOTS-1:0]                            awake_retiring;
+  logic               [           CORE_SLOTS-1:0]                            awake_pick;
 
   // Dispatch sequence
-  hnl_dispatch_seq_e                                       seq_r;
-  logic               [      UNIT_W-1:0]                   seq_unit_r;
-  hnl_job_t                                                seq_job_r;
-  logic               [     QUEUE_W-1:0]                   dispatch_last_high_r;
-  logic               [     QUEUE_W-1:0]                   dispatch_last_low_r;
-  logic               [ NUM_CORES_P-1:0]                   wake_r;
+  hnl_dispatch_seq_e                                                         seq_r;
+  logic               [               UNIT_W-1:0]                            seq_unit_r;
+  hnl_job_t                                                                  seq_job_r;
+  logic               [              QUEUE_W-1:0]                            dispatch_last_high_r;
+  logic               [              QUEUE_W-1:0]                            dispatch_last_low_r;
+  logic               [          NUM_CORES_P-1:0]                            wake_r;
 
   // Queue registers and the paths
-  hnl_queue_view_t    [  NUM_QUEUES-1:0]                   view;
-  hnl_queue_event_t   [  NUM_QUEUES-1:0]                   queue_event;
+  hnl_queue_view_t    [           NUM_QUEUES-1:0]                            view;
+  hnl_queue_event_t   [           NUM_QUEUES-1:0]                            queue_event;
 
-  logic                                                    alloc_valid;
-  logic               [    JOB_ID_W-1:0]                   alloc_entry;
-  logic               [     QUEUE_W-1:0]                   alloc_queue;
-  logic               [  RING_IDX_W-1:0]                   alloc_ring_idx;
-  logic               [  RING_IDX_W-1:0]                   alloc_pos;
-  logic [AXI_ADDR_W-1:CPL_ADDR_LSB]                        alloc_addr;
-  logic                                                    ret_valid;
-  logic               [    JOB_ID_W-1:0]                   ret_entry;
-  hnl_fetch_outcome_e                                      ret_outcome;
-  hnl_job_status_e                                         ret_code;
-  hnl_op_e                                                 ret_op;
-  logic               [            31:0]                   ret_tag;
-  logic               [  NUM_QUEUES-1:0]                   fetch_issue;
-  logic               [  NUM_QUEUES-1:0]                   desc_consumed;
-  logic               [  NUM_QUEUES-1:0]                   desc_error;
-  logic               [  NUM_QUEUES-1:0]                   desc_discard;
-  logic               [  RING_IDX_W-1:0]                   ret_pos;
-  logic               [  NUM_QUEUES-1:0]                   stage_valid;
-  hnl_job_t           [  NUM_QUEUES-1:0]                   stage_job;
-  logic               [  NUM_QUEUES-1:0]                   stage_pop;
+  logic                                                                      alloc_valid;
+  logic               [             JOB_ID_W-1:0]                            alloc_entry;
+  logic               [              QUEUE_W-1:0]                            alloc_queue;
+  logic               [           RING_IDX_W-1:0]                            alloc_ring_idx;
+  logic                                                                      ret_valid;
+  logic               [             JOB_ID_W-1:0]                            ret_entry;
+  hnl_fetch_outcome_e                                                        ret_outcome;
+  hnl_job_status_e                                                           ret_code;
+  hnl_op_e                                                                   ret_op;
+  logic               [                     31:0]                            ret_tag;
+  logic               [           NUM_QUEUES-1:0]                            fetch_issue;
+  logic               [           NUM_QUEUES-1:0]                            desc_consumed;
+  logic               [           NUM_QUEUES-1:0]                            desc_error;
+  logic               [           NUM_QUEUES-1:0]                            cpl_take;
+  logic               [           RING_IDX_W-1:0]                            ret_pos;
+  logic               [AXI_ADDR_W-1:CPL_ADDR_LSB]                            ret_addr;
+  logic               [           NUM_QUEUES-1:0]                            stage_valid;
+  hnl_job_t           [           NUM_QUEUES-1:0]                            stage_job;
+  logic               [           NUM_QUEUES-1:0]                            stage_pop;
 
-  logic                                                    free_valid;
-  logic               [    JOB_ID_W-1:0]                   free_entry;
-  logic                                                    issue_valid;
-  logic               [    JOB_ID_W-1:0]                   issue_entry;
-  logic                                                    rsp_free_valid;
-  logic               [    JOB_ID_W-1:0]                   rsp_free_entry;
-  logic                                                    set_valid;
-  logic               [     QUEUE_W-1:0]                   set_queue;
-  logic               [  RING_IDX_W-1:0]                   set_pos;
-  logic                                                    fail_valid;
-  logic               [     QUEUE_W-1:0]                   fail_queue;
-  logic               [  RING_IDX_W-1:0]                   fail_pos;
-  logic               [  NUM_QUEUES-1:0]                   head_step;
-  logic               [  NUM_QUEUES-1:0]                   flags_clear;
-  logic               [  NUM_QUEUES-1:0][  RING_IDX_W-1:0] head;
-  logic                                                    counts_rd_en;
-  logic               [    JOB_ID_W-1:0]                   counts_rd_addr;
-  logic               [CPL_COUNTS_W-1:0]                   counts_rd_data;
+  logic                                                                      free_valid;
+  logic               [             JOB_ID_W-1:0]                            free_entry;
+  logic                                                                      issue_valid;
+  logic               [             JOB_ID_W-1:0]                            issue_entry;
+  logic                                                                      rsp_free_valid;
+  logic               [             JOB_ID_W-1:0]                            rsp_free_entry;
+  logic                                                                      set_valid;
+  logic               [              QUEUE_W-1:0]                            set_queue;
+  logic               [           RING_IDX_W-1:0]                            set_pos;
+  logic                                                                      fail_valid;
+  logic               [              QUEUE_W-1:0]                            fail_queue;
+  logic               [           RING_IDX_W-1:0]                            fail_pos;
+  logic               [           NUM_QUEUES-1:0]                            head_step;
+  logic               [           NUM_QUEUES-1:0]                            flags_clear;
+  logic               [           NUM_QUEUES-1:0][           RING_IDX_W-1:0] head;
+  logic                                                                      counts_rd_en;
+  logic               [             JOB_ID_W-1:0]                            counts_rd_addr;
+  logic               [         CPL_COUNTS_W-1:0]                            counts_rd_data;
 
   // Dispatch decisions
-  logic               [  CORE_SLOTS-1:0]                   awake_slots;
-  logic               [  CORE_SLOTS-1:0]                   awake_free;
-  logic                                                    decode_ready;
-  logic               [      UNIT_W-1:0]                   decode_unit;
-  logic                                                    encode_ready;
-  logic               [  NUM_QUEUES-1:0]                   flush;
-  logic               [  NUM_QUEUES-1:0]                   runnable;
-  logic               [  NUM_QUEUES-1:0]                   wants_wake;
-  logic               [  NUM_QUEUES-1:0]                   flush_pick;
-  logic               [  NUM_QUEUES-1:0]                   run_pick;
-  logic               [     QUEUE_W-1:0]                   run_queue;
-  logic               [     QUEUE_W-1:0]                   flush_queue;
-  logic                                                    seq_accepts;
-  logic                                                    run_start;
-  logic               [      UNIT_W-1:0]                   run_unit;
-  logic               [    JOB_ID_W-1:0]                   seq_job_nxt_entry;
-  logic               [ NUM_CORES_P-1:0]                   run_wake;
-  logic               [ NUM_CORES_P-1:0]                   wake_target;
-  logic                                                    bounds_queue_valid;
-  logic               [     QUEUE_W-1:0]                   bounds_queue;
+  logic               [           CORE_SLOTS-1:0]                            awake_slots;
+  logic               [           CORE_SLOTS-1:0]                            awake_free;
+  logic                                                                      decode_ready;
+  logic               [               UNIT_W-1:0]                            decode_unit;
+  logic                                                                      encode_ready;
+  logic               [           NUM_QUEUES-1:0]                            flush;
+  logic               [           NUM_QUEUES-1:0]                            runnable;
+  logic               [           NUM_QUEUES-1:0]                            wants_wake;
+  logic               [           NUM_QUEUES-1:0]                            flush_pick;
+  logic               [           NUM_QUEUES-1:0]                            run_pick;
+  logic               [              QUEUE_W-1:0]                            run_queue;
+  logic               [              QUEUE_W-1:0]                            flush_queue;
+  logic                                                                      seq_accepts;
+  logic                                                                      run_start;
+  logic               [               UNIT_W-1:0]                            run_unit;
+  logic               [             JOB_ID_W-1:0]                            seq_job_nxt_entry;
+  logic               [          NUM_CORES_P-1:0]                            run_wake;
+  logic               [          NUM_CORES_P-1:0]                            wake_target;
+  logic                                                                      bounds_queue_valid;
+  logic               [              QUEUE_W-1:0]                            bounds_queue;
 
   // ---------------------------------------------------------------------------
   // Queue registers, fetch and completion writer
@@ -212,7 +211,7 @@ module hnl_job_mgr
       queue_event[q].fetch_issue = fetch_issue[q];
       queue_event[q].desc_consumed = desc_consumed[q];
       queue_event[q].desc_error = desc_error[q];
-      queue_event[q].desc_discard = desc_discard[q];
+      queue_event[q].cpl_take = cpl_take[q];
       queue_event[q].desc_pos = ret_pos;
       queue_event[q].head_step = head_step[q];
       queue_event[q].cpl_fail = fail_valid && (fail_queue == QUEUE_W'(q));
@@ -265,8 +264,6 @@ module hnl_job_mgr
       .o_alloc_entry(alloc_entry),
       .o_alloc_queue(alloc_queue),
       .o_alloc_ring_idx(alloc_ring_idx),
-      .o_alloc_pos(alloc_pos),
-      .o_alloc_addr(alloc_addr),
       .o_ret_valid(ret_valid),
       .o_ret_entry(ret_entry),
       .o_ret_outcome(ret_outcome),
@@ -276,8 +273,9 @@ module hnl_job_mgr
       .o_fetch_issue(fetch_issue),
       .o_desc_consumed(desc_consumed),
       .o_desc_error(desc_error),
-      .o_desc_discard(desc_discard),
+      .o_cpl_take(cpl_take),
       .o_ret_pos(ret_pos),
+      .o_ret_addr(ret_addr),
       .o_stage_valid(stage_valid),
       .o_stage_job(stage_job),
       .i_stage_pop(stage_pop)
@@ -355,7 +353,7 @@ module hnl_job_mgr
     logic free_here;
 
     assign ent_free[e] = (ent_state_r[e] == ENT_FREE);
-    assign done_here   = done_store_r && (done_job_r == JOB_ID_W'(e));
+    assign done_here = done_store_r && (done_job_r == JOB_ID_W'(e));
     assign free_here   = (free_valid && free_entry == JOB_ID_W'(e))
         || (rsp_free_valid && rsp_free_entry == JOB_ID_W'(e));
 
@@ -364,8 +362,10 @@ module hnl_job_mgr
       if (!i_rst_n) begin
         ent_drop_r[e] <= 1'b0;
       end else begin
-        ent_drop_r[e] <= !ent_free[e] && view[ent_queue_r[e]].failed
-            && !pos_before(ent_pos_r[e][POS_CMP_W-1:0], view[ent_queue_r[e]].fail_pos[POS_CMP_W-1:0]);
+        ent_drop_r[e] <= !ent_free[e] && (ent_state_r[e] != ENT_FETCH)
+            && view[ent_queue_r[e]].failed
+            && !pos_before(ent_pos_r[e][POS_CMP_W-1:0],
+                           view[ent_queue_r[e]].fail_pos[POS_CMP_W-1:0]);
       end
     end
 
@@ -387,8 +387,6 @@ module hnl_job_mgr
           ent_state_r[e] <= ENT_FETCH;
           ent_queue_r[e] <= alloc_queue;
           ent_ring_idx_r[e] <= alloc_ring_idx;
-          ent_pos_r[e] <= alloc_pos;
-          ent_addr_r[e] <= alloc_addr;
           ent_op_r[e] <= OP_NONE;
           ent_tag_r[e] <= '0;
           ent_code_r[e] <= JOB_OK;
@@ -396,8 +394,10 @@ module hnl_job_mgr
           ent_discard_r[e] <= 1'b0;
         end
 
-        // Descriptor arrived
+        // Descriptor arrived, and took a record position unless discarded
         if (ret_valid && ret_entry == JOB_ID_W'(e)) begin
+          ent_pos_r[e]  <= ret_pos;
+          ent_addr_r[e] <= ret_addr;
           ent_op_r[e]   <= ret_op;
           ent_tag_r[e]  <= ret_tag;
           ent_code_r[e] <= ret_code;
@@ -882,12 +882,6 @@ module hnl_job_mgr
       && held_cnt_r[2] <= PENDING_W'(CPL_QUEUE_CAP) && held_cnt_r[3] <= PENDING_W'(CPL_QUEUE_CAP))
   else $error("%m: a queue holds more completion entries than its cap");
 
-  a_alloc_address :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_valid |-> {alloc_addr, CPL_ADDR_LSB'(0)} == view[alloc_queue].cpl_base
-          + (AXI_ADDR_W'(alloc_pos & view[alloc_queue].cpl_mask) << CPL_ADDR_LSB))
-  else $error("%m: record position %0d given a stale address", alloc_pos);
-
   a_one_free_a_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       free_valid && rsp_free_valid |-> free_entry != rsp_free_entry)
@@ -920,8 +914,7 @@ module hnl_job_mgr
 
     // Every held entry's position lies between the head and the next position
     a_entry_in_window :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        entries_in_window(q))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) entries_in_window(q))
     else $error("%m: queue %0d holds an entry outside its record positions", q);
   end
 

@@ -207,7 +207,6 @@ module hnl_job_queue_regs
     logic enable_rise;
     logic abort_finish;
     logic fail_lower;
-    logic give_back;
 
     // Each register's write enable holds only its own checks, so the tail
     // arithmetic stays off the enables of the others
@@ -231,13 +230,9 @@ module hnl_job_queue_regs
     assign dropped[q] = fail_r[q] ? alloc_r[q] - fail_pos_r[q] : '0;
 
     // Keep the lowest failed position
-    assign fail_lower = i_event[q].cpl_fail
-        && (!fail_r[q]
-            || pos_before(i_event[q].cpl_fail_pos[POS_CMP_W-1:0], fail_pos_r[q][POS_CMP_W-1:0]));
-
-    // A fetch discarded after a stop gives its position back, unless the
-    // queue drops records, where it counts as dropped
-    assign give_back = i_event[q].desc_discard && !fail_r[q] && !i_event[q].cpl_fail;
+    assign fail_lower = i_event[q].cpl_fail && (!fail_r[q] || pos_before(
+        i_event[q].cpl_fail_pos[POS_CMP_W-1:0], fail_pos_r[q][POS_CMP_W-1:0]
+    ));
 
     // Merge tail writes into each queue's own registers, off the read mux
     always_comb begin
@@ -383,16 +378,15 @@ module hnl_job_queue_regs
         // Record positions
         if (enable_rise && fail_r[q]) begin
           alloc_r[q] <= cpl_head_r[q];
-        end else if (i_event[q].fetch_issue || give_back) begin
-          alloc_r[q] <= alloc_r[q] + RING_IDX_W'(i_event[q].fetch_issue) - RING_IDX_W'(give_back);
+        end else if (i_event[q].cpl_take) begin
+          alloc_r[q] <= alloc_r[q] + 1'b1;
         end
         if (fail_lower) begin
           fail_r[q] <= 1'b1;
           fail_pos_r[q] <= i_event[q].cpl_fail_pos;
         end
 
-        // Address of the next position. Fetches are at least two cycles apart,
-        // so each one sees the step of the one before.
+        // Address of the next position
         cpl_next_addr_r[q] <= cpl_base_r[q]
             + (AXI_ADDR_W'(alloc_r[q] & cpl_mask_r[q]) << CPL_ADDR_LSB);
 
@@ -401,12 +395,12 @@ module hnl_job_queue_regs
           if (fail_r[q] && cpl_head_r[q] == fail_pos_r[q]) begin
             halted_r[q] <= 1'b1;
             enable_r[q] <= 1'b0;
-            cause_r[q] <= Q_CAUSE_CPL_WRITE_ERROR;
+            cause_r[q]  <= Q_CAUSE_CPL_WRITE_ERROR;
           end else if (desc_stop_r[q] && i_event[q].head_step
                        && cpl_head_r[q] == desc_error_pos_r[q]) begin
             halted_r[q] <= 1'b1;
             enable_r[q] <= 1'b0;
-            cause_r[q] <= Q_CAUSE_DESC_ERROR;
+            cause_r[q]  <= Q_CAUSE_DESC_ERROR;
           end
         end
 
@@ -507,7 +501,9 @@ module hnl_job_queue_regs
 
     a_head_steps_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_event[q].head_step |=> cpl_head_r[q] == $past(cpl_head_r[q]) + 1'b1)
+        i_event[q].head_step |=> cpl_head_r[q] == $past(
+        cpl_head_r[q]
+    ) + 1'b1)
     else $error("%m: queue %0d head did not move over its written record", q);
 
     a_ring_never_overfull :
