@@ -392,9 +392,8 @@ module hnl_fv_job_mgr
             && (!u_mgr.view[q].failed
                 || ahead_of_head(q, u_mgr.view[q].fail_pos) < fetched(q))));
 
-    // A set flag lies between the head and the next position and has no
-    // entry left at its position, and the flag at the head is clear while
-    // the head waits at a failed position
+    // A set flag lies between the head and the next position, and not at a
+    // failed position; no entry left at its position is checked per entry
     a_inv_flags :
     assert property (@(posedge i_clk) !rst_n || flags_ok(q));
 
@@ -429,6 +428,9 @@ module hnl_fv_job_mgr
                <= RING_ROOM_W'(u_mgr.view[u_mgr.ent_queue_r[e]].cpl_mask)
             && ahead_of_head(int'(u_mgr.ent_queue_r[e]), u_mgr.ent_pos_r[e])
                <= RING_ROOM_W'(u_mgr.ent_pos_r[e] - u_mgr.view[u_mgr.ent_queue_r[e]].cpl_tail)));
+    a_inv_entry_flag :
+    assert property (@(posedge i_clk) !rst_n || !positioned(e)
+        || !u_mgr.u_cpl_flags.written_r[u_mgr.ent_queue_r[e]][u_mgr.ent_pos_r[e][CPL_FLAG_W-1:0]]);
     a_inv_entry_address :
     assert property (@(posedge i_clk) !rst_n || !positioned(e)
         || {u_mgr.ent_addr_r[e], CPL_ADDR_LSB'(0)} == u_mgr.view[u_mgr.ent_queue_r[e]].cpl_base
@@ -519,11 +521,6 @@ module hnl_fv_job_mgr
         end
         if (u_mgr.view[q].failed && pos == u_mgr.view[q].fail_pos) begin
           return 1'b0;
-        end
-        for (int e = 0; e < CPL_ENTRIES; e++) begin
-          if (positioned(e) && int'(u_mgr.ent_queue_r[e]) == q && u_mgr.ent_pos_r[e] == pos) begin
-            return 1'b0;
-          end
         end
       end
     end

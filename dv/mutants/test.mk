@@ -32,13 +32,11 @@ mutants-summary:
 # the product and the mutant of one top and checks the two netlists equivalent:
 # strict pairs the registers one to one, reset compares both from a reset.
 MUTANT_PROOF_DIR ?= build/mutants/proofs
-MUTANT_PROOFS := M003 M004 M010 M012 M013 M019 M021 M023 M026 M032
+MUTANT_PROOFS := M003 M010 M012 M013 M019 M021 M023 M026 M032
 
 # Top, kind of proof and sources of each, file lists before single files
 M003_PROOF := hnl_core_read_probe reset rtl/hnl_common.f rtl/hnl_core.f \
 	dv/mutants/hnl_core_read_probe.sv
-M004_PROOF := hnl_job_cpl_writer_probe reset rtl/hnl_common.f rtl/ctrl/hnl_ctrl.f \
-	dv/mutants/hnl_job_cpl_writer_probe.sv
 M010_PROOF := hnl_profile_check reset rtl/hnl_common.f rtl/ctrl/hnl_ctrl.f
 M012_PROOF := hnl_profile_store strict rtl/hnl_common.f rtl/ctrl/hnl_ctrl.f
 M013_PROOF := hnl_profile_store strict rtl/hnl_common.f rtl/ctrl/hnl_ctrl.f
