@@ -710,12 +710,14 @@ A failed record write latches the lowest failed position p and stops the fetch. 
 entry compares its position with p in a registered flag, and an entry at or above p is
 dropped: its record is not written, a running job on it stops as for an abort, and a
 staged job on it is not dispatched. A write response at or above p sets no flag. Jobs
-below p run on and are written, and the head passes them and stops at p, where the
-queue halts. The dropped count is the next position minus p. When the queue is
+below p run on and are written, and staged ones are dispatched even when ENABLE was
+cleared, because the halt waits for them. The head passes them and stops at p, where
+the queue halts. The dropped count is the next position minus p. When the queue is
 enabled again, the next position returns to p and every written flag of the queue
-is cleared, which also clears the flags of records written ahead above p. The enable is
-refused until no job of the queue holds an entry and the head has reached p, so no
-late record can land at a reused position. The same test ends an abort.
+is cleared, which also clears the flags of records written ahead above p. Every
+``Q_CTRL`` write is refused until the queue has halted, no job of it holds an entry and
+the head has reached p, so no late record can land at a reused position. The same test
+of the head and the entries ends an abort.
 
 The DMA serves four read clients (descriptor fetch, front-end input, front-end HARQ,
 encoder input) and four write clients (completions, front-end HARQ, encoder output,

@@ -119,21 +119,25 @@ harnesses use.
    * - ``job_once``
      - ``hnl_job_mgr``
      - The record of a followed job is written at most once, names the job's
-       own queue and ring index, and the job leaves the completion buffer
-       either written and answered or dropped by a discarded fetch or a
-       halted queue.
+       own queue and ring index, and goes to the job's own position (base +
+       (position mod 2^S) · 32) with that position inside the room that
+       software has acknowledged. The job leaves the completion buffer either
+       written and answered or dropped by a discarded fetch or a failed
+       position. The written flag of its position is set once, by its own
+       OKAY response, the head passes the position only after that response,
+       and the head moves on in the cycle after the flag at the head is set.
    * - ``job_order``
      - ``hnl_job_mgr``
-     - A later job of the same queue is never written ahead of an earlier job
-       that is still held.
+     - The head shows a later job of the same queue only after it has passed
+       the earlier one, so every record shows once and in ring order.
    * - ``job_bound``
      - ``hnl_job_cpl_writer``
-     - A finished job at the head of its queue, with room in its ring, has
-       its record issued after at most 15 cycles of waiting: the queue's own
-       previous record can hold the writer for three more cycles, and one
-       record of each of the other three queues for four cycles each. The
-       bound holds while the DMA takes each record at once and answers in
-       the next cycle.
+     - While a job that has ended waits, with its record kept, and the writer
+       is idle with fewer than four writes open, the writer issues a record
+       or frees a dropped one within 3 cycles: the two registered stages of
+       its pick and the check that the pick is still an ended job. The bound
+       holds while the DMA takes each record at once and answers in the next
+       cycle.
 
 The DMA proofs take the read and the write engine on their own. The block
 output multiplexer of ``hnl_dma`` and its one-cycle enable are outside them.
@@ -158,8 +162,11 @@ them together with the properties. An invariant is proved like any
 property, so a wrong one fails the proof rather than hiding a fault. The job
 harness, for example, finds every job of a followed entry in exactly one
 place that matches the entry's state: the fetch returns, a staging FIFO, a
-decoder slot's running or next job, the encoder, the order FIFO of its
-queue, or the completion writer.
+decoder slot's running or next job, the encoder, or the completion writer.
+It also states that every entry with a record position lies between its
+queue's head and next position, that no two such entries share a position,
+that no written flag is set at the position of an entry still held, and that
+a set flag lies between the head and the next position.
 
 Proofs in two parts
 -------------------
@@ -301,10 +308,11 @@ steering described above.
        when a decoder slot holds two, and holds the report until it is taken
      - The decoder slots and the encoder follow the valid and ready
        handshake, and a slot completes its jobs in dispatch order.
-   * - A waiting head job, its queue's write pointer, tail and size stay as
-       they are (``job_bound`` only)
-     - The job manager changes them only by writing the record, and an
-       acknowledgement only adds room.
+   * - An ended job stays ended, with its queue and position, until the
+       writer issues or frees it, and its drop mark can only rise
+       (``job_bound`` only)
+     - The job manager moves a done entry only on the writer's issue or
+       free, and marks it dropped when its queue fails below it.
    * - A realigner gets only descriptors that a write client makes from a
        request (``dma_wr_realign`` only)
      - ``dma_wr_strobe`` proves that every write client files only such
@@ -316,7 +324,8 @@ steering described above.
 
 Where no property reads a signal and it steers nothing, the sby files cut it
 free to keep the proofs small: the job counts, tags, the first descriptor
-beat and the interrupt timers of the job manager, and the bounds table in the
+beat, the descriptor ring registers and the interrupt timers of the job
+manager, and the bounds table in the
 DMA proofs other than ``dma_wr_bounds``. A free signal can only add
 behaviour, so a proof that passes with it also passes without the cut.
 
@@ -337,9 +346,6 @@ failure is a trace from reset.
    * - Copy of
      - Fault
      - Result
-   * - ``hnl_job_cpl_writer.sv``
-     - ``last_queue_r`` keeps its value, so the pick is a fixed priority
-     - ``job_bound`` fails at step 18
    * - ``hnl_dma_wr_client.sv``
      - A response drops the error of its last burst
      - ``dma_wr_match`` fails at step 20 (``p_write_answer_error``). At
@@ -370,14 +376,24 @@ Simulation
 ``dv/top/hnl_order_checks.sv`` binds ``hnl_order_job_checks`` into
 ``hnl_job_mgr`` and ``hnl_order_dma_checks`` into ``hnl_dma``. They follow
 every job and every request rather than one, with the same rules as the
-proofs, and check the DMA at the engine's four write clients. The bound is
-counted only in cycles in which the completion port is not stalled and fewer
-than four records are open, which matches the prompt DMA of the proof. The
+proofs, and check the DMA at the engine's four write clients. The job checks
+keep their own copy of the answered positions of each queue, so the head
+(``a_shown_after_okay``, ``a_head_bound``) and the flags (``a_answer_once``)
+are checked against the bus responses rather than against the design's
+flags. The writer's bound (``a_writer_progress``) is counted only in cycles
+in which the writer is idle with fewer than four records open, which matches
+the prompt DMA of the proof. The RTL carries the same rules as assertions at
+the end of each module (``a_set_once`` in ``hnl_job_cpl_flags``,
+``a_write_own_position`` in ``hnl_job_cpl_writer``, ``a_head_steps_once`` in
+``hnl_job_queue_regs``), which also run in the job manager's own testbench. The
 checks run in every case of ``make test TESTS=top`` and ``top_verilator``.
-At the end of a run each reports how much it followed: over the cases of
-``make test TESTS=top`` (the 33 cases of ``TOP_CASES``) that was 905
+At the end of a run each reports how much it followed. Over the cases of
+``make test TESTS=top`` (the 33 cases of ``TOP_CASES``) the checks of the
+earlier job manager, whose records were written in ring order, followed 905
 completion records, 13,924 bursts and 9,825 client answers, with no assertion
-failing.
+failing. The job checks of the present design have run only in the one-core
+cases listed with the job manager's results in the README, and not yet over
+the whole of ``make test TESTS=top``.
 
 ``dv/dma/hnl_wr_strobe_checks.sv`` binds ``hnl_wr_strobe_checks`` into every
 write client. It follows every descriptor through the realigner rather than

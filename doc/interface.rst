@@ -532,8 +532,8 @@ fetching from ``Q_DESC_HEAD``. It also clears HALTED, the halt cause, ABORT_DONE
 the other fields. A halt and an abort clear ENABLE. Clearing ENABLE stops fetching and
 dispatch. Jobs already running complete normally, and jobs fetched but not yet started
 wait until the queue is enabled again. A ``Q_CTRL`` write is answered SLVERR with no
-effect while the queue is aborting, and while the queue has stopped on a descriptor
-read error or a failed record write and still has a job in flight.
+effect while the queue is aborting, while it is halted and still has a job in flight,
+and from a failed record write until the queue has halted with no job in flight.
 
 Normal operation
 ----------------
@@ -888,7 +888,8 @@ Descriptor read error
 
 Completion write error
   A record write that gets SLVERR or DECERR at position p stops fetching at once, and
-  the queue keeps the lowest such position. Records below p are still written, and
+  the queue keeps the lowest such position. Jobs below p run on, even those not yet
+  started and even if ENABLE was cleared before, their records are still written, and
   ``Q_CPL_HEAD`` still passes them, but it stops at p. The queue halts with cause 2,
   and clears ENABLE, when ``Q_CPL_HEAD`` reaches p. Every record at p or above is
   dropped, whether it was already written ahead, is being written or belongs to a job
@@ -954,8 +955,8 @@ Requests that meet
      - SLVERR, no effect. The same write after the last job has left is taken, and the
        next job takes position p.
    * - Abort after a failed record write
-     - ABORT_DONE is set once no job of the queue is in flight. HALTED shows as well
-       once the head has reached p.
+     - SLVERR, no effect, until the queue has halted with no job in flight. The abort
+       then ends at once with ABORT_DONE, and HALTED stays set.
    * - Descriptor read error while a later descriptor read of the queue is in flight
      - The later descriptor is discarded, takes no record position and is not consumed,
        so ``Q_DESC_HEAD`` points at it.

@@ -505,11 +505,14 @@ module hnl_job_mgr
     end
   end
 
-  // Heads that can start, and heads dropped by an abort or a halt
+  // Heads that can start, and heads dropped by an abort or a failed record write.
+  // A queue that failed goes on dispatching the jobs below the failed position
+  // even when disabled, because the halt and the unlock of Q_CTRL wait for them.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic open;
-      open = i_enable && view[q].enabled && !view[q].aborting && !view[q].halted;
+      open = i_enable && (view[q].enabled || view[q].failed) && !view[q].aborting
+          && !view[q].halted;
       flush[q] = stage_valid[q] && (view[q].aborting || ent_drop_r[stage_job[q].job_id]);
       runnable[q] = open && stage_valid[q] && !ent_drop_r[stage_job[q].job_id]
           && ((stage_job[q].op == OP_DECODE) ? decode_ready : encode_ready);

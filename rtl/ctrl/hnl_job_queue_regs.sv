@@ -218,8 +218,8 @@ module hnl_job_queue_regs
     assign enable_rise = ctrl_write && !merged[Q_CTRL_ABORT_BIT] && merged[Q_CTRL_ENABLE_BIT]
         && !enable_r[q];
     assign abort_finish = aborting_r[q] && settled[q];
-    assign ctrl_locked[q] = aborting_r[q] || (fail_r[q] && !halted_r[q])
-        || ((halted_r[q] || desc_stop_r[q]) && !settled[q]);
+    assign ctrl_locked[q] = aborting_r[q]
+        || ((halted_r[q] || fail_r[q]) && !(halted_r[q] && settled[q]));
     assign config_locked[q] = enable_r[q] || !i_idle[q] || aborting_r[q];
     assign unacked[q] = cpl_head_r[q] - cpl_tail_r[q];
 
