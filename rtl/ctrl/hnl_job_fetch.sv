@@ -9,7 +9,6 @@ module hnl_job_fetch
 
     input logic                                             i_enable,
     input hnl_queue_view_t [ NUM_QUEUES-1:0]                i_view,
-    input logic            [ NUM_QUEUES-1:0][PENDING_W-1:0] i_pending_cnt,
     input logic            [ NUM_QUEUES-1:0][PENDING_W-1:0] i_held_cnt,
     input logic            [CPL_ENTRIES-1:0]                i_entry_free,
 
@@ -37,6 +36,9 @@ module hnl_job_fetch
     output logic [NUM_QUEUES-1:0] o_fetch_issue,
     output logic [NUM_QUEUES-1:0] o_desc_consumed,
     output logic [NUM_QUEUES-1:0] o_desc_error,
+    output logic [NUM_QUEUES-1:0] o_cpl_take,
+    output logic [RING_IDX_W-1:0] o_ret_pos,
+    output logic [AXI_ADDR_W-1:CPL_ADDR_LSB] o_ret_addr,
 
     // Staged jobs, one FIFO per queue
     output logic     [NUM_QUEUES-1:0] o_stage_valid,
@@ -102,10 +104,12 @@ module hnl_job_fetch
     end
   end
 
-  // A queue fetches only with room for every record it has in flight. The
-  // room and the next address are registered: grants are at least two cycles
-  // apart, so each grant sees the effect of the one before, and every other
-  // change to them only adds room.
+  // A queue fetches only with room in its ring for every record it has in
+  // flight, and with the new record position inside its written flags. A
+  // descriptor takes its position when it returns, so the reads in flight
+  // count too. The room and the next address are registered: grants are at
+  // least two cycles apart, so each grant sees the effect of the one before,
+  // and every other change to them only adds room.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       room_r <= '0;
@@ -113,22 +117,18 @@ module hnl_job_fetch
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [RING_ROOM_W-1:0] ring_used;
-        logic [RING_ROOM_W-1:0] ring_need;
-        logic [ RING_IDX_W-1:0] slot;
-        logic                   room;
-        ring_used = RING_ROOM_W'(i_view[q].wr_ptr - i_view[q].cpl_tail);
-        ring_need = ring_used + RING_ROOM_W'(i_pending_cnt[q]) + 1'b1;
-        room = (i_view[q].fetch_ptr != i_view[q].desc_tail)
+        logic [RING_ROOM_W-1:0] ahead;
+        ring_used = RING_ROOM_W'(i_view[q].cpl_alloc - i_view[q].cpl_tail)
+            + RING_ROOM_W'(fetch_cnt_r[q]);
+        ahead = RING_ROOM_W'(i_view[q].cpl_alloc - i_view[q].cpl_head)
+            + RING_ROOM_W'(fetch_cnt_r[q]);
+        room_r[q] <= (i_view[q].fetch_ptr != i_view[q].desc_tail)
             && (i_held_cnt[q] < PENDING_W'(CPL_QUEUE_CAP))
-            && (ring_need <= (RING_ROOM_W'(1) << i_view[q].cpl_size))
+            && (ring_used <= RING_ROOM_W'(i_view[q].cpl_mask))
+            && (ahead < RING_ROOM_W'(CPL_FLAGS))
             && (32'(fetch_cnt_r[q]) + 32'(staged_cnt_r[q]) < STAGE_DEPTH);
-        room_r[q] <= room;
-
-        // Only a queue with room can be granted next cycle, so only its address is needed
-        slot = i_view[q].fetch_ptr & RING_IDX_W'((RING_ROOM_W'(1) << i_view[q].desc_size) - 1'b1);
-        if (room) begin
-          next_addr_r[q] <= i_view[q].desc_base + (AXI_ADDR_W'(slot) << 6);
-        end
+        next_addr_r[q] <= i_view[q].desc_base
+            + (AXI_ADDR_W'(i_view[q].fetch_ptr & i_view[q].desc_mask) << 6);
       end
     end
   end
@@ -137,7 +137,7 @@ module hnl_job_fetch
     for (int q = 0; q < NUM_QUEUES; q++) begin
       high[q] = i_view[q].high_priority;
       eligible[q] = i_enable && i_view[q].enabled && !i_view[q].aborting && !i_view[q].halted
-          && !i_view[q].desc_stop && !i_view[q].bounds_pending && room_r[q]
+          && !i_view[q].failed && !i_view[q].desc_stop && !i_view[q].bounds_pending && room_r[q]
           && any_free && return_ready && !req_valid_r;
     end
   end
@@ -254,7 +254,7 @@ module hnl_job_fetch
   // Decide what the descriptor becomes
   assign desc_failed = beat_error_r || i_desc_rdata.error;
   assign queue_stopped = i_view[return_tag.queue_id].aborting || i_view[return_tag.queue_id].halted
-      || i_view[return_tag.queue_id].desc_stop;
+      || i_view[return_tag.queue_id].failed || i_view[return_tag.queue_id].desc_stop;
   assign bad_descriptor = !(parsed.op == OP_ENCODE || parsed.op == OP_DECODE)
       || (parsed.chain_len == '0);
 
@@ -266,6 +266,7 @@ module hnl_job_fetch
     o_ret_code = JOB_OK;
     o_desc_consumed = '0;
     o_desc_error = '0;
+    o_cpl_take = '0;
     stage_push = '0;
     if (queue_stopped) begin
       o_ret_outcome = FETCH_DISCARD;
@@ -273,14 +274,17 @@ module hnl_job_fetch
       o_ret_outcome = FETCH_COMPLETE;
       o_ret_code = JOB_DESC_ERROR;
       o_desc_consumed[return_tag.queue_id] = desc_done;
+      o_cpl_take[return_tag.queue_id] = desc_done;
       o_desc_error[return_tag.queue_id] = desc_done;
     end else if (bad_descriptor) begin
       o_ret_outcome = FETCH_COMPLETE;
       o_ret_code = JOB_BAD_DESCRIPTOR;
       o_desc_consumed[return_tag.queue_id] = desc_done;
+      o_cpl_take[return_tag.queue_id] = desc_done;
     end else begin
       o_ret_outcome = FETCH_STAGED;
       o_desc_consumed[return_tag.queue_id] = desc_done;
+      o_cpl_take[return_tag.queue_id] = desc_done;
       stage_push[return_tag.queue_id] = desc_done;
     end
   end
@@ -320,6 +324,12 @@ module hnl_job_fetch
     end
   end
 
+  // A descriptor that returns takes the next record position of its queue.
+  // Returns of one queue are two beats apart, so the registered next address
+  // has caught up with the position taken by the one before.
+  assign o_ret_pos  = i_view[return_tag.queue_id].cpl_alloc;
+  assign o_ret_addr = i_view[return_tag.queue_id].cpl_next_addr[AXI_ADDR_W-1:CPL_ADDR_LSB];
+
   // Assertions
 `ifndef SYNTHESIS
   logic unused_fields;
@@ -338,6 +348,21 @@ module hnl_job_fetch
       grant_valid |-> (i_view[grant_queue].fetch_ptr != i_view[grant_queue].desc_tail)
                       && (i_held_cnt[grant_queue] < PENDING_W'(CPL_QUEUE_CAP)))
   else $error("%m: fetch granted without posts or entries");
+
+  a_grant_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant_valid |->
+          RING_ROOM_W'(i_view[grant_queue].cpl_alloc - i_view[grant_queue].cpl_tail)
+              + RING_ROOM_W'(fetch_cnt_r[grant_queue]) <= RING_ROOM_W'(i_view[grant_queue].cpl_mask)
+          && RING_ROOM_W'(i_view[grant_queue].cpl_alloc - i_view[grant_queue].cpl_head)
+              + RING_ROOM_W'(fetch_cnt_r[grant_queue]) < RING_ROOM_W'(CPL_FLAGS))
+  else $error("%m: fetch granted without a record position in room");
+
+  a_take_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cpl_take != '0 |-> {o_ret_addr, CPL_ADDR_LSB'(0)} == i_view[return_tag.queue_id].cpl_base
+          + (AXI_ADDR_W'(o_ret_pos & i_view[return_tag.queue_id].cpl_mask) << CPL_ADDR_LSB))
+  else $error("%m: record position %0d given a stale address", o_ret_pos);
 
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant))
