@@ -99,6 +99,7 @@ CAUSE_CPL_WRITE_ERROR = 2
 
 CPL_ENTRIES = 32
 CPL_QUEUE_CAP = 20
+CPL_FLAGS = 128
 INDEX_MASK = 0xFFFF
 
 # Descriptor and completion record
@@ -467,6 +468,7 @@ class JobExpect:
     blocks_max: int = 0
     record_written: bool = True
     op: int = 0
+    position: int = None
     payload: list = dataclasses.field(default_factory=list)
     status: list = dataclasses.field(default_factory=list)
     block_calls: list = dataclasses.field(default_factory=list)
@@ -505,6 +507,7 @@ class JobExpect:
 class Job:
     queue: int
     ring_idx: int
+    position: int = 0
     descriptor: Descriptor = None
     desc_error: bool = False
     started: bool = False
@@ -536,13 +539,26 @@ class Queue:
     cpl_tail: int = 0
     irq_count: int = 0
     irq_timeout: int = 0
-    dropped: int = 0
     abort_first: int = 0
     abort_count: int = 0
     inflight: list = dataclasses.field(default_factory=list)
+    cpl_next: int = 0
+    written: set = dataclasses.field(default_factory=set)
+    desc_error_at: int = None
+    failed_at: int = None
 
     def pending(self):
         return (self.cpl_head - self.cpl_tail) & INDEX_MASK
+
+    def dropped(self):
+        """Fetched positions from the lowest failed one up."""
+        return 0 if self.failed_at is None else (self.cpl_next - self.failed_at) & INDEX_MASK
+
+    def unpassed(self):
+        return (self.cpl_next - self.cpl_head) & INDEX_MASK
+
+    def fetch_stopped(self):
+        return self.desc_error_at is not None or self.failed_at is not None
 
 
 class JobModel:
@@ -687,7 +703,10 @@ class JobModel:
     def _write_queue(self, q, offset, value, strobe):
         queue = self.queues[q]
         if offset == Q_CTRL:
-            if queue.aborting or (queue.halted and queue.inflight):
+            # An enable after a halt waits for every job of the queue, so that the next job
+            # can take the failed position; an abort is taken at any time
+            stopped = queue.halted or queue.failed_at is not None
+            if queue.aborting or (stopped and queue.inflight and value & Q_CTRL_ENABLE and strobe & 1):
                 return SLVERR
             old = self._read_queue(q, Q_CTRL)[0]
             new = apply_strobe(old, value, strobe)
@@ -700,7 +719,11 @@ class JobModel:
                     queue.halted = False
                     queue.cause = CAUSE_NONE
                     queue.abort_done = False
-                    queue.dropped = 0
+                    queue.desc_error_at = None
+                    if queue.failed_at is not None:
+                        queue.cpl_next = queue.failed_at
+                        queue.written.clear()
+                        queue.failed_at = None
                 queue.enable = True
             else:
                 queue.enable = False
@@ -768,7 +791,7 @@ class JobModel:
             Q_CPL_TAIL: queue.cpl_tail,
             Q_IRQ_COUNT: queue.irq_count,
             Q_IRQ_TIMEOUT: queue.irq_timeout,
-            Q_DROPPED: queue.dropped,
+            Q_DROPPED: queue.dropped(),
             Q_ABORT_FIRST: queue.abort_first,
             Q_ABORT_COUNT: queue.abort_count,
         }
@@ -820,22 +843,26 @@ class JobModel:
     # -- fetch, abort and completion ----------------------------------------
 
     def _room(self, q):
+        """Ring room for every fetched record, a written flag for the new position, and a
+        completion buffer entry, which a job holds until its record is written."""
         queue = self.queues[q]
         in_buffer = sum(len(other.inflight) for other in self.queues)
-        return (queue.pending() + len(queue.inflight) < 1 << queue.cpl_size
+        return ((queue.cpl_next - queue.cpl_tail) & INDEX_MASK < 1 << queue.cpl_size
+                and queue.unpassed() < CPL_FLAGS
                 and len(queue.inflight) < CPL_QUEUE_CAP and in_buffer < CPL_ENTRIES)
 
     def _fetch(self, q):
         """Fetch descriptors while the rules let the queue take them."""
         queue = self.queues[q]
         while (self.ctrl_enable and queue.enable and not queue.halted and not queue.aborting
-               and queue.desc_head != queue.desc_tail and not any(job.desc_error for job in queue.inflight)
-               and self._room(q)):
+               and queue.desc_head != queue.desc_tail and not queue.fetch_stopped() and self._room(q)):
             index = queue.desc_head
             addr = queue.desc_base + (index & ((1 << queue.desc_size) - 1)) * DESC_BYTES
-            job = Job(q, index)
+            job = Job(q, index, queue.cpl_next)
+            queue.cpl_next = (queue.cpl_next + 1) & INDEX_MASK
             if self.memory.read_fault(addr, DESC_BYTES) is not None:
                 job.desc_error = True
+                queue.desc_error_at = job.position
             else:
                 job.descriptor = Descriptor.from_bytes(self.memory.read(addr, DESC_BYTES))
             queue.inflight.append(job)
@@ -870,78 +897,116 @@ class JobModel:
         if self.commit_error == 0:
             self.race = (slot, old)
 
-    def settle(self):
-        """Run commits, fetches and jobs until nothing is left to do."""
+    def settle(self, running=()):
+        """Run commits, fetches and jobs until nothing is left to do.
+
+        Jobs whose tags are in running are still running when the harness next waits:
+        they neither end nor write their records, while the jobs behind them may end and
+        write theirs ahead of the head.
+        """
         if self.commit_busy:
             self._finish_commit()
+        running = set(running)
         while True:
             for q in range(NUM_QUEUES):
                 self._fetch(q)
-            q = self._next_queue()
-            if q is None:
+            picked = self._next_job(running)
+            if picked is None:
                 break
-            job = self.queues[q].inflight[0]
+            q, job = picked
             job.started = True
             self._complete(q, job)
         for q, queue in enumerate(self.queues):
-            if queue.aborting and not queue.inflight:
+            if queue.aborting and self._abort_finished(queue):
                 queue.aborting = False
                 queue.abort_done = True
         self.race = None
 
-    def _next_queue(self):
-        """Queue whose oldest job goes next: high class first, round robin within a class."""
+    @staticmethod
+    def _abort_finished(queue):
+        """No job in flight, and every fetched position passed by the head or dropped."""
+        return not queue.inflight and (queue.cpl_head == queue.cpl_next or queue.cpl_head == queue.failed_at)
+
+    def _next_job(self, running):
+        """Oldest job that may end, from the high class first, round robin within a class."""
         for high in (True, False):
             last = self.last_served[high]
             for step in range(1, NUM_QUEUES + 1):
                 q = (last + step) % NUM_QUEUES
                 queue = self.queues[q]
-                if queue.high != high or not queue.inflight:
+                if queue.high != high:
                     continue
-                if self.ctrl_enable or queue.inflight[0].abort_certain or queue.inflight[0].desc_error:
-                    self.last_served[high] = q
-                    return q
+                for job in queue.inflight:
+                    if job.descriptor is not None and job.descriptor.tag in running:
+                        continue
+                    if self.ctrl_enable or job.abort_certain or job.desc_error:
+                        self.last_served[high] = q
+                        return q, job
+                    break
         return None
 
     def _complete(self, q, job):
-        """Run the queue's oldest fetched job and write its record."""
+        """End one fetched job and write its record at the job's own position."""
         queue = self.queues[q]
-        queue.inflight.pop(0)
-        record_addr = queue.cpl_base + ((queue.cpl_head & ((1 << queue.cpl_size) - 1)) * CPL_BYTES)
+        queue.inflight.remove(job)
+        record_addr = queue.cpl_base + ((job.position & ((1 << queue.cpl_size) - 1)) * CPL_BYTES)
+        dropped = queue.failed_at is not None and self._at_or_after(job.position, queue.failed_at)
+        if dropped:
+            # The job may have run whole or stopped, and its record may have been written
+            # ahead before the failure, so the record bytes are not known
+            job.started = True
+            expect = self._run_job(job, record_addr, dropped=True)
+            expect.position = job.position
+            expect.record_written = False
+            self._unsure(record_addr, CPL_BYTES)
+            self.expects.append(expect)
+            return
         if self.race is not None and job.descriptor is not None and job.descriptor.profile == self.race[0]:
             expect = self._run_raced(job, record_addr)
         else:
             expect = self._run_job(job, record_addr)
-        halted_now = False
+        expect.position = job.position
 
-        # Completion write
-        if queue.halted:
+        if self.memory.write_fault(record_addr, CPL_BYTES) is not None:
             expect.record_written = False
-            queue.dropped += 1
-        elif self.memory.write_fault(record_addr, CPL_BYTES) is not None:
-            expect.record_written = False
-            self._halt(queue, CAUSE_CPL_WRITE_ERROR)
-            queue.dropped += 1
-            halted_now = True
+            self._fail(q, job.position)
         else:
             if expect.exact:
                 self._put(record_addr, expect.record.to_bytes())
             else:
                 self._unsure(record_addr, CPL_BYTES)
-            queue.cpl_head = (queue.cpl_head + 1) & INDEX_MASK
-            if job.desc_error:
-                self._halt(queue, CAUSE_DESC_ERROR)
+            queue.written.add(job.position)
         self.expects.append(expect)
+        self._advance(queue)
 
-        # The failed record and every record behind it are dropped, and those jobs may have stopped early
-        if halted_now:
-            for later in queue.inflight:
-                later.started = True
-                dropped = self._run_job(later, None, dropped=True)
-                dropped.record_written = False
-                self.expects.append(dropped)
-                queue.dropped += 1
-            queue.inflight.clear()
+    @staticmethod
+    def _at_or_after(position, base):
+        return (position - base) & INDEX_MASK < 1 << 15
+
+    def _fail(self, q, position):
+        """Latch the lowest failed position and drop every record from it up."""
+        queue = self.queues[q]
+        if queue.failed_at is None or not self._at_or_after(position, queue.failed_at):
+            queue.failed_at = position
+        for other in list(queue.written):
+            if self._at_or_after(other, queue.failed_at):
+                queue.written.discard(other)
+                record_addr = queue.cpl_base + ((other & ((1 << queue.cpl_size) - 1)) * CPL_BYTES)
+                self._unsure(record_addr, CPL_BYTES)
+                for expect in self.expects:
+                    if expect.queue == q and expect.position == other and expect.record_written:
+                        expect.record_written = False
+
+    def _advance(self, queue):
+        """Move the head over written positions, and halt where the rules say."""
+        while queue.cpl_head in queue.written:
+            queue.written.discard(queue.cpl_head)
+            passed = queue.cpl_head
+            queue.cpl_head = (queue.cpl_head + 1) & INDEX_MASK
+            if passed == queue.desc_error_at and not queue.halted:
+                self._halt(queue, CAUSE_DESC_ERROR)
+        if queue.failed_at is not None and queue.cpl_head == queue.failed_at and not queue.halted:
+            self._halt(queue, CAUSE_CPL_WRITE_ERROR)
 
     @staticmethod
     def _halt(queue, cause):

@@ -498,7 +498,9 @@ def test_queue_control_while_aborting_or_halted(bench):
 
     # A halted queue with records in flight refuses the write
     queue = bench.model.queues[0]
-    queue.halted, queue.cause, queue.dropped = True, jm.CAUSE_CPL_WRITE_ERROR, 3
+    queue.halted, queue.cause, queue.failed_at = True, jm.CAUSE_CPL_WRITE_ERROR, queue.cpl_head
+    queue.cpl_next = (queue.cpl_head + 3) & jm.INDEX_MASK
+    assert bench.reg(0, jm.Q_DROPPED) == 3
     queue.inflight.append(jm.Job(0, 9))
     assert bench.model.write(ctrl, jm.Q_CTRL_ENABLE) == jm.SLVERR
     queue.inflight.clear()
@@ -557,6 +559,123 @@ def test_failed_completion_write(bench):
     bench.post(0, [bench.encode_job(profile, 1, tag=50)[0]])
     bench.model.settle()
     assert bench.record(0, 1).ring_idx == 4 and bench.record(0, 1).tag == 50
+
+
+def long_and_short_jobs(bench, q, short, length=40, tag=0):
+    """One long decode job and one-block encode jobs behind it on one queue."""
+    profile = default_profile()
+    jobs = [bench.decode_job(profile, length, tag=tag, ebn0=4.0)[0]]
+    jobs += [bench.encode_job(profile, 1, tag=tag + 1 + i)[0] for i in range(short)]
+    return jobs
+
+
+def test_records_written_ahead_of_the_head(bench):
+    bench.queue(0, irq_count=0)
+    queue = bench.model.queues[0]
+    bench.post(0, long_and_short_jobs(bench, 0, 5))
+    bench.model.settle(running={0})
+    assert bench.reg(0, jm.Q_CPL_HEAD) == 0 and queue.written == {1, 2, 3, 4, 5}
+    assert [bench.record(0, i).tag for i in range(1, 6)] == [1, 2, 3, 4, 5]
+    assert bench.model.write(jm.queue_reg(0, jm.Q_CPL_TAIL), 1) == jm.SLVERR
+    bench.model.settle()
+    assert bench.reg(0, jm.Q_CPL_HEAD) == 6 and not queue.written
+    assert bench.record(0, 0).tag == 0 and bench.record(0, 0).code == jm.JOB_OK
+
+
+def test_written_flags_hold_fetching(bench):
+    bench.queue(0, desc_log2=8, cpl_log2=8, irq_count=0)
+    bench.post(0, long_and_short_jobs(bench, 0, 140))
+    bench.model.settle(running={0})
+    assert bench.reg(0, jm.Q_DESC_HEAD) == jm.CPL_FLAGS and bench.reg(0, jm.Q_CPL_HEAD) == 0
+    bench.model.settle()
+    assert bench.reg(0, jm.Q_DESC_HEAD) == 141 and bench.reg(0, jm.Q_CPL_HEAD) == 141
+    assert [bench.record(0, i).tag for i in range(141)] == list(range(141))
+
+
+def test_failed_write_ahead_of_a_running_job(bench):
+    bench.queue(0, irq_count=0)
+    queue = bench.model.queues[0]
+    bench.memory.add_write_error(queue.cpl_base + 2 * jm.CPL_BYTES, queue.cpl_base + 3 * jm.CPL_BYTES)
+    bench.post(0, long_and_short_jobs(bench, 0, 4))
+    bench.model.settle(running={0})
+    assert bench.reg(0, jm.Q_CPL_HEAD) == 0 and bench.reg(0, jm.Q_DROPPED) == 3
+    assert bench.reg(0, jm.Q_STATUS) == jm.Q_STATUS_ENABLED
+
+    # Fetching has stopped, and the record behind the running job still shows
+    bench.post(0, long_and_short_jobs(bench, 0, 1, length=1, tag=10))
+    assert bench.reg(0, jm.Q_DESC_HEAD) == 5
+    bench.model.settle()
+    assert bench.reg(0, jm.Q_CPL_HEAD) == 2 and bench.reg(0, jm.Q_DROPPED) == 3
+    assert bench.reg(0, jm.Q_STATUS) == (jm.Q_STATUS_HALTED | jm.Q_STATUS_IRQ
+                                         | jm.CAUSE_CPL_WRITE_ERROR << jm.Q_STATUS_CAUSE_LSB)
+    assert [bench.record(0, i).tag for i in range(2)] == [0, 1]
+    assert bench.reg(0, jm.Q_CPL_HEAD) + bench.reg(0, jm.Q_DROPPED) == 5
+    assert [e.record_written for e in sorted(bench.model.expects[-5:], key=lambda e: e.position)] == [
+        True, True, False, False, False]
+
+
+def test_enable_after_failed_write(bench):
+    bench.queue(0, irq_count=0)
+    queue = bench.model.queues[0]
+    bench.memory.add_write_error(queue.cpl_base, queue.cpl_base + jm.CPL_BYTES)
+    profile = default_profile()
+    jobs = [bench.encode_job(profile, 1, tag=0)[0], bench.decode_job(profile, 20, tag=1, ebn0=4.0)[0]]
+    bench.post(0, jobs)
+    bench.model.settle(running={1})
+    assert bench.reg(0, jm.Q_STATUS) & jm.Q_STATUS_HALTED and bench.reg(0, jm.Q_CPL_HEAD) == 0
+    ctrl = jm.queue_reg(0, jm.Q_CTRL)
+    assert bench.model.write(ctrl, jm.Q_CTRL_ENABLE) == jm.SLVERR
+    bench.model.settle()
+    assert bench.reg(0, jm.Q_DROPPED) == 2
+    bench.memory.clear_errors()
+    assert bench.model.write(ctrl, jm.Q_CTRL_ENABLE) == jm.OKAY
+    assert bench.reg(0, jm.Q_DROPPED) == 0 and bench.reg(0, jm.Q_STATUS) == jm.Q_STATUS_ENABLED
+    bench.post(0, [bench.encode_job(profile, 1, tag=7)[0], bench.encode_job(profile, 1, tag=8)[0]])
+    bench.model.settle()
+    assert bench.reg(0, jm.Q_CPL_HEAD) == 2
+    assert [(bench.record(0, i).tag, bench.record(0, i).ring_idx) for i in range(2)] == [(7, 2), (8, 3)]
+
+
+def test_abort_after_failed_write(bench):
+    bench.queue(0, irq_count=0)
+    queue = bench.model.queues[0]
+    bench.memory.add_write_error(queue.cpl_base + 2 * jm.CPL_BYTES, queue.cpl_base + 3 * jm.CPL_BYTES)
+    bench.post(0, long_and_short_jobs(bench, 0, 3))
+    bench.model.settle(running={0})
+    assert bench.model.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT) == jm.OKAY
+    bench.model.settle()
+    status = bench.reg(0, jm.Q_STATUS)
+    assert status & jm.Q_STATUS_ABORT_DONE and status & jm.Q_STATUS_HALTED
+    assert bench.reg(0, jm.Q_CPL_HEAD) == 2 and bench.reg(0, jm.Q_DROPPED) == 2
+    assert bench.model.expects[-1].position == 0 and bench.model.expects[-1].codes == (jm.JOB_OK, jm.JOB_ABORTED)
+
+    # An abort of the halted queue ends too
+    bench.memory.clear_errors()
+    assert bench.model.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ENABLE) == jm.OKAY
+    bench.memory.add_write_error(queue.cpl_base + 2 * jm.CPL_BYTES, queue.cpl_base + 3 * jm.CPL_BYTES)
+    bench.post(0, long_and_short_jobs(bench, 0, 1, length=1, tag=20))
+    bench.model.settle()
+    assert bench.reg(0, jm.Q_STATUS) & jm.Q_STATUS_HALTED and bench.reg(0, jm.Q_DROPPED) == 2
+    assert bench.model.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT) == jm.OKAY
+    bench.model.settle()
+    assert bench.reg(0, jm.Q_STATUS) & jm.Q_STATUS_ABORT_DONE
+
+
+def test_descriptor_error_behind_a_running_job(bench):
+    bench.queue(0, irq_count=0)
+    queue = bench.model.queues[0]
+    bad = queue.desc_base + 2 * jm.DESC_BYTES
+    bench.memory.add_read_error(bad, bad + 1)
+    jobs = long_and_short_jobs(bench, 0, 1)
+    bench.post(0, jobs + [jm.Descriptor(op=1, profile=0, chain_length=1)] + long_and_short_jobs(bench, 0, 1, 1, 5))
+    assert bench.reg(0, jm.Q_DESC_HEAD) == 3
+    bench.model.settle(running={0})
+    assert bench.reg(0, jm.Q_CPL_HEAD) == 0 and queue.written == {1, 2}
+    assert bench.reg(0, jm.Q_STATUS) == jm.Q_STATUS_ENABLED
+    bench.model.settle()
+    assert bench.reg(0, jm.Q_CPL_HEAD) == 3 and bench.reg(0, jm.Q_DESC_HEAD) == 3
+    assert bench.reg(0, jm.Q_STATUS) == (jm.Q_STATUS_HALTED | jm.Q_STATUS_IRQ
+                                         | jm.CAUSE_DESC_ERROR << jm.Q_STATUS_CAUSE_LSB)
 
 
 def test_bus_errors(bench):
