@@ -784,10 +784,18 @@ class Checker:
                         f"matched {sorted(labels)}, expected {entry['label']}")
 
     def record_order(self, check):
-        slots = [slot for slot, _ in self.record_slots(check["base"], check["entries"])]
-        expected = [i % check["entries"] for i in range(len(slots))]
-        self.result(f"record order, queue {check['queue']}", slots == expected,
-                    f"{len(slots)} records" if slots == expected else f"slots {slots}")
+        """Records may be written ahead of the head in any order, but each ring position once.
+        The n-th write to a slot is taken as position slot + n times the ring size."""
+        entries = check["entries"]
+        slots = [slot for slot, _ in self.record_slots(check["base"], entries)]
+        passes = [0] * entries
+        positions = []
+        for slot in slots:
+            positions.append(slot + passes[slot] * entries)
+            passes[slot] += 1
+        ok = sorted(positions) == list(range(len(positions)))
+        self.result(f"record order, queue {check['queue']}", ok,
+                    f"{len(slots)} records" if ok else f"slots {slots}")
 
     def irq_count(self, check):
         slots = self.record_slots(check["base"], check["entries"])

@@ -2623,6 +2623,10 @@ CASES = {
     "perm_once": case_perm_once,
 }
 
+import cases_completion  # noqa: E402
+
+CASES.update(cases_completion.register(sys.modules[__name__]))
+
 
 def generate(name, out_root, cores):
     case = Case(name, cores)

@@ -7,7 +7,7 @@ TOP_RTL_LIST ?= rtl/hnl_scpcc_top.f
 TOP_TB := -f $(TOP_RTL_LIST) dv/ctrl/hnl_tb_axil_master.sv dv/top/hnl_axi_mem_bfm.sv \
 	dv/top/hnl_irq_monitor.sv dv/top/hnl_tb_call_pkg.sv dv/top/hnl_tb_slot_tracker.sv \
 	dv/top/hnl_tb_call_monitor.sv dv/top/hnl_tb_slot_probe.sv dv/top/hnl_power_core_checks.sv dv/top/hnl_power_checks.sv \
-	dv/top/hnl_top_tb.sv dv/top/hnl_order_checks.sv dv/dma/hnl_wr_strobe_checks.sv
+	dv/top/hnl_top_tb.sv dv/top/hnl_order_checks.sv dv/top/hnl_cpl_ring_checks.sv dv/dma/hnl_wr_strobe_checks.sv
 TOP_TB += +incdir+dv/top +incdir+dv/common
 TOP_GEN := python3 dv/top/gen_top_case.py --out $(TOP_BUILD) --cores $(TOP_CORES)
 TOP_CHECK := python3 dv/top/check_top_case.py
@@ -22,6 +22,11 @@ TOP_RANDOM_STATES := 1 2
 # Cases that once failed against the design run as tests of their own, top_<case>, so
 # that each could be listed as a known issue without hiding the others
 TOP_SOLO_CASES := harq_store_raw encode_profiles et_operating_point et_msc2 et_off_reverse
+
+# Records written ahead of the head: written flags, failed record writes, halts, aborts,
+# interrupts and reset
+TOP_SOLO_CASES += cpl_flags_fill cpl_fail_ahead cpl_abort_failed cpl_enable_running \
+	cpl_desc_error_running cpl_irq_ahead cpl_reset_ahead
 
 # The one Verilator build of the top records coverage, so that its runs serve
 # both the Verilator test and coverage. The eight-core model is large: loops of

@@ -1,0 +1,370 @@
+"""Top-level cases of completion records written ahead of the head"""
+
+from hnlmodel import job_model as jm
+from hnlmodel.profile import default_profile
+
+# The module of gen_top_case, whose case and helpers these cases use
+top = None
+
+# Cycles that cover the slowest record write response after its address is seen
+RESPONSE_WAIT = 400
+
+
+def partial_settle(case, running, timeout=None):
+    """Let every job but the running ones end in the model, and wait until the block shows
+    the same heads and halt and abort bits."""
+    case.model.settle(running=running)
+    timeout = timeout or top.SETTLE_TIMEOUT
+    for q, queue in enumerate(case.model.queues):
+        case.poll(jm.queue_reg(q, jm.Q_CPL_HEAD), queue.cpl_head, 0xFFFF, timeout)
+        case.poll(jm.queue_reg(q, jm.Q_DESC_HEAD), queue.desc_head, 0xFFFF, timeout)
+        status = case.model.read(jm.queue_reg(q, jm.Q_STATUS))[0]
+        case.poll(jm.queue_reg(q, jm.Q_STATUS), status, jm.Q_STATUS_ABORTING | jm.Q_STATUS_HALTED, timeout)
+    case._dump_bounded()
+
+
+def record_addr(case, q, position):
+    queue = case.model.queues[q]
+    return queue.cpl_base + (position & ((1 << queue.cpl_size) - 1)) * jm.CPL_BYTES
+
+
+def wait_record_write(case, q, position, timeout=200_000):
+    """Wait for the record write at a ring position, and for its response."""
+    addr = record_addr(case, q, position)
+    case.emit(f"WAIT_AW {addr:x} {addr + jm.CPL_BYTES:x} {timeout:x}")
+    case.wait(RESPONSE_WAIT)
+
+
+def fail_record(case, q, position):
+    addr = record_addr(case, q, position)
+    case.emit(f"WRERR {addr:x} {addr + jm.CPL_BYTES:x} 2")
+    case.memory.add_write_error(addr, addr + jm.CPL_BYTES)
+
+
+def clear_errors(case):
+    case.emit("CLEAR_ERR")
+    case.memory.clear_errors()
+
+
+def long_and_short(case, profile, length, short, tag):
+    """A decode job of length blocks, then one-block encode jobs that end while it runs."""
+    jobs = [case.decode_job(profile, 0, length, tag=tag, ebn0=3.5)]
+    jobs += [case.encode_job(profile, 0, 1, tag=tag + 1 + i, skew=i % 32) for i in range(short)]
+    return jobs
+
+
+def advance_head(case, q, count, tag):
+    """Run one-block encode jobs until the queue's head has moved by count, and acknowledge them."""
+    profile = case.model.profiles[0]
+    case.post(q, [case.encode_job(profile, 0, 1, tag=tag + i, skew=i) for i in range(count)])
+    case.settle()
+    case.ack(q)
+
+
+def queue_checks(case, q, dropped=True):
+    """Read the queue back. The dropped count is final only once no job of the queue is in flight."""
+    offsets = [jm.Q_CTRL, jm.Q_STATUS, jm.Q_DESC_HEAD, jm.Q_CPL_HEAD] + ([jm.Q_DROPPED] if dropped else [])
+    for offset in offsets:
+        case.check(jm.queue_reg(q, offset))
+
+
+def start(case):
+    profile = default_profile()
+    top.bring_up(case)
+    case.load_profile(0, profile)
+    return profile
+
+
+# ---------------------------------------------------------------------------
+# Cases
+# ---------------------------------------------------------------------------
+
+# Chain length of the job that holds the head. It must outlast the 127 one-block encode
+# jobs behind it, at a few hundred cycles each.
+FLAG_FILL_LENGTH = 96
+FLAG_FILL_SHORT = 150
+
+
+def case_cpl_flags_fill(case):
+    """One long job with one-block jobs behind it until every written flag of the queue is in use."""
+    profile = start(case)
+    cpl_base = case.setup_queue(0, desc_log2=8, cpl_log2=8, irq_count=0, irq=False)
+    top.record_checks(case, 0, cpl_base, 8)
+    jobs = long_and_short(case, profile, FLAG_FILL_LENGTH, FLAG_FILL_SHORT, tag=0x5000)
+
+    case.echo(f"a {FLAG_FILL_LENGTH}-block decode job and {FLAG_FILL_SHORT} one-block encode jobs on queue 0")
+    case.post(0, jobs)
+    partial_settle(case, {jobs[0].tag}, timeout=600_000)
+    assert case.model.queues[0].desc_head == jm.CPL_FLAGS
+
+    case.echo("fetching stops with 128 positions from the head fetched")
+    case.wait(2000)
+    case.check(jm.queue_reg(0, jm.Q_DESC_HEAD))
+    case.check(jm.queue_reg(0, jm.Q_CPL_HEAD))
+
+    case.echo("the long job ends, the head catches up and fetching resumes")
+    case.settle(1_000_000)
+    case.check(jm.queue_reg(0, jm.Q_CPL_HEAD))
+    case.check(jm.queue_reg(0, jm.Q_DESC_HEAD))
+    return 3_000_000
+
+
+def case_cpl_fail_ahead(case):
+    """A record write fails two positions ahead of a running job, with a record written between."""
+    profile = start(case)
+    case.setup_queue(0, desc_log2=5, cpl_log2=5, irq_count=0)
+
+    case.echo("move the head to 10")
+    advance_head(case, 0, 10, tag=0x6000)
+
+    case.echo("a long job at 10, a record at 11, a failing record at 12 and two more behind")
+    jobs = long_and_short(case, profile, 24, 4, tag=0x6100)
+    fail_record(case, 0, 12)
+    case.post(0, jobs)
+    wait_record_write(case, 0, 14)
+    partial_settle(case, {jobs[0].tag})
+    assert case.model.queues[0].failed_at == 12
+
+    case.echo("fetching has stopped and nothing shows past the running job")
+    case.post(0, [case.encode_job(profile, 0, 1, tag=0x6180)])
+    case.wait(1500)
+    for offset in (jm.Q_STATUS, jm.Q_DESC_HEAD, jm.Q_CPL_HEAD):
+        case.check(jm.queue_reg(0, offset))
+
+    case.echo("the long job ends: the head passes 10 and 11 and halts at 12")
+    case.settle()
+    case.irq_wait(0, 1)
+    queue_checks(case, 0)
+    queue = case.model.queues[0]
+    fetched = (queue.cpl_next - 10) & jm.INDEX_MASK
+    shown = (queue.cpl_head - 10) & jm.INDEX_MASK
+    assert (shown, queue.dropped(), fetched) == (2, 3, 5), (shown, queue.dropped(), fetched)
+    case.echo(f"{shown} records shown and {queue.dropped()} dropped of {fetched} fetched")
+    return 800_000
+
+
+def case_cpl_abort_failed(case):
+    """Aborts after a failed record write: one while the job below it runs, one of a halted queue."""
+    profile = start(case)
+    case.setup_queue(0, desc_log2=4, cpl_log2=4, irq_count=0)
+    case.setup_queue(1, desc_log2=4, cpl_log2=4, irq_count=0)
+
+    case.echo("queue 0: a long job, a record written ahead and a failed record behind it")
+    jobs = long_and_short(case, profile, 24, 3, tag=0x6200)
+    fail_record(case, 0, 2)
+    case.post(0, jobs)
+    wait_record_write(case, 0, 3)
+    partial_settle(case, {jobs[0].tag})
+
+    case.echo("abort queue 0 while its long job runs")
+    case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
+    case.settle()
+    case.irq_wait(0, 1)
+    queue_checks(case, 0)
+    case.check(jm.queue_reg(0, jm.Q_ABORT_COUNT))
+
+    case.echo("queue 1: a failed record at its head halts it with one record behind")
+    jobs = [case.encode_job(profile, 0, 1, tag=0x6280 + i, skew=i) for i in range(2)]
+    fail_record(case, 1, 0)
+    case.post(1, jobs)
+    case.settle()
+    case.irq_wait(1, 1)
+    queue_checks(case, 1)
+
+    case.echo("abort the halted queue")
+    case.write(jm.queue_reg(1, jm.Q_CTRL), jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
+    case.settle()
+    queue_checks(case, 1)
+
+    case.echo("enable both again: the next records take the failed positions")
+    clear_errors(case)
+    for q in (0, 1):
+        case.write(jm.queue_reg(q, jm.Q_CTRL), jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE)
+        case.check(jm.queue_reg(q, jm.Q_STATUS))
+        case.ack(q)
+        case.post(q, [case.encode_job(profile, 0, 1, tag=0x62C0 + q)])
+    case.settle()
+    for q in (0, 1):
+        case.check(jm.queue_reg(q, jm.Q_CPL_HEAD))
+    return 800_000
+
+
+def case_cpl_enable_running(case):
+    """Enable refused while a job of the halted queue runs, taken once it ends, and the next
+    records at the failed position."""
+    profile = start(case)
+    case.setup_queue(0, desc_log2=4, cpl_log2=4, irq_count=0)
+    advance_head(case, 0, 3, tag=0x6300)
+
+    case.echo("a failing record at the head, with a long job behind it")
+    jobs = [case.encode_job(profile, 0, 1, tag=0x6310), case.decode_job(profile, 0, 16, tag=0x6311, ebn0=3.5)]
+    fail_record(case, 0, 3)
+    case.post(0, jobs)
+    partial_settle(case, {jobs[1].tag})
+    case.irq_wait(0, 1)
+
+    case.echo("enable while the long job runs is refused")
+    ctrl = jm.queue_reg(0, jm.Q_CTRL)
+    response = case.write(ctrl, jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE)
+    assert response == jm.SLVERR
+    queue_checks(case, 0, dropped=False)
+
+    case.echo("enable after the long job ends is taken")
+    case.settle()
+    queue_checks(case, 0)
+    clear_errors(case)
+    assert case.write(ctrl, jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE) == jm.OKAY
+    case.irq_wait(0, 0, 200)
+    queue_checks(case, 0)
+
+    case.echo("the next two records are written at positions 3 and 4")
+    case.post(0, [case.encode_job(profile, 0, 1, tag=0x6320 + i, skew=i) for i in range(2)])
+    case.settle()
+    queue_checks(case, 0)
+    assert case.model.queues[0].cpl_head == 5
+    return 600_000
+
+
+def case_cpl_desc_error_running(case):
+    """A descriptor read error behind a running job halts the queue only after every record
+    up to the error record shows."""
+    profile = start(case)
+    cpl_base = case.setup_queue(0, desc_log2=3, cpl_log2=4, irq_count=0)
+    top.record_checks(case, 0, cpl_base, 4)
+
+    case.echo("a long job, two short ones and a descriptor that cannot be read")
+    jobs = long_and_short(case, profile, 20, 2, tag=0x6400)
+    later = case.encode_job(profile, 0, 1, tag=0x6480, outputs=False)
+    case.post(0, jobs + [jm.Descriptor(op=jm.OP_ENCODE, profile=0, chain_length=1, tag=0x64EE), later],
+              doorbell=False)
+    bad = case.model.queues[0].desc_base + len(jobs) * jm.DESC_BYTES + 8
+    case.emit(f"RDERR {bad:x} {bad + 4:x} 2")
+    case.memory.add_read_error(bad, bad + 4)
+    case.irq_allow(0, False)
+    case.write(jm.queue_reg(0, jm.Q_DESC_TAIL), case.tails[0])
+    wait_record_write(case, 0, 2)
+    partial_settle(case, {jobs[0].tag})
+
+    case.echo("no halt while the long job runs")
+    case.wait(3000)
+    for offset in (jm.Q_STATUS, jm.Q_DESC_HEAD, jm.Q_CPL_HEAD):
+        case.check(jm.queue_reg(0, offset))
+    case.irq_expect(0)
+
+    case.echo("the long job ends, then the queue halts")
+    case.irq_allow(0, True)
+    case.settle()
+    case.irq_wait(0, 1)
+    queue_checks(case, 0)
+    return 600_000
+
+
+IRQ_TIMEOUT = 2000
+
+
+def case_cpl_irq_ahead(case):
+    """Interrupts by count and by timeout count what the head shows, not records written ahead."""
+    profile = start(case)
+    cpl0 = case.setup_queue(0, desc_log2=3, cpl_log2=4, irq_count=3)
+    cpl1 = case.setup_queue(1, desc_log2=3, cpl_log2=4, irq_count=0, irq_timeout=IRQ_TIMEOUT)
+    top.record_checks(case, 0, cpl0, 4)
+    top.record_checks(case, 1, cpl1, 4)
+
+    case.echo("queue 0: four records written ahead of a long job, count threshold 3")
+    first = long_and_short(case, profile, 12, 4, tag=0x6500)
+    case.irq_allow(0, False)
+    case.irq_allow(1, False)
+    case.post(0, first)
+    wait_record_write(case, 0, 4)
+    partial_settle(case, {first[0].tag})
+    case.irq_expect(0)
+
+    case.echo("queue 1: two records written ahead of a long job, past the timeout")
+    second = long_and_short(case, profile, 24, 2, tag=0x6580)
+    case.post(1, second)
+    wait_record_write(case, 1, 2)
+    partial_settle(case, {first[0].tag, second[0].tag})
+    case.wait(IRQ_TIMEOUT + 500)
+    case.irq_expect(1)
+    for q in (0, 1):
+        case.check(jm.queue_reg(q, jm.Q_CPL_HEAD))
+        case.check(jm.queue_reg(q, jm.Q_STATUS), ~jm.Q_STATUS_IRQ & 0xFFFFFFFF)
+
+    case.echo("the long jobs end: the count rule fires at once, the timeout rule after its wait")
+    case.irq_allow(0, True)
+    partial_settle(case, {second[0].tag})
+    case.irq_wait(0, 1, 100)
+    case.ack(0)
+    case.irq_wait(0, 0, 100)
+    case.settle()
+    case.irq_expect(1, timer_expired=False)
+    case.irq_allow(1, True)
+    case.irq_wait(1, 1, IRQ_TIMEOUT + 200)
+    case.ack(1)
+    case.irq_wait(1, 0, 100)
+    return 800_000
+
+
+def case_cpl_reset_ahead(case):
+    """A reset while records are written ahead of the head and a failed record waits, and an
+    access in the first cycle after it."""
+    profile = start(case)
+    cpl_base = case.setup_queue(0, desc_log2=4, cpl_log2=4, irq_count=1)
+    jobs = long_and_short(case, profile, 16, 4, tag=0x6600)
+    case.dont_care.append((cpl_base, 16 * jm.CPL_BYTES))
+    for d in jobs:
+        if d.op == jm.OP_DECODE:
+            case.dont_care += [(d.out_addr, d.out_len), (d.status_addr, d.status_len)]
+        else:
+            case.dont_care.append((d.out_addr, d.out_len))
+    fail_record(case, 0, 3)
+    case.post(0, jobs)
+    wait_record_write(case, 0, 4)
+
+    case.echo("reset with records written ahead, then read ID in the first cycle")
+    case.emit("RESET 10 1")
+    case.model.reset()
+    case.emit("CLEAR_ALLOW")
+    clear_errors(case)
+    for offset in (jm.Q_CTRL, jm.Q_STATUS, jm.Q_DESC_HEAD, jm.Q_CPL_HEAD, jm.Q_CPL_TAIL, jm.Q_DROPPED):
+        case.check(jm.queue_reg(0, offset))
+    case.check(jm.REG_IRQ_STATUS)
+    case.irq_expect(0)
+
+    case.echo("reset again, then write a queue register in the first cycle")
+    case.emit(f"RESET 4 2 {jm.queue_reg(0, jm.Q_IRQ_COUNT):x} 2")
+    case.model.reset()
+    case.model.write(jm.queue_reg(0, jm.Q_IRQ_COUNT), 2)
+
+    case.echo("records from the reset state start at position 0, again ahead of a long job")
+    case.write(jm.REG_CTRL, 1)
+    case.load_profile(0, profile)
+    cpl_base = case.setup_queue(1, desc_log2=4, cpl_log2=4, irq_count=1)
+    top.record_checks(case, 1, cpl_base, 4)
+    jobs = long_and_short(case, profile, 8, 3, tag=0x6680)
+    case.post(1, jobs)
+    wait_record_write(case, 1, 3)
+    partial_settle(case, {jobs[0].tag})
+    case.check(jm.queue_reg(1, jm.Q_CPL_HEAD))
+    case.settle()
+    case.irq_wait(1, 1)
+    case.check(jm.queue_reg(1, jm.Q_CPL_HEAD))
+    return 600_000
+
+
+CASES = {
+    "cpl_flags_fill": case_cpl_flags_fill,
+    "cpl_fail_ahead": case_cpl_fail_ahead,
+    "cpl_abort_failed": case_cpl_abort_failed,
+    "cpl_enable_running": case_cpl_enable_running,
+    "cpl_desc_error_running": case_cpl_desc_error_running,
+    "cpl_irq_ahead": case_cpl_irq_ahead,
+    "cpl_reset_ahead": case_cpl_reset_ahead,
+}
+
+
+def register(module):
+    """Give these cases the generator's module and return them by name."""
+    global top
+    top = module
+    return CASES
