@@ -156,7 +156,13 @@ def case_cpl_abort_failed(case):
     wait_record_write(case, 0, 3)
     partial_settle(case, {jobs[0].tag})
 
-    case.echo("abort queue 0 while its long job runs")
+    case.echo("abort queue 0 while its long job runs is refused, and taken once the queue halts")
+    response = case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
+    assert response == jm.SLVERR
+    case.check(jm.queue_reg(0, jm.Q_STATUS))
+    case.settle()
+    case.irq_wait(0, 1)
+    case.check(jm.queue_reg(0, jm.Q_CPL_HEAD))
     case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
     case.settle()
     case.irq_wait(0, 1)

@@ -62,6 +62,12 @@ module hnl_cpl_ring_checks
     int position;
   } record_t;
 
+  typedef struct {
+    int queue;
+    int next;
+    bit error;
+  } desc_read_t;
+
   // Ring registers as software wrote them
   logic [AXI_ADDR_W-1:0] desc_base[NUM_QUEUES];
   int desc_log2[NUM_QUEUES];
@@ -78,7 +84,7 @@ module hnl_cpl_ring_checks
   bit untracked[NUM_QUEUES];
   int desc_reads_open[NUM_QUEUES];
 
-  int desc_read_queue[$];
+  desc_read_t desc_reads[$];
   burst_t write_bursts[$];
   logic [AXI_DATA_W-1:0] write_beats[$];
   record_t record_answers[$];
@@ -138,7 +144,7 @@ module hnl_cpl_ring_checks
       untracked[q] = 1'b0;
       desc_reads_open[q] = 0;
     end
-    desc_read_queue.delete();
+    desc_reads.delete();
     write_bursts.delete();
     write_beats.delete();
     record_answers.delete();
@@ -258,6 +264,7 @@ module hnl_cpl_ring_checks
       // Descriptor fetches take positions in order
       if (i_arvalid && i_arready && i_arid == AXI_ID_W'(RD_CLIENT_DESC)) begin
         automatic int q = queue_of_desc(i_araddr);
+        automatic desc_read_t read = '{queue: q, next: 0, error: 1'b0};
         if (q < 0) begin
           fail($sformatf("descriptor read at %h lies in no descriptor ring", i_araddr));
         end else begin
@@ -268,13 +275,28 @@ module hnl_cpl_ring_checks
             next_position[q] = wrap(next_position[q] + 1);
           end
           desc_reads_open[q]++;
+          read.next = next_position[q];
         end
-        desc_read_queue.push_back(q);
+        desc_reads.push_back(read);
       end
-      if (i_rvalid && i_rready && i_rlast && i_rid == AXI_ID_W'(RD_CLIENT_DESC)) begin
-        if (desc_read_queue.size() != 0) begin
-          automatic int q = desc_read_queue.pop_front();
-          if (q >= 0) desc_reads_open[q]--;
+      if (i_rvalid && i_rready && i_rid == AXI_ID_W'(RD_CLIENT_DESC) && desc_reads.size() != 0) begin
+        if (i_rresp != AXI_RESP_OKAY) desc_reads[0].error = 1'b1;
+        if (i_rlast) begin
+          automatic desc_read_t read = desc_reads.pop_front();
+          if (read.queue >= 0) begin
+            desc_reads_open[read.queue]--;
+
+            // Reads of the queue behind a failed one are discarded and take no position
+            if (read.error) begin
+              foreach (desc_reads[k]) begin
+                if (desc_reads[k].queue == read.queue) begin
+                  desc_reads_open[read.queue]--;
+                  desc_reads[k].queue = -1;
+                end
+              end
+              next_position[read.queue] = read.next;
+            end
+          end
         end
       end
 

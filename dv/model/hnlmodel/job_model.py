@@ -703,10 +703,10 @@ class JobModel:
     def _write_queue(self, q, offset, value, strobe):
         queue = self.queues[q]
         if offset == Q_CTRL:
-            # An enable after a halt waits for every job of the queue, so that the next job
-            # can take the failed position; an abort is taken at any time
-            stopped = queue.halted or queue.failed_at is not None
-            if queue.aborting or (stopped and queue.inflight and value & Q_CTRL_ENABLE and strobe & 1):
+            # A queue stopped by an error takes no write until its last job has left, so that
+            # the next job can take the position at which the head stopped
+            stopped = queue.halted or queue.fetch_stopped()
+            if queue.aborting or (stopped and (queue.inflight or queue.written)):
                 return SLVERR
             old = self._read_queue(q, Q_CTRL)[0]
             new = apply_strobe(old, value, strobe)

@@ -642,12 +642,14 @@ def test_abort_after_failed_write(bench):
     bench.memory.add_write_error(queue.cpl_base + 2 * jm.CPL_BYTES, queue.cpl_base + 3 * jm.CPL_BYTES)
     bench.post(0, long_and_short_jobs(bench, 0, 3))
     bench.model.settle(running={0})
+    assert bench.model.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT) == jm.SLVERR
+    bench.model.settle()
     assert bench.model.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT) == jm.OKAY
     bench.model.settle()
     status = bench.reg(0, jm.Q_STATUS)
     assert status & jm.Q_STATUS_ABORT_DONE and status & jm.Q_STATUS_HALTED
     assert bench.reg(0, jm.Q_CPL_HEAD) == 2 and bench.reg(0, jm.Q_DROPPED) == 2
-    assert bench.model.expects[-1].position == 0 and bench.model.expects[-1].codes == (jm.JOB_OK, jm.JOB_ABORTED)
+    assert bench.model.expects[-1].position == 0 and bench.model.expects[-1].record.code == jm.JOB_OK
 
     # An abort of the halted queue ends too
     bench.memory.clear_errors()
