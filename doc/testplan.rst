@@ -225,6 +225,62 @@ and with descriptors posted, and reset in traffic.
   ``c_core_abort_running_job``, ``c_core_bus_error_running_job``,
   ``c_slot_read_error_running_job``, ``c_slot_write_error_running_job``.
 
+Records written ahead
+~~~~~~~~~~~~~~~~~~~~~
+
+A job's record is written at its own ring position as soon as the job ends, and
+``Q_CPL_HEAD`` passes positions in ring order once their records have an OKAY
+response. Each case below runs as a test of its own, ``top_<case>``, in the
+simulator, and puts a long decode job at the head with one-block encode jobs
+behind it, so that the encoder writes their records while the head waits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - What it checks
+   * - ``cpl_flags_fill``
+     - A 96-block job and 150 one-block jobs on one queue with a ring of 256.
+       Fetching stops with 128 positions fetched from the head and resumes once
+       the long job ends, and every record is written once at its position.
+   * - ``cpl_fail_ahead``
+     - With the head at 10 and job 10 running, record 11 is written and the
+       write of record 12 fails. Fetching stops at once, a later doorbell fetches
+       nothing, the head passes 10 and 11 and halts at 12, ``Q_DROPPED`` is 3,
+       and the records shown plus those dropped equal the 5 fetched.
+   * - ``cpl_abort_failed``
+     - An abort after a failed record write is refused while the job below the
+       failed position runs, and reaches ABORT_DONE once the queue has halted.
+       An abort of a queue that halted at its head also ends. Each queue is
+       enabled again and its next record takes the failed position.
+   * - ``cpl_enable_running``
+     - An enable of a halted queue is refused with SLVERR while a job behind the
+       failed position runs, and taken once it has ended. The next two records
+       take positions 3 and 4.
+   * - ``cpl_desc_error_running``
+     - A descriptor read error behind a running job. Neither HALTED nor the
+       interrupt shows while the job runs, and the queue halts with cause 1 once
+       the head has passed every record up to the error record.
+   * - ``cpl_irq_ahead``
+     - Records written ahead raise no interrupt by count (threshold 3, four
+       records ahead) or by timeout (2,000 cycles, two records ahead, 2,500
+       cycles waited). Both fire once the head passes the records.
+   * - ``cpl_reset_ahead``
+     - A reset while records are written ahead and a failed record write waits,
+       an ID read and a queue register write each in the first cycle after a
+       reset, and records that start at position 0 again.
+
+``dv/top/hnl_cpl_ring_checks.sv`` is bound to the top level in every top-level
+run and sees only its ports. It gives each descriptor read its queue's next
+position, checks that each record write lands at base + (position mod 2^S) · 32
+for the position of its descriptor, and checks at every read of ``Q_CPL_HEAD``
+that each position the head passed has had an OKAY record response. After a
+failed record write and an accepted enable it continues from the failed
+position. A descriptor read that an abort meets may be discarded, so the
+checker stops following that queue's positions until the next reset, and says
+so in the log.
+
 DMA
 ~~~
 

@@ -42,6 +42,7 @@ module hnl_cpl_ring_checks
     input logic                  i_arvalid,
     input logic                  i_arready,
     input logic [  AXI_ID_W-1:0] i_rid,
+    input logic [           1:0] i_rresp,
     input logic                  i_rlast,
     input logic                  i_rvalid,
     input logic                  i_rready
@@ -393,6 +394,7 @@ bind hnl_scpcc_top hnl_cpl_ring_checks u_cpl_ring_checks (
     .i_arvalid(o_m_axi_arvalid),
     .i_arready(i_m_axi_arready),
     .i_rid(i_m_axi_rid),
+    .i_rresp(i_m_axi_rresp),
     .i_rlast(i_m_axi_rlast),
     .i_rvalid(i_m_axi_rvalid),
     .i_rready(o_m_axi_rready)
