@@ -804,7 +804,14 @@ class Checker:
         if len(slots) < check["count"] or not rises:
             self.result(name, False, f"{len(slots)} records and {len(rises)} rises")
             return
-        cause = slots[check["count"] - 1][1]
+        # The head shows the count-th record once every position below it has its response
+        firsts = {}
+        for slot, cycle in slots:
+            firsts.setdefault(slot, cycle)
+        if any(slot not in firsts for slot in range(check["count"])):
+            self.result(name, False, f"records of the first {check['count']} positions were not all written")
+            return
+        cause = max(firsts[slot] for slot in range(check["count"]))
         delay = rises[0] - cause
         self.result(name, 0 <= delay <= IRQ_SLACK, f"rose {delay} cycles after record {check['count']}")
 
@@ -815,7 +822,11 @@ class Checker:
         if not slots or not rises:
             self.result(name, False, f"{len(slots)} records and {len(rises)} rises")
             return
-        delay = rises[0] - slots[0][1]
+        shown = [cycle for slot, cycle in slots if slot == 0]
+        if not shown:
+            self.result(name, False, "the record of position 0 was not written")
+            return
+        delay = rises[0] - shown[0]
         ok = check["timeout"] <= delay <= check["timeout"] + IRQ_SLACK
         self.result(name, ok, f"rose {delay} cycles after the first record, timeout {check['timeout']}")
 

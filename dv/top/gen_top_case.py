@@ -1683,8 +1683,8 @@ def case_turnover_staggered(case, jobs_per_slot=3):
 
 
 def case_turnover_staggered_one_queue(case, jobs_per_slot=3):
-    """The staggered turnover run with every job on queue 0. Records are written in ring order,
-    so the short jobs that end behind a long one keep their completion buffer entries."""
+    """The staggered turnover run with every job on queue 0, where short jobs end behind long
+    ones and their records are written ahead of the head."""
     return turnover_run(case, "throughput under staggered one-queue turnover", jobs_per_slot, STAGGERED_LENGTHS,
                         0x7E00, queues=1, dispatch_loss=True)
 
