@@ -241,7 +241,7 @@ behind it, so that the encoder writes their records while the head waits.
    * - Case
      - What it checks
    * - ``cpl_flags_fill``
-     - A 96-block job and 150 one-block jobs on one queue with a ring of 256.
+     - A 40-block job and 150 one-block jobs on one queue with a ring of 256.
        Fetching stops with 128 positions fetched from the head and resumes once
        the long job ends, and every record is written once at its position.
    * - ``cpl_fail_ahead``

@@ -80,8 +80,9 @@ def start(case):
 # ---------------------------------------------------------------------------
 
 # Chain length of the job that holds the head. It must outlast the 127 one-block encode
-# jobs behind it, at a few hundred cycles each.
-FLAG_FILL_LENGTH = 96
+# jobs behind it, which take about 100 cycles each once their descriptors are fetched,
+# where a block of the long job takes about 1,300.
+FLAG_FILL_LENGTH = 40
 FLAG_FILL_SHORT = 150
 
 
@@ -277,7 +278,7 @@ def case_cpl_irq_ahead(case):
     top.record_checks(case, 1, cpl1, 4)
 
     case.echo("queue 0: four records written ahead of a long job, count threshold 3")
-    first = long_and_short(case, profile, 12, 4, tag=0x6500)
+    first = long_and_short(case, profile, 24, 4, tag=0x6500)
     case.irq_allow(0, False)
     case.irq_allow(1, False)
     case.post(0, first)
@@ -286,7 +287,7 @@ def case_cpl_irq_ahead(case):
     case.irq_expect(0)
 
     case.echo("queue 1: two records written ahead of a long job, past the timeout")
-    second = long_and_short(case, profile, 24, 2, tag=0x6580)
+    second = long_and_short(case, profile, 48, 2, tag=0x6580)
     case.post(1, second)
     wait_record_write(case, 1, 2)
     partial_settle(case, {first[0].tag, second[0].tag})

@@ -66,6 +66,7 @@ module hnl_cpl_ring_checks
   typedef struct {
     int queue;
     int next;
+    int next_index;
     bit error;
   } desc_read_t;
 
@@ -75,7 +76,10 @@ module hnl_cpl_ring_checks
   logic [AXI_ADDR_W-1:0] cpl_base[NUM_QUEUES];
   int cpl_log2[NUM_QUEUES];
 
-  // Positions taken at fetch, records answered OKAY, and the lowest failed position
+  // Descriptor indices and the positions they took at fetch, records answered OKAY, and
+  // the lowest failed position
+  int desc_head[NUM_QUEUES];
+  int desc_tail[NUM_QUEUES];
   int next_position[NUM_QUEUES];
   int position_of[NUM_QUEUES][int];
   bit written_ok[NUM_QUEUES][int];
@@ -136,6 +140,8 @@ module hnl_cpl_ring_checks
       desc_log2[q] = 0;
       cpl_base[q] = '0;
       cpl_log2[q] = 0;
+      desc_head[q] = 0;
+      desc_tail[q] = 0;
       next_position[q] = 0;
       position_of[q].delete();
       written_ok[q].delete();
@@ -170,11 +176,17 @@ module hnl_cpl_ring_checks
       int'(Q_CPL_BASE_LO): cpl_base[q][31:0] = strobed(cpl_base[q][31:0], data, strobe) & 32'hFFFF_FFE0;
       int'(Q_CPL_BASE_HI): cpl_base[q][39:32] = strobed({24'd0, cpl_base[q][39:32]}, data, strobe) & 8'hFF;
       int'(Q_CPL_SIZE): cpl_log2[q] = int'(strobed(32'(cpl_log2[q]), data, strobe) & 32'hF);
+      int'(Q_DESC_TAIL): desc_tail[q] = int'(strobed(32'(desc_tail[q]), data, strobe) & 32'hFFFF);
       int'(Q_CTRL): begin
-        if (strobe[0] && data[Q_CTRL_ABORT_BIT] && desc_reads_open[q] != 0) begin
+        if (strobe[0] && data[Q_CTRL_ABORT_BIT]) begin
+          desc_head[q] = desc_tail[q];
+
           // A descriptor read that an abort meets may be discarded without a position
-          untracked[q] = 1'b1;
-          $display("%m: queue %0d aborted with a descriptor read open, its positions are no longer followed", q);
+          if (desc_reads_open[q] != 0) begin
+            untracked[q] = 1'b1;
+            $display("%m: queue %0d aborted with a descriptor read open, its positions are no longer followed",
+                     q);
+          end
         end
         if (strobe[0] && data[Q_CTRL_ENABLE_BIT] && failed[q]) begin
           next_position[q] = failed_at[q];
@@ -211,7 +223,6 @@ module hnl_cpl_ring_checks
   task automatic record_written(logic [AXI_ADDR_W-1:0] addr, int beats, logic [AXI_DATA_W-1:0] data);
     int q;
     int ring_index;
-    int desc_slot;
     record_t record;
     logic [AXI_ADDR_W-1:0] expected;
     q = queue_of_record(addr);
@@ -223,11 +234,11 @@ module hnl_cpl_ring_checks
       fail($sformatf("record write at %h of %0d beats is not one aligned record", addr, beats));
     end else if (!untracked[q]) begin
       ring_index = int'(data[CPL_STATUS*8+CPL_STATUS_RING_IDX_LSB+:RING_IDX_W]);
-      desc_slot = ring_index & ((1 << desc_log2[q]) - 1);
-      if (!position_of[q].exists(desc_slot)) begin
+      if (!position_of[q].exists(ring_index)) begin
         fail($sformatf("queue %0d record of descriptor %0d, which was never fetched", q, ring_index));
       end else begin
-        record.position = position_of[q][desc_slot];
+        record.position = position_of[q][ring_index];
+        position_of[q].delete(ring_index);
         expected = cpl_base[q] + AXI_ADDR_W'((record.position & ((1 << cpl_log2[q]) - 1)) * CPL_BYTES);
         if (addr != expected) begin
           fail($sformatf("queue %0d record of descriptor %0d written at %h, its position %0d is at %h", q,
@@ -265,18 +276,24 @@ module hnl_cpl_ring_checks
       // Descriptor fetches take positions in order
       if (i_arvalid && i_arready && i_arid == AXI_ID_W'(RD_CLIENT_DESC)) begin
         automatic int q = queue_of_desc(i_araddr);
-        automatic desc_read_t read = '{queue: q, next: 0, error: 1'b0};
+        automatic desc_read_t read = '{queue: q, next: 0, next_index: 0, error: 1'b0};
         if (q < 0) begin
           fail($sformatf("descriptor read at %h lies in no descriptor ring", i_araddr));
         end else begin
-          automatic int first = int'((i_araddr - desc_base[q]) / DESC_BYTES);
+          automatic int slot = int'((i_araddr - desc_base[q]) / DESC_BYTES);
           automatic int count = (int'(i_arlen) + 2) * BEAT_BYTES / DESC_BYTES;
+          if (slot != (desc_head[q] & ((1 << desc_log2[q]) - 1)) && !untracked[q]) begin
+            untracked[q] = 1'b1;
+            fail($sformatf("queue %0d read descriptor slot %0d where index %0d was next", q, slot, desc_head[q]));
+          end
           for (int d = 0; d < count; d++) begin
-            position_of[q][(first + d) & ((1 << desc_log2[q]) - 1)] = next_position[q];
+            position_of[q][desc_head[q]] = next_position[q];
             next_position[q] = wrap(next_position[q] + 1);
+            desc_head[q] = wrap(desc_head[q] + 1);
           end
           desc_reads_open[q]++;
           read.next = next_position[q];
+          read.next_index = desc_head[q];
         end
         desc_reads.push_back(read);
       end
@@ -296,6 +313,7 @@ module hnl_cpl_ring_checks
                 end
               end
               next_position[read.queue] = read.next;
+              desc_head[read.queue] = read.next_index;
             end
           end
         end
