@@ -255,9 +255,9 @@ behind it, so that the encoder writes their records while the head waits.
        An abort of a queue that halted at its head also ends. Each queue is
        enabled again and its next record takes the failed position.
    * - ``cpl_enable_running``
-     - An enable of a halted queue is refused with SLVERR while a job behind the
-       failed position runs, and taken once it has ended. The next two records
-       take positions 3 and 4.
+     - After a failed record write at 4, an enable is refused with SLVERR while
+       job 3 runs, and taken once the queue has halted at 4 with no job in
+       flight. The next two records take positions 4 and 5.
    * - ``cpl_desc_error_running``
      - A descriptor read error behind a running job. Neither HALTED nor the
        interrupt shows while the job runs, and the queue halts with cause 1 once

@@ -197,18 +197,18 @@ def case_cpl_abort_failed(case):
 
 
 def case_cpl_enable_running(case):
-    """Enable refused while a job of the halted queue runs, taken once it ends, and the next
-    records at the failed position."""
+    """Enable refused after a failed record write while the job below it runs, taken once the
+    queue has halted with no job in flight, and the next records at the failed position."""
     profile = start(case)
     case.setup_queue(0, desc_log2=4, cpl_log2=4, irq_count=0)
     advance_head(case, 0, 3, tag=0x6300)
 
-    case.echo("a failing record at the head, with a long job behind it")
-    jobs = [case.encode_job(profile, 0, 1, tag=0x6310), case.decode_job(profile, 0, 16, tag=0x6311, ebn0=3.5)]
-    fail_record(case, 0, 3)
+    case.echo("a long job at 3, a failing record at 4 and a record at 5")
+    jobs = long_and_short(case, profile, 16, 2, tag=0x6310)
+    fail_record(case, 0, 4)
     case.post(0, jobs)
-    partial_settle(case, {jobs[1].tag})
-    case.irq_wait(0, 1)
+    wait_record_write(case, 0, 5)
+    partial_settle(case, {jobs[0].tag})
 
     case.echo("enable while the long job runs is refused")
     ctrl = jm.queue_reg(0, jm.Q_CTRL)
@@ -216,19 +216,22 @@ def case_cpl_enable_running(case):
     assert response == jm.SLVERR
     queue_checks(case, 0, dropped=False)
 
-    case.echo("enable after the long job ends is taken")
+    case.echo("the long job ends and the queue halts at 4")
     case.settle()
+    case.irq_wait(0, 1)
     queue_checks(case, 0)
+
+    case.echo("enable with no job in flight is taken")
     clear_errors(case)
     assert case.write(ctrl, jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE) == jm.OKAY
     case.irq_wait(0, 0, 200)
     queue_checks(case, 0)
 
-    case.echo("the next two records are written at positions 3 and 4")
+    case.echo("the next two records are written at positions 4 and 5")
     case.post(0, [case.encode_job(profile, 0, 1, tag=0x6320 + i, skew=i) for i in range(2)])
     case.settle()
     queue_checks(case, 0)
-    assert case.model.queues[0].cpl_head == 5
+    assert case.model.queues[0].cpl_head == 6
     return 600_000
 
 
