@@ -252,8 +252,10 @@ behind it, so that the encoder writes their records while the head waits.
    * - ``cpl_abort_failed``
      - An abort after a failed record write is refused while the job below the
        failed position runs, and reaches ABORT_DONE once the queue has halted.
-       An abort of a queue that halted at its head also ends. Each queue is
-       enabled again and its next record takes the failed position.
+       An abort of a queue that halted at its head also ends, and so does an
+       abort whose stopped job then fails its record write above a record
+       written ahead. Each queue is enabled again and its next record takes the
+       failed position.
    * - ``cpl_enable_running``
      - After a failed record write at 4, an enable is refused with SLVERR while
        job 3 runs, and taken once the queue has halted at 4 with no job in

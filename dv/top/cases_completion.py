@@ -183,15 +183,28 @@ def case_cpl_abort_failed(case):
     case.settle()
     queue_checks(case, 1)
 
-    case.echo("enable both again: the next records take the failed positions")
+    case.echo("queue 2: an abort whose stopped job fails its record write ahead of the head")
+    case.setup_queue(2, desc_log2=4, cpl_log2=4, irq_count=0)
+    jobs = long_and_short(case, profile, 24, 1, tag=0x6290)
+    jobs.append(case.decode_job(profile, 0, 24, tag=0x629F, ebn0=3.5, skew=9))
+    fail_record(case, 2, 2)
+    case.post(2, jobs)
+    wait_record_write(case, 2, 1)
+    partial_settle(case, {jobs[0].tag, jobs[2].tag})
+    case.write(jm.queue_reg(2, jm.Q_CTRL), jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
+    case.settle()
+    case.irq_wait(2, 1)
+    queue_checks(case, 2)
+
+    case.echo("enable every queue again: the next records take the failed positions")
     clear_errors(case)
-    for q in (0, 1):
+    for q in (0, 1, 2):
         case.write(jm.queue_reg(q, jm.Q_CTRL), jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE)
         case.check(jm.queue_reg(q, jm.Q_STATUS))
         case.ack(q)
         case.post(q, [case.encode_job(profile, 0, 1, tag=0x62C0 + q)])
     case.settle()
-    for q in (0, 1):
+    for q in (0, 1, 2):
         case.check(jm.queue_reg(q, jm.Q_CPL_HEAD))
     return 800_000
 
