@@ -166,15 +166,15 @@ module hnl_cpl_ring_checks
     int q;
     int offset;
     if (addr < REG_QUEUE_BASE || addr >= REG_QUEUE_BASE + AXIL_ADDR_W'(NUM_QUEUES * QUEUE_STRIDE)) return;
-    q = int'(addr - REG_QUEUE_BASE) / QUEUE_STRIDE;
-    offset = int'(addr - REG_QUEUE_BASE) % QUEUE_STRIDE;
+    q = (int'(addr) - int'(REG_QUEUE_BASE)) / QUEUE_STRIDE;
+    offset = (int'(addr) - int'(REG_QUEUE_BASE)) % QUEUE_STRIDE;
     case (offset)
       int'(Q_DESC_BASE_LO):
       desc_base[q][31:0] = strobed(desc_base[q][31:0], data, strobe) & 32'hFFFF_FFC0;
-      int'(Q_DESC_BASE_HI): desc_base[q][39:32] = strobed({24'd0, desc_base[q][39:32]}, data, strobe) & 8'hFF;
+      int'(Q_DESC_BASE_HI): desc_base[q][39:32] = 8'(strobed({24'd0, desc_base[q][39:32]}, data, strobe));
       int'(Q_DESC_SIZE): desc_log2[q] = int'(strobed(32'(desc_log2[q]), data, strobe) & 32'hF);
       int'(Q_CPL_BASE_LO): cpl_base[q][31:0] = strobed(cpl_base[q][31:0], data, strobe) & 32'hFFFF_FFE0;
-      int'(Q_CPL_BASE_HI): cpl_base[q][39:32] = strobed({24'd0, cpl_base[q][39:32]}, data, strobe) & 8'hFF;
+      int'(Q_CPL_BASE_HI): cpl_base[q][39:32] = 8'(strobed({24'd0, cpl_base[q][39:32]}, data, strobe));
       int'(Q_CPL_SIZE): cpl_log2[q] = int'(strobed(32'(cpl_log2[q]), data, strobe) & 32'hF);
       int'(Q_DESC_TAIL): desc_tail[q] = int'(strobed(32'(desc_tail[q]), data, strobe) & 32'hFFFF);
       int'(Q_CTRL): begin
@@ -239,7 +239,7 @@ module hnl_cpl_ring_checks
       end else begin
         record.position = position_of[q][ring_index];
         position_of[q].delete(ring_index);
-        expected = cpl_base[q] + AXI_ADDR_W'((record.position & ((1 << cpl_log2[q]) - 1)) * CPL_BYTES);
+        expected = cpl_base[q] + AXI_ADDR_W'(int'(record.position & ((1 << cpl_log2[q]) - 1)) * CPL_BYTES);
         if (addr != expected) begin
           fail($sformatf("queue %0d record of descriptor %0d written at %h, its position %0d is at %h", q,
                          ring_index, addr, record.position, expected));
@@ -280,7 +280,7 @@ module hnl_cpl_ring_checks
         if (q < 0) begin
           fail($sformatf("descriptor read at %h lies in no descriptor ring", i_araddr));
         end else begin
-          automatic int slot = int'((i_araddr - desc_base[q]) / DESC_BYTES);
+          automatic int slot = int'((i_araddr - desc_base[q]) >> $clog2(DESC_BYTES));
           automatic int count = (int'(i_arlen) + 2) * BEAT_BYTES / DESC_BYTES;
           if (slot != (desc_head[q] & ((1 << desc_log2[q]) - 1)) && !untracked[q]) begin
             untracked[q] = 1'b1;
@@ -359,8 +359,8 @@ module hnl_cpl_ring_checks
           automatic logic [AXIL_ADDR_W-1:0] addr = reg_read_addr.pop_front();
           if (i_s_rresp == AXI_RESP_OKAY && addr >= REG_QUEUE_BASE
               && addr < REG_QUEUE_BASE + AXIL_ADDR_W'(NUM_QUEUES * QUEUE_STRIDE)
-              && int'(addr - REG_QUEUE_BASE) % QUEUE_STRIDE == int'(Q_CPL_HEAD)) begin
-            head_read(int'(addr - REG_QUEUE_BASE) / QUEUE_STRIDE, int'(i_s_rdata[RING_IDX_W-1:0]));
+              && (int'(addr) - int'(REG_QUEUE_BASE)) % QUEUE_STRIDE == int'(Q_CPL_HEAD)) begin
+            head_read((int'(addr) - int'(REG_QUEUE_BASE)) / QUEUE_STRIDE, int'(i_s_rdata[RING_IDX_W-1:0]));
           end
         end
       end
