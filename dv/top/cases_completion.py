@@ -29,7 +29,9 @@ def record_addr(case, q, position):
 
 
 def wait_record_write(case, q, position, timeout=200_000):
-    """Wait for the record write at a ring position, and for its response."""
+    """Wait for the record write at a ring position, and for its response. A job above a
+    failed position may never be dispatched, so only the failed write or one below it is
+    waited for."""
     addr = record_addr(case, q, position)
     case.emit(f"WAIT_AW {addr:x} {addr + jm.CPL_BYTES:x} {timeout:x}")
     case.wait(RESPONSE_WAIT)
@@ -122,7 +124,7 @@ def case_cpl_fail_ahead(case):
     jobs = long_and_short(case, profile, 24, 4, tag=0x6100)
     fail_record(case, 0, 12)
     case.post(0, jobs)
-    wait_record_write(case, 0, 14)
+    wait_record_write(case, 0, 12)
     partial_settle(case, {jobs[0].tag})
     assert case.model.queues[0].failed_at == 12
 
@@ -154,7 +156,7 @@ def case_cpl_abort_failed(case):
     jobs = long_and_short(case, profile, 24, 3, tag=0x6200)
     fail_record(case, 0, 2)
     case.post(0, jobs)
-    wait_record_write(case, 0, 3)
+    wait_record_write(case, 0, 2)
     partial_settle(case, {jobs[0].tag})
 
     case.echo("abort queue 0 while its long job runs is refused, and taken once the queue halts")
@@ -220,7 +222,7 @@ def case_cpl_enable_running(case):
     jobs = long_and_short(case, profile, 16, 2, tag=0x6310)
     fail_record(case, 0, 4)
     case.post(0, jobs)
-    wait_record_write(case, 0, 5)
+    wait_record_write(case, 0, 4)
     partial_settle(case, {jobs[0].tag})
 
     case.echo("enable while the long job runs is refused")
@@ -342,7 +344,7 @@ def case_cpl_reset_ahead(case):
             case.dont_care.append((d.out_addr, d.out_len))
     fail_record(case, 0, 3)
     case.post(0, jobs)
-    wait_record_write(case, 0, 4)
+    wait_record_write(case, 0, 3)
 
     case.echo("reset with records written ahead, then read ID in the first cycle")
     case.emit("RESET 10 1")
