@@ -561,7 +561,7 @@ def test_failed_completion_write(bench):
     assert bench.record(0, 1).ring_idx == 4 and bench.record(0, 1).tag == 50
 
 
-def long_and_short_jobs(bench, q, short, length=40, tag=0):
+def long_and_short_jobs(bench, short, length=40, tag=0):
     """One long decode job and one-block encode jobs behind it on one queue."""
     profile = default_profile()
     jobs = [bench.decode_job(profile, length, tag=tag, ebn0=4.0)[0]]
@@ -572,7 +572,7 @@ def long_and_short_jobs(bench, q, short, length=40, tag=0):
 def test_records_written_ahead_of_the_head(bench):
     bench.queue(0, irq_count=0)
     queue = bench.model.queues[0]
-    bench.post(0, long_and_short_jobs(bench, 0, 5))
+    bench.post(0, long_and_short_jobs(bench, 5))
     bench.model.settle(running={0})
     assert bench.reg(0, jm.Q_CPL_HEAD) == 0 and queue.written == {1, 2, 3, 4, 5}
     assert [bench.record(0, i).tag for i in range(1, 6)] == [1, 2, 3, 4, 5]
@@ -584,7 +584,7 @@ def test_records_written_ahead_of_the_head(bench):
 
 def test_written_flags_hold_fetching(bench):
     bench.queue(0, desc_log2=8, cpl_log2=8, irq_count=0)
-    bench.post(0, long_and_short_jobs(bench, 0, 140))
+    bench.post(0, long_and_short_jobs(bench, 140))
     bench.model.settle(running={0})
     assert bench.reg(0, jm.Q_DESC_HEAD) == jm.CPL_FLAGS and bench.reg(0, jm.Q_CPL_HEAD) == 0
     bench.model.settle()
@@ -596,13 +596,13 @@ def test_failed_write_ahead_of_a_running_job(bench):
     bench.queue(0, irq_count=0)
     queue = bench.model.queues[0]
     bench.memory.add_write_error(queue.cpl_base + 2 * jm.CPL_BYTES, queue.cpl_base + 3 * jm.CPL_BYTES)
-    bench.post(0, long_and_short_jobs(bench, 0, 4))
+    bench.post(0, long_and_short_jobs(bench, 4))
     bench.model.settle(running={0})
     assert bench.reg(0, jm.Q_CPL_HEAD) == 0 and bench.reg(0, jm.Q_DROPPED) == 3
     assert bench.reg(0, jm.Q_STATUS) == jm.Q_STATUS_ENABLED
 
     # Fetching has stopped, and the record behind the running job still shows
-    bench.post(0, long_and_short_jobs(bench, 0, 1, length=1, tag=10))
+    bench.post(0, long_and_short_jobs(bench, 1, length=1, tag=10))
     assert bench.reg(0, jm.Q_DESC_HEAD) == 5
     bench.model.settle()
     assert bench.reg(0, jm.Q_CPL_HEAD) == 2 and bench.reg(0, jm.Q_DROPPED) == 3
@@ -640,7 +640,7 @@ def test_abort_after_failed_write(bench):
     bench.queue(0, irq_count=0)
     queue = bench.model.queues[0]
     bench.memory.add_write_error(queue.cpl_base + 2 * jm.CPL_BYTES, queue.cpl_base + 3 * jm.CPL_BYTES)
-    bench.post(0, long_and_short_jobs(bench, 0, 3))
+    bench.post(0, long_and_short_jobs(bench, 3))
     bench.model.settle(running={0})
     assert bench.model.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT) == jm.SLVERR
     bench.model.settle()
@@ -655,7 +655,7 @@ def test_abort_after_failed_write(bench):
     bench.memory.clear_errors()
     assert bench.model.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ENABLE) == jm.OKAY
     bench.memory.add_write_error(queue.cpl_base + 2 * jm.CPL_BYTES, queue.cpl_base + 3 * jm.CPL_BYTES)
-    bench.post(0, long_and_short_jobs(bench, 0, 1, length=1, tag=20))
+    bench.post(0, long_and_short_jobs(bench, 1, length=1, tag=20))
     bench.model.settle()
     assert bench.reg(0, jm.Q_STATUS) & jm.Q_STATUS_HALTED and bench.reg(0, jm.Q_DROPPED) == 2
     assert bench.model.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT) == jm.OKAY
@@ -668,8 +668,8 @@ def test_descriptor_error_behind_a_running_job(bench):
     queue = bench.model.queues[0]
     bad = queue.desc_base + 2 * jm.DESC_BYTES
     bench.memory.add_read_error(bad, bad + 1)
-    jobs = long_and_short_jobs(bench, 0, 1)
-    bench.post(0, jobs + [jm.Descriptor(op=1, profile=0, chain_length=1)] + long_and_short_jobs(bench, 0, 1, 1, 5))
+    jobs = long_and_short_jobs(bench, 1)
+    bench.post(0, jobs + [jm.Descriptor(op=1, profile=0, chain_length=1)] + long_and_short_jobs(bench, 1, 1, 5))
     assert bench.reg(0, jm.Q_DESC_HEAD) == 3
     bench.model.settle(running={0})
     assert bench.reg(0, jm.Q_CPL_HEAD) == 0 and queue.written == {1, 2}
