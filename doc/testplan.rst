@@ -250,14 +250,17 @@ behind it, so that the encoder writes their records while the head waits.
      - With the head at 10 and job 10 running, record 11 is written and the
        write of record 12 fails. Fetching stops at once, a later doorbell fetches
        nothing, the head passes 10 and 11 and halts at 12, ``Q_DROPPED`` is 3,
-       and the records shown plus those dropped equal the 5 fetched.
+       and the records shown plus those dropped equal the 5 fetched. On a
+       second queue record 3 fails first and record 1 later, and the head
+       halts at 1 with 4 dropped.
    * - ``cpl_abort_failed``
      - An abort after a failed record write is refused while the job below the
        failed position runs, and reaches ABORT_DONE once the queue has halted.
        An abort of a queue that halted at its head also ends, and so does an
        abort whose stopped job then fails its record write above a record
-       written ahead. Each queue is enabled again and its next record takes the
-       failed position.
+       written ahead, and an abort with records written ahead and no failure.
+       Each failed queue is enabled again and its next record takes the failed
+       position.
    * - ``cpl_enable_running``
      - After a failed record write at 4, an enable is refused with SLVERR while
        job 3 runs, and taken once the queue has halted at 4 with no job in
@@ -266,6 +269,10 @@ behind it, so that the encoder writes their records while the head waits.
      - A descriptor read error behind a running job. Neither HALTED nor the
        interrupt shows while the job runs, and the queue halts with cause 1 once
        the head has passed every record up to the error record.
+   * - ``cpl_ring_wrap``
+     - A completion ring of four with a long job and three records written
+       ahead. The fifth and sixth jobs are fetched only as you acknowledge
+       records, and their records wrap over acknowledged slots.
    * - ``cpl_irq_ahead``
      - Records written ahead raise no interrupt by count (threshold 3, four
        records ahead) or by timeout (2,000 cycles, two records ahead, 2,500
@@ -279,7 +286,9 @@ behind it, so that the encoder writes their records while the head waits.
 run and sees only its ports. It gives each descriptor read its queue's next
 position, checks that each record write lands at base + (position mod 2^S) · 32
 for the position of its descriptor, and checks at every read of ``Q_CPL_HEAD``
-that each position the head passed has had an OKAY record response. After a
+that each position the head passed has had an OKAY record response. It also
+checks that no record lands on a slot whose last record you have not
+acknowledged. After a
 failed record write and an accepted enable it continues from the failed
 position. A descriptor read that an abort meets may be discarded, so the
 checker stops following that queue's positions until the next reset, and says

@@ -143,11 +143,29 @@ def case_cpl_fail_ahead(case):
     shown = (queue.cpl_head - 10) & jm.INDEX_MASK
     assert (shown, queue.dropped(), fetched) == (2, 3, 5), (shown, queue.dropped(), fetched)
     case.echo(f"{shown} records shown and {queue.dropped()} dropped of {fetched} fetched")
+
+    case.echo("queue 1: a failed record at 3, then a lower one at 1 from a job that ends later")
+    case.setup_queue(1, desc_log2=4, cpl_log2=4, irq_count=0)
+    jobs = [case.decode_job(profile, 0, 24, tag=0x6140, ebn0=3.5), case.decode_job(profile, 0, 8, tag=0x6141, skew=3)]
+    jobs += [case.encode_job(profile, 0, 1, tag=0x6142 + i, skew=i) for i in range(3)]
+    fail_record(case, 1, 3)
+    fail_record(case, 1, 1)
+    case.post(1, jobs)
+    wait_record_write(case, 1, 3)
+    partial_settle(case, {jobs[0].tag, jobs[1].tag})
+    wait_record_write(case, 1, 1)
+    partial_settle(case, {jobs[0].tag})
+    case.check(jm.queue_reg(1, jm.Q_STATUS))
+    case.settle()
+    case.irq_wait(1, 1)
+    queue_checks(case, 1)
+    queue = case.model.queues[1]
+    assert (queue.cpl_head, queue.dropped(), queue.cpl_next) == (1, 4, 5)
     return 800_000
 
 
 def case_cpl_abort_failed(case):
-    """Aborts after a failed record write: one while the job below it runs, one of a halted queue."""
+    """Aborts after a failed record write, of a halted queue, and with records written ahead."""
     profile = start(case)
     case.setup_queue(0, desc_log2=4, cpl_log2=4, irq_count=0)
     case.setup_queue(1, desc_log2=4, cpl_log2=4, irq_count=0)
@@ -197,6 +215,18 @@ def case_cpl_abort_failed(case):
     case.settle()
     case.irq_wait(2, 1)
     queue_checks(case, 2)
+
+    case.echo("queue 3: an abort with records written ahead and no failure")
+    cpl3 = case.setup_queue(3, desc_log2=4, cpl_log2=4, irq_count=0)
+    top.record_checks(case, 3, cpl3, 4)
+    jobs = long_and_short(case, profile, 24, 3, tag=0x62A0)
+    case.post(3, jobs)
+    wait_record_write(case, 3, 3)
+    partial_settle(case, {jobs[0].tag})
+    case.write(jm.queue_reg(3, jm.Q_CTRL), jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
+    case.settle()
+    case.irq_wait(3, 1)
+    queue_checks(case, 3)
 
     case.echo("enable every queue again: the next records take the failed positions")
     clear_errors(case)
@@ -281,6 +311,35 @@ def case_cpl_desc_error_running(case):
     case.settle()
     case.irq_wait(0, 1)
     queue_checks(case, 0)
+    return 600_000
+
+
+def case_cpl_ring_wrap(case):
+    """Records written ahead in a ring of four, which wraps over acknowledged records only."""
+    profile = start(case)
+    cpl_base = case.setup_queue(0, desc_log2=3, cpl_log2=2, irq_count=0)
+    top.record_checks(case, 0, cpl_base, 2)
+
+    case.echo("a long job and five one-block jobs, with room for four records")
+    jobs = long_and_short(case, profile, 16, 5, tag=0x6700)
+    case.post(0, jobs)
+    wait_record_write(case, 0, 3)
+    partial_settle(case, {jobs[0].tag})
+    case.wait(1000)
+    for offset in (jm.Q_DESC_HEAD, jm.Q_CPL_HEAD):
+        case.check(jm.queue_reg(0, offset))
+
+    case.echo("the long job ends, and each acknowledgement lets one more record in")
+    case.settle()
+    case.check(jm.queue_reg(0, jm.Q_DESC_HEAD))
+    case.ack(0, 1)
+    case.settle()
+    case.check(jm.queue_reg(0, jm.Q_DESC_HEAD))
+    case.ack(0, 2)
+    case.settle()
+    for offset in (jm.Q_DESC_HEAD, jm.Q_CPL_HEAD):
+        case.check(jm.queue_reg(0, offset))
+    assert case.model.queues[0].cpl_head == 6
     return 600_000
 
 
@@ -383,6 +442,7 @@ CASES = {
     "cpl_abort_failed": case_cpl_abort_failed,
     "cpl_enable_running": case_cpl_enable_running,
     "cpl_desc_error_running": case_cpl_desc_error_running,
+    "cpl_ring_wrap": case_cpl_ring_wrap,
     "cpl_irq_ahead": case_cpl_irq_ahead,
     "cpl_reset_ahead": case_cpl_reset_ahead,
 }

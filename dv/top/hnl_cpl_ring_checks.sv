@@ -84,6 +84,7 @@ module hnl_cpl_ring_checks
   int position_of[NUM_QUEUES][int];
   bit written_ok[NUM_QUEUES][int];
   int head_seen[NUM_QUEUES];
+  int cpl_tail[NUM_QUEUES];
   int failed_at[NUM_QUEUES];
   bit failed[NUM_QUEUES];
   bit untracked[NUM_QUEUES];
@@ -146,6 +147,7 @@ module hnl_cpl_ring_checks
       position_of[q].delete();
       written_ok[q].delete();
       head_seen[q] = 0;
+      cpl_tail[q] = 0;
       failed_at[q] = 0;
       failed[q] = 1'b0;
       untracked[q] = 1'b0;
@@ -177,6 +179,7 @@ module hnl_cpl_ring_checks
       int'(Q_CPL_BASE_HI): cpl_base[q][39:32] = 8'(strobed({24'd0, cpl_base[q][39:32]}, data, strobe));
       int'(Q_CPL_SIZE): cpl_log2[q] = int'(strobed(32'(cpl_log2[q]), data, strobe) & 32'hF);
       int'(Q_DESC_TAIL): desc_tail[q] = int'(strobed(32'(desc_tail[q]), data, strobe) & 32'hFFFF);
+      int'(Q_CPL_TAIL): cpl_tail[q] = int'(strobed(32'(cpl_tail[q]), data, strobe) & 32'hFFFF);
       int'(Q_CTRL): begin
         if (strobe[0] && data[Q_CTRL_ABORT_BIT]) begin
           desc_head[q] = desc_tail[q];
@@ -243,6 +246,10 @@ module hnl_cpl_ring_checks
         if (addr != expected) begin
           fail($sformatf("queue %0d record of descriptor %0d written at %h, its position %0d is at %h", q,
                          ring_index, addr, record.position, expected));
+        end
+        if (wrap(record.position - cpl_tail[q]) >= (1 << cpl_log2[q])) begin
+          fail($sformatf("queue %0d record at position %0d overwrites one not acknowledged, tail %0d", q,
+                         record.position, cpl_tail[q]));
         end
         records_checked++;
       end
