@@ -314,6 +314,64 @@ def case_cpl_desc_error_running(case):
     return 600_000
 
 
+def case_cpl_fail_far_ahead(case):
+    """A record write fails 100 positions ahead of the head, with every record below it
+    written ahead, and the head catches up and halts there."""
+    profile = start(case)
+    case.setup_queue(0, desc_log2=8, cpl_log2=8, irq_count=0)
+    jobs = long_and_short(case, profile, 24, 104, tag=0x6800)
+    fail_record(case, 0, 100)
+
+    case.echo("a long job and 104 one-block jobs, with the record write at 100 failing")
+    case.post(0, jobs)
+    wait_record_write(case, 0, 100)
+    partial_settle(case, {jobs[0].tag})
+    case.check(jm.queue_reg(0, jm.Q_STATUS))
+
+    case.echo("the long job ends: the head passes 100 records and halts")
+    case.settle()
+    case.irq_wait(0, 1)
+    queue_checks(case, 0)
+    queue = case.model.queues[0]
+    assert (queue.cpl_head, queue.dropped(), queue.cpl_next) == (100, 5, 105)
+    return 800_000
+
+
+def case_cpl_stale_flag(case):
+    """A record written ahead and then dropped leaves no written flag for the job that takes
+    its position after the queue is enabled again."""
+    profile = start(case)
+    case.setup_queue(0, desc_log2=4, cpl_log2=4, irq_count=0)
+
+    case.echo("a long job at 0, a shorter job at 1 whose record fails, and a record at 2 written ahead")
+    jobs = [case.decode_job(profile, 0, 24, tag=0x6900, ebn0=3.5), case.decode_job(profile, 0, 8, tag=0x6901, skew=3)]
+    jobs.append(case.encode_job(profile, 0, 1, tag=0x6902))
+    fail_record(case, 0, 1)
+    case.post(0, jobs)
+    wait_record_write(case, 0, 2)
+    partial_settle(case, {jobs[0].tag, jobs[1].tag})
+    wait_record_write(case, 0, 1)
+    partial_settle(case, {jobs[0].tag})
+    case.settle()
+    case.irq_wait(0, 1)
+    queue_checks(case, 0)
+
+    case.echo("enable again: the next record takes 1 and the head stops at 2")
+    clear_errors(case)
+    case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE)
+    case.post(0, [case.encode_job(profile, 0, 1, tag=0x6910)])
+    case.settle()
+    case.wait(500)
+    case.check(jm.queue_reg(0, jm.Q_CPL_HEAD))
+    assert case.model.queues[0].cpl_head == 2
+
+    case.echo("the next record takes 2")
+    case.post(0, [case.encode_job(profile, 0, 1, tag=0x6911, skew=5)])
+    case.settle()
+    queue_checks(case, 0)
+    return 600_000
+
+
 def case_cpl_ring_wrap(case):
     """Records written ahead in a ring of four, which wraps over acknowledged records only."""
     profile = start(case)
@@ -442,6 +500,8 @@ CASES = {
     "cpl_abort_failed": case_cpl_abort_failed,
     "cpl_enable_running": case_cpl_enable_running,
     "cpl_desc_error_running": case_cpl_desc_error_running,
+    "cpl_fail_far_ahead": case_cpl_fail_far_ahead,
+    "cpl_stale_flag": case_cpl_stale_flag,
     "cpl_ring_wrap": case_cpl_ring_wrap,
     "cpl_irq_ahead": case_cpl_irq_ahead,
     "cpl_reset_ahead": case_cpl_reset_ahead,

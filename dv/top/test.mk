@@ -26,7 +26,7 @@ TOP_SOLO_CASES := harq_store_raw encode_profiles et_operating_point et_msc2 et_o
 # Records written ahead of the head: written flags, failed record writes, halts, aborts,
 # interrupts and reset
 TOP_SOLO_CASES += cpl_flags_fill cpl_fail_ahead cpl_abort_failed cpl_enable_running \
-	cpl_desc_error_running cpl_ring_wrap cpl_irq_ahead cpl_reset_ahead
+	cpl_desc_error_running cpl_fail_far_ahead cpl_stale_flag cpl_ring_wrap cpl_irq_ahead cpl_reset_ahead
 
 # The one Verilator build of the top records coverage, so that its runs serve
 # both the Verilator test and coverage. The eight-core model is large: loops of
