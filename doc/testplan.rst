@@ -243,7 +243,7 @@ behind it, so that the encoder writes their records while the head waits.
    * - Case
      - What it checks
    * - ``cpl_flags_fill``
-     - A 40-block job and 150 one-block jobs on one queue with a ring of 256.
+     - An 80-block job and 150 one-block jobs on one queue with a ring of 256.
        Fetching stops with 128 positions fetched from the head and resumes once
        the long job ends, and every record is written once at its position.
    * - ``cpl_fail_ahead``
@@ -269,6 +269,14 @@ behind it, so that the encoder writes their records while the head waits.
      - A descriptor read error behind a running job. Neither HALTED nor the
        interrupt shows while the job runs, and the queue halts with cause 1 once
        the head has passed every record up to the error record.
+   * - ``cpl_fail_far_ahead``
+     - A 60-block job holds the head while 99 records are written ahead and
+       the write of record 100 fails. The head catches up, halts at 100, and
+       ``Q_DROPPED`` is 5.
+   * - ``cpl_stale_flag``
+     - Record 2 is written ahead and then dropped when the later write of
+       record 1 fails. After the enable the next record takes 1, the head stops
+       at 2 until a new record is written there.
    * - ``cpl_ring_wrap``
      - A completion ring of four with a long job and three records written
        ahead. The fifth and sixth jobs are fetched only as you acknowledge

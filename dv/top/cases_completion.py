@@ -82,9 +82,9 @@ def start(case):
 # ---------------------------------------------------------------------------
 
 # Chain length of the job that holds the head. It must outlast the 127 one-block encode
-# jobs behind it, which take about 100 cycles each once their descriptors are fetched,
-# where a block of the long job takes about 1,300.
-FLAG_FILL_LENGTH = 40
+# jobs behind it, which take about 300 cycles each, where a block of the long job takes
+# about 1,300.
+FLAG_FILL_LENGTH = 80
 FLAG_FILL_SHORT = 150
 
 
@@ -319,7 +319,7 @@ def case_cpl_fail_far_ahead(case):
     written ahead, and the head catches up and halts there."""
     profile = start(case)
     case.setup_queue(0, desc_log2=8, cpl_log2=8, irq_count=0)
-    jobs = long_and_short(case, profile, 24, 104, tag=0x6800)
+    jobs = long_and_short(case, profile, 60, 104, tag=0x6800)
     fail_record(case, 0, 100)
 
     case.echo("a long job and 104 one-block jobs, with the record write at 100 failing")
