@@ -319,10 +319,15 @@ def case_cpl_fail_far_ahead(case):
     written ahead, and the head catches up and halts there."""
     profile = start(case)
     case.setup_queue(0, desc_log2=8, cpl_log2=8, irq_count=0)
-    jobs = long_and_short(case, profile, 60, 104, tag=0x6800)
+
+    # Job 100 decodes on the other slot while the jobs above it end on the encoder, so
+    # that every job is fetched before the write fails and the dropped count is fixed
+    jobs = long_and_short(case, profile, 60, 99, tag=0x6800)
+    jobs.append(case.decode_job(profile, 0, 4, tag=0x6864, ebn0=3.5, skew=7))
+    jobs += [case.encode_job(profile, 0, 1, tag=0x6865 + i, skew=i) for i in range(4)]
     fail_record(case, 0, 100)
 
-    case.echo("a long job and 104 one-block jobs, with the record write at 100 failing")
+    case.echo("a long job, 99 one-block jobs, a four-block job whose record write fails and four more")
     case.post(0, jobs)
     wait_record_write(case, 0, 100)
     partial_settle(case, {jobs[0].tag})
