@@ -120,8 +120,12 @@ def case_cpl_fail_ahead(case):
     case.echo("move the head to 10")
     advance_head(case, 0, 10, tag=0x6000)
 
+    # Job 12 decodes on the other slot while 13 and 14 end on the encoder, so that every
+    # job is fetched before its write fails
     case.echo("a long job at 10, a record at 11, a failing record at 12 and two more behind")
-    jobs = long_and_short(case, profile, 24, 4, tag=0x6100)
+    jobs = long_and_short(case, profile, 24, 1, tag=0x6100)
+    jobs.append(case.decode_job(profile, 0, 4, tag=0x6102, ebn0=3.5, skew=5))
+    jobs += [case.encode_job(profile, 0, 1, tag=0x6103 + i, skew=i + 1) for i in range(2)]
     fail_record(case, 0, 12)
     case.post(0, jobs)
     wait_record_write(case, 0, 12)
@@ -170,8 +174,10 @@ def case_cpl_abort_failed(case):
     case.setup_queue(0, desc_log2=4, cpl_log2=4, irq_count=0)
     case.setup_queue(1, desc_log2=4, cpl_log2=4, irq_count=0)
 
-    case.echo("queue 0: a long job, a record written ahead and a failed record behind it")
-    jobs = long_and_short(case, profile, 24, 3, tag=0x6200)
+    case.echo("queue 0: a long job, a record written ahead, a failed record and one more")
+    jobs = long_and_short(case, profile, 24, 1, tag=0x6200)
+    jobs.append(case.decode_job(profile, 0, 4, tag=0x6202, ebn0=3.5, skew=5))
+    jobs.append(case.encode_job(profile, 0, 1, tag=0x6203, skew=2))
     fail_record(case, 0, 2)
     case.post(0, jobs)
     wait_record_write(case, 0, 2)
