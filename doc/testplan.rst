@@ -279,8 +279,9 @@ behind it, so that the encoder writes their records while the head waits.
        at 2 until a new record is written there.
    * - ``cpl_ring_wrap``
      - A completion ring of four with a long job and three records written
-       ahead. The fifth and sixth jobs are fetched only as you acknowledge
-       records, and their records wrap over acknowledged slots.
+       ahead, which cannot be acknowledged before the head passes them. The
+       fifth and sixth jobs are fetched only as you acknowledge records, and
+       their records wrap over acknowledged slots.
    * - ``cpl_irq_ahead``
      - Records written ahead raise no interrupt by count (threshold 3, four
        records ahead) or by timeout (2,000 cycles, two records ahead, 2,500

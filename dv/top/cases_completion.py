@@ -398,6 +398,10 @@ def case_cpl_ring_wrap(case):
     for offset in (jm.Q_DESC_HEAD, jm.Q_CPL_HEAD):
         case.check(jm.queue_reg(0, offset))
 
+    case.echo("acknowledging records written ahead of the head is refused")
+    assert case.write(jm.queue_reg(0, jm.Q_CPL_TAIL), 2) == jm.SLVERR
+    case.check(jm.queue_reg(0, jm.Q_CPL_TAIL))
+
     case.echo("the long job ends, and each acknowledgement lets one more record in")
     case.settle()
     case.check(jm.queue_reg(0, jm.Q_DESC_HEAD))
