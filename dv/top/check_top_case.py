@@ -783,19 +783,30 @@ class Checker:
             self.result(f"profile of job{entry['index']}", labels == {entry["label"]},
                         f"matched {sorted(labels)}, expected {entry['label']}")
 
+    @staticmethod
+    def shown_cycles(slots):
+        """Cycle by which the head can show each position of a ring that has not wrapped: the
+        latest response among that position and every one below it."""
+        first = {}
+        for slot, cycle in slots:
+            first.setdefault(slot, cycle)
+        shown = []
+        latest = None
+        for position in range(len(first)):
+            if position not in first:
+                break
+            latest = first[position] if latest is None else max(latest, first[position])
+            shown.append(latest)
+        return shown
+
     def record_order(self, check):
-        """Records may be written ahead of the head in any order, but each ring position once.
-        The n-th write to a slot is taken as position slot + n times the ring size."""
-        entries = check["entries"]
-        slots = [slot for slot, _ in self.record_slots(check["base"], entries)]
-        passes = [0] * entries
-        positions = []
-        for slot in slots:
-            positions.append(slot + passes[slot] * entries)
-            passes[slot] += 1
-        ok = sorted(positions) == list(range(len(positions)))
+        """Records may land in any order, but each goes to its own position once, and the
+        positions written are exactly the next ones of the ring."""
+        slots = [slot for slot, _ in self.record_slots(check["base"], check["entries"])]
+        expected = [i % check["entries"] for i in range(len(slots))]
+        ok = sorted(slots) == sorted(expected)
         self.result(f"record order, queue {check['queue']}", ok,
-                    f"{len(slots)} records" if ok else f"slots {slots}")
+                    f"{len(slots)} records at their positions" if ok else f"slots {slots}")
 
     def irq_count(self, check):
         slots = self.record_slots(check["base"], check["entries"])
@@ -804,14 +815,11 @@ class Checker:
         if len(slots) < check["count"] or not rises:
             self.result(name, False, f"{len(slots)} records and {len(rises)} rises")
             return
-        # The head shows the count-th record once every position below it has its response
-        firsts = {}
-        for slot, cycle in slots:
-            firsts.setdefault(slot, cycle)
-        if any(slot not in firsts for slot in range(check["count"])):
-            self.result(name, False, f"records of the first {check['count']} positions were not all written")
+        shown = self.shown_cycles(slots)
+        if len(shown) < check["count"]:
+            self.result(name, False, f"positions 0 to {check['count'] - 1} not all written")
             return
-        cause = max(firsts[slot] for slot in range(check["count"]))
+        cause = shown[check["count"] - 1]
         delay = rises[0] - cause
         self.result(name, 0 <= delay <= IRQ_SLACK, f"rose {delay} cycles after record {check['count']}")
 
@@ -822,9 +830,9 @@ class Checker:
         if not slots or not rises:
             self.result(name, False, f"{len(slots)} records and {len(rises)} rises")
             return
-        shown = [cycle for slot, cycle in slots if slot == 0]
+        shown = self.shown_cycles(slots)
         if not shown:
-            self.result(name, False, "the record of position 0 was not written")
+            self.result(name, False, "position 0 not written")
             return
         delay = rises[0] - shown[0]
         ok = check["timeout"] <= delay <= check["timeout"] + IRQ_SLACK
