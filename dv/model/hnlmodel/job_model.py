@@ -703,9 +703,9 @@ class JobModel:
     def _write_queue(self, q, offset, value, strobe):
         queue = self.queues[q]
         if offset == Q_CTRL:
-            # A queue stopped by an error takes no write until its last job has left, so that
-            # the next job can take the position at which the head stopped
-            stopped = queue.halted or queue.fetch_stopped()
+            # A halted queue, and one with a failed record write, take no write until their
+            # last job has left, so that the next job can take the position where the head stopped
+            stopped = queue.halted or queue.failed_at is not None
             if queue.aborting or (stopped and (queue.inflight or queue.written)):
                 return SLVERR
             old = self._read_queue(q, Q_CTRL)[0]
