@@ -1689,8 +1689,8 @@ def case_turnover_staggered(case, jobs_per_slot=3):
 
 
 def case_turnover_staggered_one_queue(case, jobs_per_slot=3):
-    """The staggered turnover run with every job on queue 0. Records are written in ring order,
-    so the short jobs that end behind a long one keep their completion buffer entries."""
+    """The staggered turnover run with every job on queue 0, where short jobs end behind long
+    ones and their records are written ahead of the head."""
     return turnover_run(case, "throughput under staggered one-queue turnover", jobs_per_slot, STAGGERED_LENGTHS,
                         0x7E00, queues=1, dispatch_loss=True)
 
@@ -2633,6 +2633,10 @@ CASES = {
 import cases_feedback  # noqa: E402
 
 CASES.update(cases_feedback.cases(sys.modules[__name__]))
+
+import cases_completion  # noqa: E402
+
+CASES.update(cases_completion.register(sys.modules[__name__]))
 
 
 def generate(name, out_root, cores):
