@@ -2629,13 +2629,11 @@ CASES = {
     "perm_once": case_perm_once,
 }
 
-# Add the decision-feedback cases
+# Add the decision-feedback and completion cases
+import cases_completion  # noqa: E402
 import cases_feedback  # noqa: E402
 
 CASES.update(cases_feedback.cases(sys.modules[__name__]))
-
-import cases_completion  # noqa: E402
-
 CASES.update(cases_completion.register(sys.modules[__name__]))
 
 
