@@ -10,7 +10,8 @@ reworked early-termination rule added R20 to R26. A review of the verdict that c
 the target and block t+1 in one pass added R27 to R29, and a review of the overlapped
 job change added R30 to R39. The memories of the shared units outside the cores
 were reorganised before any review, and the review made after their RTL added R40
-and R41. Each row gives the failing case,
+and R41. A review of decision feedback and of completion records written at their
+own ring positions, made before their RTL, added R42 to R46. Each row gives the failing case,
 its severity, the fix now in the design, and the test or run that covers it. A test
 that is not written yet says so.
 
@@ -445,3 +446,57 @@ that is not written yet says so.
        every period once, with random masks, and passes. The planted entry fails
        that phase with 1,794 errors.
      - ``make test TESTS=fe`` (phase ``periods``)
+   * - R42
+     - Decision feedback decided the steps of a row one after another. Each link
+       corrects four message signs, adds five 10-bit operands and takes the sign,
+       about 1 ns, so four links take about 4 ns against the 2.35 ns clock.
+     - Infeasible
+     - The bits of a group of eight steps (one engine row) are decided together, and
+       feedback runs across groups, with one loop a cycle through the feedback
+       register, the sign correction, one vote sign and the register update.
+       Feedback keeps eight steps a cycle.
+     - ``make test TESTS="engine_fb engine_fb_sim"`` (14 feedback cases bit-exact,
+       27.0 cycles a call back to back); ``make synth SYNTH_TOPS=hnl_engine``
+       (worst feedback path reported); the top-level feedback cases
+       (``make test TESTS=top``, parts ``top_feedback_*``)
+   * - R43
+     - With rows issued every second cycle, the last half-row of slot A's feedback
+       call reached the feedback stage in the cycle that slot B's first row did,
+       whether B was definite or feedback.
+     - Data corruption
+     - Removed with R42, because feedback calls stream one row a cycle with the
+       definite timing. The feedback register is clear at every call's first row,
+       and each call's selects are loaded before its first vote row.
+     - ``make test TESTS=engine_fb`` (cases ``fb_b2b_first``, ``fb_b2b_second``,
+       ``fb_b2b_mixed`` and ``fb_b2b_stalls``: a feedback and a definite call of two
+       slots back to back in both orders); top-level case ``feedback_mixed_core``
+   * - R44
+     - A queue with a long job at position 20 and a record written ahead at 21 took
+       SLVERR on record 22 and halted. Its head stayed at 20, so an abort done that
+       waited for the head to pass every record never came, also for an abort of an
+       already halted queue.
+     - Hang
+     - Abort done comes once no job of the queue is in flight and every fetched
+       position has been passed by the head or counted as dropped.
+     - Top-level case ``cpl_abort_failed`` (``make test TESTS=top_cpl_abort_failed``)
+   * - R45
+     - With the head at 10, record 11 written and record 12 failed while job 10 ran,
+       a head frozen at 10 never showed record 11 and never counted it, and a head
+       that went on showed record 10 and counted it as dropped too.
+     - Wrong result
+     - The queue latches the lowest failed position p. Records below p are still
+       written and passed, the head stops at p, HALTED shows when the head reaches
+       p, and the dropped count is every fetched position from p up, final once no
+       job of the queue is in flight.
+     - Top-level cases ``cpl_fail_ahead`` and ``cpl_fail_far_ahead`` (records shown,
+       dropped count, shown plus dropped equal to fetched)
+   * - R46
+     - A queue enabled again after a failed record write could hang or show a stale
+       record. Allocation that went on past the dropped positions left the head
+       waiting for a position nothing would write, and allocation that restarted at
+       the head while an old job still ran let the old job's late record land where
+       a new job's record belonged.
+     - Hang, data corruption
+     - The queue can be enabled again only when no job of it is in flight (SLVERR
+       otherwise), and the next job then takes position p.
+     - Top-level cases ``cpl_enable_running`` and ``cpl_stale_flag``
