@@ -358,8 +358,8 @@ module hnl_fv_job_mgr
         && !u_mgr.ent_discard_r[e];
   endfunction
 
-  // FIFO pointers and counts agree
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_fifo_check
+  // FIFO pointers and counts agree, for the queues that software reaches
+  for (genvar q = 0; q < USED_QUEUES; q++) begin : g_fifo_check
     a_inv_stage_fifo :
     assert property (@(posedge i_clk) !rst_n
         || (int'(u_mgr.u_fetch.g_stage[q].u_stage_fifo.count_r) <= STAGE_DEPTH
@@ -415,9 +415,23 @@ module hnl_fv_job_mgr
         || fetched(q) <= RING_ROOM_W'(u_mgr.view[q].cpl_alloc - u_mgr.view[q].cpl_tail));
   end
 
-  // Every positioned entry lies between its queue's head and next position, no
-  // two share a position, and an entry's mark of a failed position is current
+  // Software never reaches the other queues, so they stay disabled and empty
+  for (genvar q = USED_QUEUES; q < NUM_QUEUES; q++) begin : g_unused_check
+    a_inv_unused :
+    assert property (@(posedge i_clk) !rst_n
+        || (!u_mgr.view[q].enabled && !u_mgr.view[q].aborting && u_mgr.held_cnt_r[q] == '0
+            && held_of(q) == 0 && u_mgr.u_fetch.fetch_cnt_r[q] == '0
+            && u_mgr.u_fetch.staged_cnt_r[q] == '0
+            && u_mgr.u_fetch.g_stage[q].u_stage_fifo.count_r == '0 && returns_of(q) == 0));
+  end
+
+  // Every entry with a position lies between its queue's head and next
+  // position, inside the ring's room, with its own record address, and no
+  // entry has every queue reached by software
   for (genvar e = 0; e < CPL_ENTRIES; e++) begin : g_entry_check
+    a_inv_entry_queue :
+    assert property (@(posedge i_clk) !rst_n || u_mgr.ent_state_r[e] == ENT_FREE
+        || int'(u_mgr.ent_queue_r[e]) < USED_QUEUES);
     a_inv_entry_window :
     assert property (@(posedge i_clk) !rst_n || !positioned(e)
         || ahead_of_head(int'(u_mgr.ent_queue_r[e]), u_mgr.ent_pos_r[e])
@@ -428,20 +442,127 @@ module hnl_fv_job_mgr
                <= RING_ROOM_W'(u_mgr.view[u_mgr.ent_queue_r[e]].cpl_mask)
             && ahead_of_head(int'(u_mgr.ent_queue_r[e]), u_mgr.ent_pos_r[e])
                <= RING_ROOM_W'(u_mgr.ent_pos_r[e] - u_mgr.view[u_mgr.ent_queue_r[e]].cpl_tail)));
+    // No two entries share a position; inside the window of 128 the low bits tell them apart
+    for (genvar f = e + 1; f < CPL_ENTRIES; f++) begin : g_pair
+      a_inv_distinct :
+      assert property (@(posedge i_clk) !rst_n || !(positioned(e) && positioned(f))
+          || u_mgr.ent_queue_r[e] != u_mgr.ent_queue_r[f]
+          || u_mgr.ent_pos_r[e][CPL_FLAG_W-1:0] != u_mgr.ent_pos_r[f][CPL_FLAG_W-1:0]);
+    end
     a_inv_entry_flag :
     assert property (@(posedge i_clk) !rst_n || !positioned(e)
-        || !u_mgr.u_cpl_flags.written_r[u_mgr.ent_queue_r[e]][u_mgr.ent_pos_r[e][CPL_FLAG_W-1:0]]);
+        || !queue_flags(u_mgr.ent_queue_r[e])[u_mgr.ent_pos_r[e][CPL_FLAG_W-1:0]]);
     a_inv_entry_address :
     assert property (@(posedge i_clk) !rst_n || !positioned(e)
         || {u_mgr.ent_addr_r[e], CPL_ADDR_LSB'(0)} == u_mgr.view[u_mgr.ent_queue_r[e]].cpl_base
            + (AXI_ADDR_W'(u_mgr.ent_pos_r[e] & u_mgr.view[u_mgr.ent_queue_r[e]].cpl_mask)
               << CPL_ADDR_LSB));
-    for (genvar f = e + 1; f < CPL_ENTRIES; f++) begin : g_pair
-      a_inv_distinct :
-      assert property (@(posedge i_clk) !rst_n || !(positioned(e) && positioned(f))
-          || u_mgr.ent_queue_r[e] != u_mgr.ent_queue_r[f] || u_mgr.ent_pos_r[e] != u_mgr.ent_pos_r[f]);
+  end
+
+  // Every FIFO element names an entry in the matching state, of its queue,
+  // and no entry twice; the writer's own entry is being written too
+  for (genvar k = 0; k < CPL_WR_MAX; k++) begin : g_out_check
+    a_inv_out_entry :
+    assert property (@(posedge i_clk) !rst_n || !out_held[k]
+        || (u_mgr.ent_state_r[out_list[k].entry] == ENT_WRITE
+            && u_mgr.ent_queue_r[out_list[k].entry] == out_list[k].queue_id
+            && u_mgr.ent_pos_r[out_list[k].entry] == out_list[k].pos
+            && !u_mgr.ent_discard_r[out_list[k].entry]
+            && !(writer_reading() && u_mgr.u_cpl_writer.cur_entry_r == out_list[k].entry)));
+    for (genvar j = k + 1; j < CPL_WR_MAX; j++) begin : g_pair
+      a_inv_out_distinct :
+      assert property (@(posedge i_clk) !rst_n || !out_held[j]
+          || out_list[k].entry != out_list[j].entry);
     end
   end
+
+  for (genvar k = 0; k < FETCH_MAX; k++) begin : g_return_check
+    a_inv_return_entry :
+    assert property (@(posedge i_clk) !rst_n || !return_held[k]
+        || (u_mgr.ent_state_r[return_list[k].entry] == ENT_FETCH
+            && u_mgr.ent_queue_r[return_list[k].entry] == return_list[k].queue_id
+            && int'(return_list[k].queue_id) < USED_QUEUES));
+    for (genvar j = k + 1; j < FETCH_MAX; j++) begin : g_pair
+      a_inv_return_distinct :
+      assert property (@(posedge i_clk) !rst_n || !return_held[j]
+          || return_list[k].entry != return_list[j].entry);
+    end
+  end
+
+  for (genvar q = 0; q < USED_QUEUES; q++) begin : g_stage_check
+    for (genvar k = 0; k < STAGE_DEPTH; k++) begin : g_element
+      a_inv_stage_entry :
+      assert property (@(posedge i_clk) !rst_n || !stage_held[q][k]
+          || (u_mgr.ent_state_r[stage_list[q][k]] == ENT_STAGED
+              && int'(u_mgr.ent_queue_r[stage_list[q][k]]) == q));
+    end
+    a_inv_stage_distinct :
+    assert property (@(posedge i_clk) !rst_n || !stage_held[q][1]
+        || stage_list[q][0] != stage_list[q][1]);
+  end
+
+  // Every entry holds a state of the list, and the units and the stored done
+  // report name running entries
+  a_inv_state_legal :
+  assert property (@(posedge i_clk) !rst_n || states_legal());
+  a_inv_units_running :
+  assert property (@(posedge i_clk) !rst_n || units_running());
+
+  function automatic logic states_legal();
+    for (int e = 0; e < CPL_ENTRIES; e++) begin
+      if (u_mgr.ent_state_r[e] > ENT_WRITE) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Flags of the queues that software reaches, so the index stays small
+  function automatic logic [CPL_FLAGS-1:0] queue_flags(logic [QUEUE_W-1:0] queue_id);
+    return u_mgr.u_cpl_flags.written_r[queue_id[0]];
+  endfunction
+
+  function automatic logic units_running();
+    logic [UNITS+CORE_SLOTS:0] held;
+    logic [UNITS+CORE_SLOTS:0][JOB_ID_W-1:0] job;
+    held = {u_mgr.done_store_r, u_mgr.unit_next_r, u_mgr.unit_busy_r};
+    job = {u_mgr.done_job_r, u_mgr.unit_job_next_r, u_mgr.unit_job_r};
+    for (int k = 0; k <= UNITS + CORE_SLOTS; k++) begin
+      if (held[k] && u_mgr.ent_state_r[job[k]] != ENT_RUN) begin
+        return 1'b0;
+      end
+      for (int j = k + 1; j <= UNITS + CORE_SLOTS; j++) begin
+        if (held[k] && held[j] && job[k] == job[j]) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_inv_writer_entry :
+  assert property (@(posedge i_clk) !rst_n || !writer_reading()
+      || (u_mgr.ent_state_r[u_mgr.u_cpl_writer.cur_entry_r] == ENT_WRITE
+          && u_mgr.ent_queue_r[u_mgr.u_cpl_writer.cur_entry_r] == u_mgr.u_cpl_writer.cur_queue_r
+          && u_mgr.ent_pos_r[u_mgr.u_cpl_writer.cur_entry_r] == u_mgr.u_cpl_writer.cur_pos_r
+          && !u_mgr.ent_discard_r[u_mgr.u_cpl_writer.cur_entry_r]));
+
+  a_inv_state_counts :
+  assert property (@(posedge i_clk) !rst_n
+      || (in_state(ENT_WRITE) == int'(u_mgr.u_cpl_writer.u_outstanding.count_r)
+          + int'(writer_reading())
+          && in_state(ENT_FETCH) == int'(u_mgr.u_fetch.u_return_fifo.count_r)));
+
+  function automatic int in_state(hnl_entry_state_e state);
+    int count;
+    count = 0;
+    for (int e = 0; e < CPL_ENTRIES; e++) begin
+      if (u_mgr.ent_state_r[e] == state) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
 
   // A slot holds a next job only behind a first one
   a_inv_slot_next :
@@ -655,10 +776,25 @@ module hnl_fv_job_mgr
             && ahead_of_head(int'(job.queue_id), job.pos) < fetched(int'(job.queue_id))
             && u_mgr.u_cpl_flags.written_r[job.queue_id][job.pos[CPL_FLAG_W-1:0]] == job.shown_ok
             && (job.shown_ok || u_mgr.view[job.queue_id].failed)));
+    // No other entry holds the followed job's position
+    a_inv_alone :
+    assert property (@(posedge i_clk) !rst_n
+        || !((job.held && job.placed) || job.waiting) || alone(job));
     a_inv_tracked_window :
     assert property (@(posedge i_clk) !rst_n || !job.held || !positioned(int'(job.entry))
         || ahead_of_head(int'(job.queue_id), job.pos) < fetched(int'(job.queue_id)));
   end
+
+  function automatic logic alone(follow_view_t job);
+    for (int e = 0; e < CPL_ENTRIES; e++) begin
+      if (positioned(e) && !(job.held && u_mgr.ent_queue_r[e] == job.queue_id
+                             && JOB_ID_W'(e) == job.entry)
+          && u_mgr.ent_queue_r[e] == job.queue_id && u_mgr.ent_pos_r[e] == job.pos) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   // The second job is placed behind the first in their queue's positions
   a_inv_order :
