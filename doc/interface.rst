@@ -224,7 +224,7 @@ Global registers
      - RO
      - [31:8] block code 0x484E4C ("HNL" in ASCII), [7:0] release of the RTL, with the
        major number in [7:4] and the minor number in [3:0] (fields
-       ``ID_RELEASE_MAJOR`` and ``ID_RELEASE_MINOR``). Release 1.0 reads 0x484E4C10.
+       ``ID_RELEASE_MAJOR`` and ``ID_RELEASE_MINOR``). Release 1.2 reads 0x484E4C12.
    * - 0x0004
      - ``CONFIG``
      - RO

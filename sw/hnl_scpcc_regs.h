@@ -11,7 +11,7 @@
 #define HNL_REG_CORE_AWAKE 0x0010U
 #define HNL_REG_IRQ_STATUS 0x0014U
 #define HNL_REG_SLOT_BUSY  0x0018U
-#define HNL_ID_VALUE       0x484E4C10U
+#define HNL_ID_VALUE       0x484E4C12U
 
 /* ID fields and release */
 #define HNL_ID_RELEASE_MINOR_LSB  0U

@@ -27,7 +27,7 @@ REG_STATUS = 0x000C
 REG_CORE_AWAKE = 0x0010
 REG_IRQ_STATUS = 0x0014
 REG_SLOT_BUSY = 0x0018
-ID_VALUE = 0x484E4C10  # block code "HNL", release 1.0
+ID_VALUE = 0x484E4C12  # block code "HNL", release 1.2
 
 # Shadow profile and commit
 REG_SH_CODE = 0x0100
