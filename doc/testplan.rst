@@ -198,8 +198,11 @@ past its head and a full entry table.
 
 - Tests: ``ctrl`` (job testbench), top-level cases ``two_queues`` and
   ``queue_limits``. The second fills a ring of four entries while fetching is
-  off and rings past it, then holds all 32 entries with encode records that
-  wait behind two long decode jobs, while a third queue has descriptors posted.
+  off and rings past it. The memory model then holds back the write responses
+  of two completion rings, so every job of those queues keeps its entry after
+  it ends. One queue stops at 20 entries with descriptors left, the other then
+  fetches up to the 32nd entry, and a third queue with descriptors posted
+  fetches nothing until the responses are released.
 - Cover points: ``c_desc_ring_full``, ``c_doorbell_refused``,
   ``c_fetch_cpl_ring_full``, ``c_fetch_queue_cap``, ``c_fetch_flag_window``,
   ``c_fetch_entries_full``, ``c_record_ahead``.

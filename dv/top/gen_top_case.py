@@ -2178,7 +2178,8 @@ def case_profile_corners(case):
 
 
 def case_queue_limits(case):
-    """A full descriptor ring, a doorbell past it, and fetches held by a full completion buffer."""
+    """A full descriptor ring, a doorbell past it, a queue at its share of the completion
+    buffer, and a third queue held off by the full buffer."""
     profile = default_profile()
     bring_up(case)
     case.load_profile(0, profile)
@@ -2197,36 +2198,63 @@ def case_queue_limits(case):
     case.settle()
     case.check(jm.queue_reg(2, jm.Q_DESC_HEAD))
 
-    # Records are written in ring order, so the encode records of a queue wait in the
-    # completion buffer until the long decode job ahead of them ends
-    case.echo("hold every completion buffer entry with encode records behind long decode jobs")
+    # Jobs free their entries at their record's write response, so the memory keeps back
+    # the responses of both rings. Every job of queues 0 and 1 then holds its entry
+    # however fast it ends, which is what the model assumes until the next settle.
     case.ack(2)
     cpl0 = case.setup_queue(0, desc_log2=5, cpl_log2=5, irq_count=0, irq=False)
     cpl1 = case.setup_queue(1, desc_log2=4, cpl_log2=4, irq_count=0, irq=False)
     record_checks(case, 0, cpl0, 5)
     record_checks(case, 1, cpl1, 4)
-    first = [case.decode_job(profile, 0, 16, tag=0x0F000, ebn0=3.5)]
-    first += [case.encode_job(profile, 0, 1, tag=0x0F001 + i, skew=i) for i in range(23)]
-    second = [case.decode_job(profile, 0, 16, tag=0x0F100, ebn0=3.5, skew=5)]
-    second += [case.encode_job(profile, 0, 1, tag=0x0F101 + i, skew=i + 7) for i in range(11)]
-    case.post(0, first)
-    case.post(1, second)
-    heads = [case.model.queues[q].desc_head for q in (0, 1)]
-    assert heads == [jm.CPL_QUEUE_CAP, len(second)], heads
-    assert sum(len(queue.inflight) for queue in case.model.queues) == jm.CPL_ENTRIES
-    for q, head in enumerate(heads):
-        case.poll(jm.queue_reg(q, jm.Q_DESC_HEAD), head, 0xFFFF, 40_000)
+    for base, log2 in ((cpl0, 5), (cpl1, 4)):
+        case.emit(f"HOLD_RESP {base:x} {base + (jm.CPL_BYTES << log2):x}")
 
-    case.echo("a third queue under its own limit fetches nothing while the buffer is full")
+    case.echo("queue 0 stops fetching at its share of 20 entries")
+    first = [case.decode_job(profile, 0, 4, tag=0x0F000, ebn0=3.5)]
+    first += [case.encode_job(profile, 0, 1, tag=0x0F001 + i, skew=i) for i in range(23)]
+    case.post(0, first)
+    queue0 = case.model.queues[0]
+    assert queue0.desc_head == jm.CPL_QUEUE_CAP and len(queue0.inflight) == jm.CPL_QUEUE_CAP
+    case.poll(jm.queue_reg(0, jm.Q_DESC_HEAD), queue0.desc_head, 0xFFFF, 40_000)
+    encode_ended_wait(case, first[jm.CPL_QUEUE_CAP - 1])
+    for offset in (jm.Q_DESC_HEAD, jm.Q_CPL_HEAD):
+        case.check(jm.queue_reg(0, offset))
+
+    case.echo("queue 1 still fetches, up to the last of the 32 entries")
+    second = [case.decode_job(profile, 0, 4, tag=0x0F100, ebn0=3.5, skew=5)]
+    second += [case.encode_job(profile, 0, 1, tag=0x0F101 + i, skew=i + 7) for i in range(13)]
+    case.post(1, second)
+    fetched = jm.CPL_ENTRIES - jm.CPL_QUEUE_CAP
+    queue1 = case.model.queues[1]
+    assert queue1.desc_head == fetched < jm.CPL_QUEUE_CAP, queue1.desc_head
+    assert sum(len(queue.inflight) for queue in case.model.queues) == jm.CPL_ENTRIES
+    case.poll(jm.queue_reg(1, jm.Q_DESC_HEAD), queue1.desc_head, 0xFFFF, 40_000)
+    encode_ended_wait(case, second[fetched - 1])
+    for q in range(2):
+        for offset in (jm.Q_DESC_HEAD, jm.Q_CPL_HEAD):
+            case.check(jm.queue_reg(q, offset))
+
+    case.echo("queue 2, under its own share, fetches nothing while the buffer is full")
     case.post(2, [case.encode_job(profile, 0, 1, tag=0x0F204 + i, skew=i) for i in range(2)])
-    case.wait(300)
+    assert case.model.queues[2].desc_head == 4
+    case.wait(3000)
     for q in range(3):
-        case.check(jm.queue_reg(q, jm.Q_DESC_HEAD))
-    case.poll(jm.REG_SLOT_BUSY, 3, 3, 10)
+        for offset in (jm.Q_DESC_HEAD, jm.Q_CPL_HEAD):
+            case.check(jm.queue_reg(q, offset))
+
+    case.echo("release the record responses, and every queue runs to its tail")
+    case.emit("RELEASE_RESP")
     case.settle()
     for q in range(3):
-        case.check(jm.queue_reg(q, jm.Q_CPL_HEAD))
+        for offset in (jm.Q_DESC_HEAD, jm.Q_CPL_HEAD):
+            case.check(jm.queue_reg(q, offset))
     return 1_000_000
+
+
+def encode_ended_wait(case, d, timeout=60_000):
+    """Wait for an output write of an encode job, then long enough for the job to end."""
+    case.emit(f"WAIT_AW {d.out_addr:x} {d.out_addr + d.out_len:x} {timeout:x}")
+    case.wait(1000)
 
 
 def case_bus_error_running(case):

@@ -78,6 +78,7 @@ module hnl_axi_mem_bfm
   range_t read_errors[$];
   range_t write_errors[$];
   range_t allowed_writes[$];
+  range_t response_holds[$];
   int latency_min = 1;
   int latency_max = 1;
   int stall_pct = 0;
@@ -171,6 +172,26 @@ module hnl_axi_mem_bfm
     write_errors.delete();
   endfunction
 
+  function automatic bit response_held(bresp_t entry);
+    foreach (response_holds[i]) begin
+      if (entry.lowest < response_holds[i].hi && response_holds[i].lo <= entry.highest) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Keep back the write responses of bursts that touch lo..hi until released
+  function automatic void hold_responses(addr_t lo, addr_t hi);
+    response_holds.push_back('{lo: lo, hi: hi, resp: AXI_RESP_OKAY});
+  endfunction
+
+  function automatic int release_responses();
+    int held;
+    held = 0;
+    foreach (b_pending[i]) if (response_held(b_pending[i])) held++;
+    response_holds.delete();
+    return held;
+  endfunction
+
   function automatic void allow_writes(addr_t lo, addr_t hi);
     allowed_writes.push_back('{lo: lo, hi: hi, resp: AXI_RESP_OKAY});
   endfunction
@@ -251,9 +272,15 @@ module hnl_axi_mem_bfm
     return candidates[$urandom_range(candidates.size() - 1)];
   endfunction
 
+  // A held response never falls due, and still blocks the later ones of its ID
   function automatic int pick_b_due();
     burst_t list[$];
-    foreach (b_pending[i]) list.push_back(b_pending[i].burst);
+    burst_t burst;
+    foreach (b_pending[i]) begin
+      burst = b_pending[i].burst;
+      if (response_held(b_pending[i])) burst.due = '1;
+      list.push_back(burst);
+    end
     return pick_due(list);
   endfunction
 

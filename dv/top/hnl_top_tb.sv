@@ -424,6 +424,8 @@ module hnl_top_tb
         "RDERR": u_mem.add_read_error(a[0], a[1], a[2][1:0]);
         "WRERR": u_mem.add_write_error(a[0], a[1], a[2][1:0]);
         "CLEAR_ERR": u_mem.clear_errors();
+        "HOLD_RESP": u_mem.hold_responses(a[0], a[1]);
+        "RELEASE_RESP": $display("tb: [%0d] %0d held write responses released", cycle, u_mem.release_responses());
         "LOAD": load_image({case_dir, "/", rest_of(line, 1)});
         "COMPARE": compare_image({case_dir, "/", rest_of(line, 1)});
         "W": reg_write(a[0][AXIL_ADDR_W-1:0], a[1][31:0], 4'hF, (count > 3) ? a[2][1:0] : AXI_RESP_OKAY);
