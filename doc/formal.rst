@@ -5,8 +5,11 @@ SymbiYosys proves the ordering rules of the job manager and of the DMA at
 their own ports, with the environment free except for the protocol rules
 listed below. Each property is also written as a concurrent assertion, bound
 into the design in the top-level testbench, so that it runs in every
-top-level test. Thirteen of the fourteen proofs are unbounded: they run by
-k-induction and hold for traces of any length. ``dma_wr_match`` is bounded.
+top-level test. Twelve of the fourteen proofs are unbounded: they run by
+k-induction and hold for traces of any length. ``dma_wr_match`` is bounded,
+and ``job_once`` and ``job_order``, restated for records at their own
+positions, pass their base case at depth 2 but not yet their induction step
+(see Results).
 ``make formal`` runs the proofs and prints one
 line per proof with its result, whether it is unbounded or bounded (and then
 its depth), its engine and its run time. A failed, undecided or timed-out
@@ -416,10 +419,12 @@ beats and 18,684 W beats, and over the cases of ``make test TESTS=top``
 Results
 -------
 
-The figures come from one run of ``make formal JOBS=2`` on the present tree,
-on a shared machine of eight cores whose load average stayed between 10 and
-19, with simulation builds running beside it. The run took about 950 s of
-wall time and printed 14 passed, 0 failed and 0 known issues. The bounded
+The DMA figures come from one run of ``make formal JOBS=2`` on the tree
+before the completion records moved to their own positions, on a shared
+machine of eight cores whose load average stayed between 10 and 19, with
+simulation builds running beside it. The run took about 950 s of wall time
+and printed 14 passed, 0 failed and 0 known issues. The DMA RTL has not
+changed since. The bounded
 ``dma_wr_match`` counts as passed because it is listed with its reason. The
 processor time is the elapsed process time that sby reports, and the wall
 time is the one that ``make formal`` prints.
@@ -501,25 +506,38 @@ time is the one that ``make formal`` prints.
      - 11 s
      - 13 s
    * - ``job_once``
-     - pass
-     - unbounded
+     - fail, listed
+     - depth 2 (base case)
      - smtbmc bitwuzla
-     - 109 s
-     - 117 s
+     - see below
+     - see below
    * - ``job_order``
-     - pass
-     - unbounded
+     - fail, listed
+     - depth 2 (base case)
      - smtbmc bitwuzla
-     - 105 s
-     - 112 s
+     - see below
+     - see below
    * - ``job_bound``
      - pass
      - unbounded
      - smtbmc yices
-     - 5 s
-     - 4 s
+     - 159 s
+     - 167 s
 
-The processor times of the fourteen proofs add up to 1,095 s, and
+The job rows come from runs of the job proofs alone (``make
+build/formal/job_once.seconds`` and the like) on the present tree, at a load
+average near 15, and the other rows from the full run before the records moved
+to their own positions, which has not been repeated. ``job_bound`` proved its
+new bound by induction. ``job_once`` and ``job_order`` now need about 7 minutes
+of elaboration before the solver starts, because of the invariants over every
+entry, pair of entries and written flag. Their base cases passed at depth 2,
+and their induction steps failed on harness invariants that are not complete
+(``a_inv_second_held`` and ``a_inv_window``), about 10 minutes into each run,
+so both are listed in ``formal/known_issues.txt``. With its 600 s limit for a
+listed proof, ``make formal`` will report them as timed out until the
+invariants are finished and the elaboration is made shorter.
+
+The processor times of the fourteen proofs in the earlier full run added up to 1,095 s, and
 ``make formal JOBS=2`` took about 950 s of wall time. Every proof stayed
 inside its own limit of 900 s: the longest, ``dma_rd_match``, took 451 s of
 wall time under that load. The two parts of the strobe proof took 13 s and

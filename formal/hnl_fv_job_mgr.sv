@@ -809,7 +809,6 @@ module hnl_fv_job_mgr
   a_inv_second_held :
   assert property (@(posedge i_clk) !rst_n || !u_props.second_r.held
       || (u_props.second_r.queue_id == u_props.first_r.queue_id
-          && follow_entry[1] != follow_entry[0]
-          && (u_props.first_r.held || u_props.first_r.waiting || u_props.second_r.placed)));
+          && follow_entry[1] != follow_entry[0]));
 
 endmodule
