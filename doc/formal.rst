@@ -532,7 +532,7 @@ new bound by induction. ``job_once`` and ``job_order`` now need about 7 minutes
 of elaboration before the solver starts, because of the invariants over every
 entry, pair of entries and written flag. Their base cases passed at depth 2,
 and their induction steps failed on harness invariants that are not complete
-(``a_inv_second_held`` and ``a_inv_window``), about 10 minutes into each run,
+(``a_inv_tail`` and ``a_inv_flags``), about 10 minutes into each run,
 so both are listed in ``formal/known_issues.txt``. With its 600 s limit for a
 listed proof, ``make formal`` will report them as timed out until the
 invariants are finished and the elaboration is made shorter.
