@@ -336,7 +336,7 @@ Deliberate test bugs
 --------------------
 
 These faults are applied to copies of the RTL, never to the product, to see
-that the proofs fail on them. The third is made by
+that the proofs fail on them. The second is made by
 ``formal/old_response_queue.py`` in ``build/formal/fault`` whenever the proofs
 run, and ``make formal-fault`` runs it. The others were applied by hand, and
 the last two were run as bounded runs of their proof's harness, so that a
