@@ -208,7 +208,8 @@ change these units.
        The outbox's held row loads in every cycle for the same reason.
 
 The copies and decodes of the last four rows were placed where the netlist of
-``make synth SYNTH_TOPS=hnl_core`` showed a register of these units, or a
+``make synth SYNTH_TOPS=hnl_core``, on the RTL before the decision-feedback
+stage, showed a register of these units, or a
 register that feeds them, whose value reaches many flops in one cycle through
 select logic. The table gives, for each register, the flops that its value
 reaches within one cycle and the most loads on one net on the way, in that
@@ -284,6 +285,14 @@ the consumed unit count, because both are formed in the control. The output
 valid drives the pop of the write address queue. The row address copies
 drive the read select of a decision store of 320 rows, whose widest net is
 that of its lowest address bit.
+
+On the present RTL, with the decision-feedback stage, ``make synth
+SYNTH_TOPS="hnl_engine hnl_core"`` reads 180.2 ps in the timing report of
+``hnl_engine`` and 63.9 ps in that of ``hnl_core`` (72 and 106 ps by the
+estimate). No endpoint of the outbox, the gearbox or the output unit is among
+the 20 worst of either report. The worst path of ``hnl_core`` by the estimate
+is the control's issue into the input gearbox (``u_ctrl.par_row_r`` into
+``u_gearbox.units_r``, 105.8 ps).
 
 Layout
 ------
@@ -395,15 +404,17 @@ What was not run
 - The full-size top is synthesized but neither laid out nor proved whole,
   because its netlist is too large. Its units and the one-core top are laid
   out instead, with the results below.
-- The full-size timing report still reads -20.2 ps. The window select path
-  that read -45.0 ps now reads 4.4 ps, but ten endpoints of two other engine
-  structures read negative: the vote products behind the scale copies
+- The full-size timing report of the present RTL reads -43.5 ps at one
+  endpoint, a check window select of core 2 (``u_check.check_sels_r`` into
+  ``u_message.messages_r``). The select copy drives 42 loads through an x1
+  inverter and 41 through a second one, because each of the four copies of
+  a check select drives two steps of the window. The fix of the same kind,
+  one copy per step (``SEL_COPIES`` of eight), has not been run. The paths
+  that were negative on the release RTL, the vote products
   (``u_vote.scale_r`` into ``u_vote.product_r``, -20.2 ps in core 4) and the
-  output unit's fill compare (``u_outbox.fill_r`` into ``u_outbox.units_r``
-  and ``u_outbox.tags_r``, down to -16.5 ps in core 1). Each passes nets of 27
-  to 121 loads driven by x1 to x4 cells, which the estimate leaves to the
-  buffers of the layout. Neither has been mended in the RTL (README, Known
-  issues).
+  outbox fill compare (``u_outbox.fill_r`` into ``u_outbox.units_r``, down to
+  -16.5 ps in core 1), are no longer among the 20 worst endpoints, the last
+  of which reads 42.1 ps (README, Known issues).
 - Synthesis moves from run to run which high-fanout paths read negative at
   full size. A first run with two copies of each window select read
   -151.6 ps on that path in core 7 and -129.7 ps in core 5 on the slot's
@@ -433,7 +444,7 @@ What was not run
 Results
 -------
 
-Every row is of the release 1.0 RTL, with the constraints of ``syn/`` and the
+Every row is of the release 1.0 RTL unless it says otherwise, with the constraints of ``syn/`` and the
 settings of ``pnr/config.mk`` as they stand: the macros turned and moved for
 their pins, rows 5 µm from their sides and M5 blocked over the register
 files' pin gaps. The layouts ran with three threads (``PNR_JOBS``) on a
@@ -453,15 +464,20 @@ attempts that missed are named in their rows.
      - Run time
      - Make target
    * - ``hnl_scpcc_top``
-     - Synthesis: 2,749,949 cells, 552,549 µm², 359,998 flops, 502 macros
-       (58 in each core and 38 outside them, as budgeted), setup slack 24 ps
-       by the estimate and -20.2 ps in the timing report, from
-       ``u_vote.scale_r`` into ``u_vote.product_r`` in the engine of core 4.
-       Ten endpoints read negative, the others in the output unit of core 1
-       (``u_outbox.units_r`` and ``u_outbox.tags_r``, down to -16.5 ps). The
-       window select path into ``u_syndrome.groups_r`` reads 4.4 ps. Not laid
-       out.
-     - 12 min 28 s on four threads
+     - Synthesis of the present RTL, with the decision-feedback stage and the
+       select copies of the engine's last stages, the gearboxes and the output
+       unit: 2,960,104 cells, 578,872 µm², 381,871 flops, 502 macros (58 in
+       each core and 38 outside them, as budgeted), setup slack 2 ps by the
+       estimate and -43.5 ps in the timing report. One endpoint reads
+       negative, from the check window select ``u_check.check_sels_r`` into
+       ``u_message.messages_r`` in the engine of core 2. The next three read
+       21.8, 28.8 and 35.0 ps from the same select, and the encoder's packer
+       (``u_encoder.u_packer.acc_r``) 42.1 ps. No endpoint of the vote
+       products, the outbox, the gearbox or the output unit is among the 20
+       reported. The release RTL read -20.2 ps at ten endpoints of the vote
+       products (core 4) and the outbox (core 1), with 2,749,949 cells,
+       359,998 flops and 24 ps by the estimate. Not laid out.
+     - 17 min 32 s on four threads, 10.2 GB (12 min 28 s for the release RTL)
      - ``make synth``
    * - ``hnl_engine``
      - Synthesis: 160,641 cells, 15,717 flops, 0 macros, setup slack 127 ps by
