@@ -1013,7 +1013,12 @@ Bytes above the count of the front end's byte buffers are zero after every load,
 buffer that neither takes nor gives bytes keeps its value without a load. The copies of
 the call's scale in the engine's vote stage (``scale_r``) load once per call, but they
 are kept apart from each other for timing, and a kept register holds its value through a
-multiplexer rather than a clock gate.
+multiplexer rather than a clock gate. Two data registers load in every cycle instead: the
+held row of the engine's output gearbox (``held_results_r``) and the bank words of the
+core's write path (``w1_*``), because an enable would put the vote's row valid or the
+engine's output valid on several hundred flops (Implementation, Timing structures in the
+RTL). Their inputs hold while no row or beat arrives, so they do not
+toggle then.
 
 Synthesis counts the flops with an enable in its summary. In the one-core top
 (``make synth SYNTH_TOPS=hnl_scpcc_top_1core``) they rose from 92,037 of 94,887 flops to
