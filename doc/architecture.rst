@@ -1017,8 +1017,7 @@ multiplexer rather than a clock gate. Two data registers load in every cycle ins
 held row of the engine's output gearbox (``held_results_r``) and the bank words of the
 core's write path (``w1_*``), because an enable would put the vote's row valid or the
 engine's output valid on several hundred flops (Implementation, Timing structures in the
-RTL). Their inputs hold while no row or beat arrives, so they do not
-toggle then.
+RTL). Their inputs hold while no row or beat arrives, so they do not toggle then.
 
 Synthesis counts the flops with an enable in its summary. In the one-core top
 (``make synth SYNTH_TOPS=hnl_scpcc_top_1core``) they rose from 92,037 of 94,887 flops to
