@@ -507,7 +507,7 @@ module hnl_job_mgr
 
   // Heads that can start, and heads dropped by an abort or a failed record write.
   // A queue that failed goes on dispatching the jobs below the failed position
-  // even when disabled, because the halt and the unlock of Q_CTRL wait for them.
+  // even when disabled, because the halt and a later enable wait for them.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic open;

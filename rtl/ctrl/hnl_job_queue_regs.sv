@@ -66,6 +66,7 @@ module hnl_job_queue_regs
   logic             [           7:0]                  bus_offset;
   logic             [          31:0]                  read_value;
   logic                                               read_error;
+  logic                                               reg_refused;
   logic                                               write_refused;
   logic             [          31:0]                  merged;
   logic                                               bus_write;
@@ -73,7 +74,8 @@ module hnl_job_queue_regs
   logic             [NUM_QUEUES-1:0]                  irq_raw;
   logic             [NUM_QUEUES-1:0]                  tail_too_far;
   logic             [NUM_QUEUES-1:0]                  ack_too_far;
-  logic             [NUM_QUEUES-1:0]                  ctrl_locked;
+  logic             [NUM_QUEUES-1:0]                  enable_locked;
+  logic                                               ctrl_refused;
   logic             [NUM_QUEUES-1:0]                  config_locked;
   logic             [NUM_QUEUES-1:0]                  settled;
   logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] dropped;
@@ -97,7 +99,7 @@ module hnl_job_queue_regs
   always_comb begin
     read_value = '0;
     read_error = 1'b0;
-    write_refused = 1'b0;
+    reg_refused = 1'b0;
     merged = '0;
     case (bus_offset)
       Q_CTRL: begin
@@ -105,7 +107,6 @@ module hnl_job_queue_regs
         read_value[Q_CTRL_HIGH_PRIORITY_BIT] = high_r[bus_queue];
         read_value[Q_CTRL_ABORT_BIT] = aborting_r[bus_queue];
         read_value[Q_CTRL_IRQ_ENABLE_BIT] = irq_enable_r[bus_queue];
-        write_refused = ctrl_locked[bus_queue];
       end
       Q_STATUS: begin
         read_value[Q_STATUS_ENABLED_BIT] = enable_r[bus_queue];
@@ -114,55 +115,55 @@ module hnl_job_queue_regs
         read_value[Q_STATUS_ABORT_DONE_BIT] = abort_done_r[bus_queue];
         read_value[Q_STATUS_IRQ_BIT] = irq_r[bus_queue];
         read_value[Q_STATUS_CAUSE_LSB+:4] = cause_r[bus_queue];
-        write_refused = 1'b1;
+        reg_refused = 1'b1;
       end
       Q_DESC_BASE_LO: begin
         read_value = desc_base_r[bus_queue][31:0];
-        write_refused = config_locked[bus_queue];
+        reg_refused = config_locked[bus_queue];
       end
       Q_DESC_BASE_HI: begin
         read_value[BASE_HI_W-1:0] = desc_base_r[bus_queue][AXI_ADDR_W-1:32];
-        write_refused = config_locked[bus_queue];
+        reg_refused = config_locked[bus_queue];
       end
       Q_DESC_SIZE: begin
         read_value[RING_SIZE_W-1:0] = desc_size_r[bus_queue];
-        write_refused = config_locked[bus_queue];
+        reg_refused = config_locked[bus_queue];
       end
       Q_DESC_TAIL: read_value[RING_IDX_W-1:0] = desc_tail_r[bus_queue];
       Q_DESC_HEAD: begin
         read_value[RING_IDX_W-1:0] = desc_head_r[bus_queue];
-        write_refused = 1'b1;
+        reg_refused = 1'b1;
       end
       Q_CPL_BASE_LO: begin
         read_value = cpl_base_r[bus_queue][31:0];
-        write_refused = config_locked[bus_queue];
+        reg_refused = config_locked[bus_queue];
       end
       Q_CPL_BASE_HI: begin
         read_value[BASE_HI_W-1:0] = cpl_base_r[bus_queue][AXI_ADDR_W-1:32];
-        write_refused = config_locked[bus_queue];
+        reg_refused = config_locked[bus_queue];
       end
       Q_CPL_SIZE: begin
         read_value[RING_SIZE_W-1:0] = cpl_size_r[bus_queue];
-        write_refused = config_locked[bus_queue];
+        reg_refused = config_locked[bus_queue];
       end
       Q_CPL_HEAD: begin
         read_value[RING_IDX_W-1:0] = cpl_head_r[bus_queue];
-        write_refused = 1'b1;
+        reg_refused = 1'b1;
       end
       Q_CPL_TAIL: read_value[RING_IDX_W-1:0] = cpl_tail_r[bus_queue];
       Q_IRQ_COUNT: read_value[IRQ_COUNT_W-1:0] = irq_count_r[bus_queue];
       Q_IRQ_TIMEOUT: read_value = irq_timeout_r[bus_queue];
       Q_DROPPED: begin
         read_value[RING_IDX_W-1:0] = dropped[bus_queue];
-        write_refused = 1'b1;
+        reg_refused = 1'b1;
       end
       Q_ABORT_FIRST: begin
         read_value[RING_IDX_W-1:0] = abort_first_r[bus_queue];
-        write_refused = 1'b1;
+        reg_refused = 1'b1;
       end
       Q_ABORT_COUNT: begin
         read_value[RING_IDX_W-1:0] = abort_count_r[bus_queue];
-        write_refused = 1'b1;
+        reg_refused = 1'b1;
       end
       default: begin
         read_error = 1'b1;
@@ -171,6 +172,12 @@ module hnl_job_queue_regs
 
     merged = apply_strobes(read_value, i_req.wdata, i_req.wstrb);
   end
+
+  // Refuse every Q_CTRL write while the queue aborts, and one that would
+  // enable a stopped queue while a job of it is in flight
+  assign ctrl_refused = aborting_r[bus_queue] || (enable_locked[bus_queue]
+      && merged[Q_CTRL_ENABLE_BIT] && !merged[Q_CTRL_ABORT_BIT] && !enable_r[bus_queue]);
+  assign write_refused = (bus_offset == Q_CTRL) ? ctrl_refused : reg_refused;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -211,15 +218,19 @@ module hnl_job_queue_regs
     // Each register's write enable holds only its own checks, so the tail
     // arithmetic stays off the enables of the others
     assign write_here = bus_write && (bus_queue == QUEUE_W'(q));
-    assign ctrl_write = write_here && (bus_offset == Q_CTRL) && !ctrl_locked[q];
+    assign ctrl_write = write_here && (bus_offset == Q_CTRL) && !ctrl_refused;
     assign config_write = write_here && !config_locked[q];
     assign tail_write = tail_pending_r[q] && !tail_too_far[q];
     assign ack_write = ack_pending_r[q] && !ack_too_far[q];
     assign enable_rise = ctrl_write && !merged[Q_CTRL_ABORT_BIT] && merged[Q_CTRL_ENABLE_BIT]
         && !enable_r[q];
     assign abort_finish = aborting_r[q] && settled[q];
-    assign ctrl_locked[q] = aborting_r[q]
-        || ((halted_r[q] || fail_r[q]) && !(halted_r[q] && settled[q]));
+
+    // A queue stopped by an error can be enabled again only once it has halted
+    // with no job in flight. Waiting for the halt, not only for the jobs, keeps
+    // a re-enable from clearing the error before the head has reached it.
+    assign enable_locked[q] = (halted_r[q] || fail_r[q] || desc_stop_r[q])
+        && !(halted_r[q] && settled[q]);
     assign config_locked[q] = enable_r[q] || !i_idle[q] || aborting_r[q];
     assign unacked[q] = cpl_head_r[q] - cpl_tail_r[q];
 
@@ -528,6 +539,12 @@ module hnl_job_queue_regs
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (halted_r[q] || aborting_r[q] || abort_done_r[q]) |-> !enable_r[q])
     else $error("%m: queue %0d enabled while halted or aborted", q);
+
+    a_enable_only_when_settled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_queue[q].enable_rise && (halted_r[q] || fail_r[q] || desc_stop_r[q])
+        |-> halted_r[q] && settled[q])
+    else $error("%m: queue %0d enabled again before it halted with no job in flight", q);
 
     a_no_fetch_while_stopped :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
