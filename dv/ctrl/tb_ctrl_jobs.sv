@@ -1642,8 +1642,13 @@ module tb_ctrl_jobs;
     check_q(2, Q_STATUS, 32'h1, 32'h3);
     check_q(2, Q_CPL_HEAD, start_head);
     check_q(2, Q_DROPPED, 32'd2);
-    write_q(2, Q_CTRL, 32'h8, AXI_RESP_SLVERR);
-    check_q(2, Q_CTRL, 32'h9);
+
+    // Clearing ENABLE is taken, and the jobs below the failure still run.
+    // Setting it again is refused while a job is in flight.
+    write_q(2, Q_CTRL, 32'h8);
+    check_q(2, Q_CTRL, 32'h8);
+    write_q(2, Q_CTRL, 32'h9, AXI_RESP_SLVERR);
+    check_q(2, Q_CTRL, 32'h8);
 
     // The oldest job ends: the head passes it and the record written ahead
     wait_status(2, Q_STATUS_HALTED_BIT, 1'b1, "failure ahead");
@@ -1670,6 +1675,105 @@ module tb_ctrl_jobs;
     wait_idle("after failure ahead");
     acknowledge(2);
     check_accounts(2, "failure ahead");
+    write_q(2, Q_CTRL, 32'h1);
+  endtask
+
+  // Enable a queue again after a failed write, an abort or both: the next job
+  // takes the failed position, and the dropped records join the discarded ones
+  task automatic enable_after_failure(input int q, input logic [AXI_ADDR_W-1:0] bad_addr,
+                                      input int unsigned dropped, input string what);
+    logic [31:0] head;
+    int unsigned ok_before;
+    cpl_error_at.delete(bad_addr);
+    acknowledge(q);
+    read_q(q, Q_DESC_HEAD, head);
+    q_discarded[q] += dropped;
+    write_q(q, Q_CTRL, 32'h9);
+    check_q(q, Q_STATUS, 32'h1);
+    check_q(q, Q_DROPPED, 32'h0);
+    restart_after_failure(q, head);
+    q_aborting[q] = 1'b0;
+    ok_before = q_ok[q];
+    for (int n = 0; n < 2; n++) post(q, OP_DECODE, 30);
+    doorbell(q);
+    wait_ok(q, ok_before + 2, what);
+    wait_idle(what);
+    acknowledge(q);
+    check_accounts(q, what);
+  endtask
+
+  // Abort after a failed record write while the oldest job runs below it, then
+  // an abort of a queue that has already halted
+  task automatic test_cpl_abort_failed();
+    logic [AXI_ADDR_W-1:0] bad_addr;
+    logic [31:0] start_head;
+    int unsigned ok_before;
+    int unsigned long_tag;
+    int unsigned base;
+    $display("test: abort after a failed completion write (cycle %0d)", cycle);
+    setup_queue(2, 4, 4, 1'b0, 1'b1);
+    read_q(2, Q_CPL_HEAD, start_head);
+    ok_before = q_ok[2];
+    bad_addr = q_cpl_base[2] + AXI_ADDR_W'(32 * ((start_head + 2) % 16));
+    cpl_error_at[bad_addr] = 1'b1;
+    long_tag = next_tag;
+    base = q_tail[2];
+    post(2, OP_DECODE, 3000);
+    post(2, OP_DECODE, 20);
+    post(2, OP_DECODE, 40);
+    post(2, OP_DECODE, 6000);
+    doorbell(2);
+
+    // The write two above the head fails while the oldest job runs
+    repeat (800) @(posedge clk);
+    if (result_of.exists(long_tag)) fail("abort after failure: the long job ended too soon");
+    if (q_failed[2] != 1) fail($sformatf("abort after failure: %0d failed writes", q_failed[2]));
+    check_q(2, Q_STATUS, 32'h1, 32'h3);
+    check_q(2, Q_CPL_HEAD, start_head);
+
+    // The abort is taken, and only a re-enable is refused while it runs
+    q_aborting[2] = 1'b1;
+    write_q(2, Q_CTRL, 32'hC);
+    check_q(2, Q_CTRL, 32'hC);
+    write_q(2, Q_CTRL, 32'h9, AXI_RESP_SLVERR);
+    check_q(2, Q_CTRL, 32'hC);
+
+    // The long job stops with ABORTED at its own position, and the head
+    // passes it and the record written ahead and halts at the failure
+    wait_status(2, Q_STATUS_ABORT_DONE_BIT, 1'b1, "abort after failure");
+    wait_idle("abort after failure");
+    check_q(2, Q_STATUS, 32'h0000_021A, 32'h0000_0F1F);
+    check_q(2, Q_CTRL, 32'h8);
+    if (!result_of.exists(long_tag) || result_of[long_tag].status != JOB_ABORTED) begin
+      fail("abort after failure: the long job was not stopped by the abort");
+    end
+    check_q(2, Q_CPL_HEAD, (start_head + 2) & 16'hFFFF);
+    if (q_ok[2] != ok_before + 2) begin
+      fail($sformatf("abort after failure: %0d records shown, expected 2", q_ok[2] - ok_before));
+    end
+    check_q(2, Q_DROPPED, 32'd2);
+    check_q(2, Q_DESC_HEAD, (base + 4) & 16'hFFFF);
+    check_q(2, Q_ABORT_FIRST, (base + 4) & 16'hFFFF);
+    check_q(2, Q_ABORT_COUNT, 32'h0);
+    enable_after_failure(2, bad_addr, 2, "after abort after failure");
+
+    // A failure at the head halts the queue, and an abort of it then ends at once
+    read_q(2, Q_CPL_HEAD, start_head);
+    bad_addr = q_cpl_base[2] + AXI_ADDR_W'(32 * (start_head % 16));
+    cpl_error_at[bad_addr] = 1'b1;
+    post(2, OP_DECODE, 30);
+    post(2, OP_DECODE, 30);
+    doorbell(2);
+    wait_status(2, Q_STATUS_HALTED_BIT, 1'b1, "abort of a halted queue");
+    wait_idle("abort of a halted queue");
+    check_q(2, Q_STATUS, 32'h0000_0212, 32'h0000_0F1F);
+    q_aborting[2] = 1'b1;
+    write_q(2, Q_CTRL, 32'hC);
+    wait_status(2, Q_STATUS_ABORT_DONE_BIT, 1'b1, "abort of a halted queue");
+    check_q(2, Q_STATUS, 32'h0000_021A, 32'h0000_0F1F);
+    check_q(2, Q_CPL_HEAD, start_head);
+    check_q(2, Q_DROPPED, 32'd2);
+    enable_after_failure(2, bad_addr, 2, "after abort of a halted queue");
     write_q(2, Q_CTRL, 32'h1);
   endtask
 
@@ -2009,6 +2113,7 @@ module tb_ctrl_jobs;
     test_cpl_error();
     test_cpl_error_enable();
     test_cpl_error_ahead();
+    test_cpl_abort_failed();
     test_abort_irq();
     test_global_enable();
     test_interrupts();
