@@ -532,8 +532,12 @@ fetching from ``Q_DESC_HEAD``. It also clears HALTED, the halt cause, ABORT_DONE
 the other fields. A halt and an abort clear ENABLE. Clearing ENABLE stops fetching and
 dispatch. Jobs already running complete normally, and jobs fetched but not yet started
 wait until the queue is enabled again. A ``Q_CTRL`` write is answered SLVERR with no
-effect while the queue is aborting, while it is halted and still has a job in flight,
-and from a failed record write until the queue has halted with no job in flight.
+effect while the queue is aborting. A write that would enable a disabled queue (ENABLE
+= 1, ABORT = 0) is also refused after a descriptor read error or a failed record write
+until the queue has halted with no job in flight, and while a halted queue still has a
+job in flight. Outside an abort every other ``Q_CTRL`` write is taken, so in these
+windows you can clear ENABLE, abort the queue, or change HIGH_PRIORITY and IRQ_ENABLE,
+which take effect at once.
 
 Normal operation
 ----------------
@@ -884,7 +888,8 @@ Descriptor read error
   descriptor completes normally, the failed entry's record is written with
   ``DESC_ERROR``, and the queue halts with cause 1 once ``Q_CPL_HEAD`` has passed that
   record, so every record before it can be read first. ``Q_DESC_HEAD`` points past the
-  failed entry.
+  failed entry. You can enable the queue again only once it has halted with no job in
+  flight.
 
 Completion write error
   A record write that gets SLVERR or DECERR at position p stops fetching at once, and
@@ -898,16 +903,22 @@ Completion write error
   queue is in flight. Jobs at p or above that are still running stop at their next
   call boundary as for an abort, and jobs at p or above that have not started are not
   dispatched. ``Q_CPL_HEAD`` plus ``Q_DROPPED`` then equals the number of positions
-  fetched. You can enable the queue again only once no job of it is in flight, and the
-  next job then takes position p, so the ring goes on at ``Q_CPL_HEAD``. After a dropped
-  record, completion positions no longer follow descriptor indices, and you match
-  records to descriptors by the ring index in each record's ``STATUS``.
+  fetched. An abort is taken as on any other queue. It also stops the jobs below p,
+  whose records are then written with ``ABORTED``, and it ends with ABORT_DONE once no
+  job of the queue is in flight, with HALTED set as well. You can enable the queue again
+  only once it has halted with no job in flight, and the next job then takes position
+  p, so the ring goes on at ``Q_CPL_HEAD``. After a dropped record, completion positions
+  no longer follow descriptor indices, and you match records to descriptors by the ring
+  index in each record's ``STATUS``.
 
   For example, take ``Q_CPL_HEAD`` at 10 while job 10 runs, with record 11 already
   written and the write of record 12 failed. Fetching stops. When job 10 ends, record 10
   is written and the head passes 10 and 11 and stops at 12, where the queue shows
   HALTED. Records 10 and 11 can be read, and ``Q_DROPPED`` is the number of positions
-  fetched from 12 up.
+  fetched from 12 up. If you write ``Q_CTRL.ABORT`` = 1 while job 10 runs, the abort is
+  taken. Job 10 stops at its next call boundary and record 10 says ``ABORTED``. The head
+  passes 10 and 11 as before and HALTED shows at 12, and ABORT_DONE follows once no job
+  of the queue is in flight.
 
 Bad descriptor
   A descriptor whose operation is neither encode nor decode, or whose L is 0, is not
@@ -955,8 +966,14 @@ Requests that meet
      - SLVERR, no effect. The same write after the last job has left is taken, and the
        next job takes position p.
    * - Abort after a failed record write
-     - SLVERR, no effect, until the queue has halted with no job in flight. The abort
-       then ends at once with ABORT_DONE, and HALTED stays set.
+     - Taken. Jobs below p stop at their next call boundary and their records are
+       written with ``ABORTED``, the head passes them and stops at p, where the queue
+       shows HALTED. ABORT_DONE follows once no job of the queue is in flight. An
+       abort of a queue that has already halted with no job in flight ends at once.
+   * - ``Q_CTRL`` write with ENABLE = 1 after a descriptor read error, before the
+       queue halts
+     - SLVERR, no effect, even if the queue was disabled and has no job running. The
+       error record is in flight until ``Q_CPL_HEAD`` passes it.
    * - Descriptor read error while a later descriptor read of the queue is in flight
      - The later descriptor is discarded, takes no record position and is not consumed,
        so ``Q_DESC_HEAD`` points at it.
