@@ -703,16 +703,19 @@ class JobModel:
     def _write_queue(self, q, offset, value, strobe):
         queue = self.queues[q]
         if offset == Q_CTRL:
-            # A halted queue, and one with a failed record write, take no write until their
-            # last job has left, so that the next job can take the position where the head stopped
-            stopped = queue.halted or queue.failed_at is not None
-            if queue.aborting or (stopped and (queue.inflight or queue.written)):
-                return SLVERR
+            # A queue stopped by an error is enabled again only once it has halted with no
+            # job in flight, so that the next job takes the position where the head stopped.
+            # Every other write is taken.
             old = self._read_queue(q, Q_CTRL)[0]
             new = apply_strobe(old, value, strobe)
+            abort = new & Q_CTRL_ABORT and value & Q_CTRL_ABORT and strobe & 1
+            stopped = queue.halted or queue.fetch_stopped()
+            enabling = new & Q_CTRL_ENABLE and not abort and not queue.enable
+            if queue.aborting or (enabling and stopped and (queue.inflight or queue.written)):
+                return SLVERR
             queue.high = bool(new & Q_CTRL_HIGH)
             queue.irq_enable = bool(new & Q_CTRL_IRQ_ENABLE)
-            if new & Q_CTRL_ABORT and value & Q_CTRL_ABORT and strobe & 1:
+            if abort:
                 self._abort(q)
             elif new & Q_CTRL_ENABLE:
                 if not queue.enable:

@@ -496,13 +496,15 @@ def test_queue_control_while_aborting_or_halted(bench):
     assert bench.model.write(ctrl, jm.Q_CTRL_IRQ_ENABLE) == jm.OKAY
     assert bench.reg(0, jm.Q_STATUS) == jm.Q_STATUS_ABORT_DONE | jm.Q_STATUS_IRQ
 
-    # A halted queue with records in flight refuses the write
+    # A halted queue with records in flight refuses only a write that enables it
     queue = bench.model.queues[0]
     queue.halted, queue.cause, queue.failed_at = True, jm.CAUSE_CPL_WRITE_ERROR, queue.cpl_head
     queue.cpl_next = (queue.cpl_head + 3) & jm.INDEX_MASK
     assert bench.reg(0, jm.Q_DROPPED) == 3
     queue.inflight.append(jm.Job(0, 9))
     assert bench.model.write(ctrl, jm.Q_CTRL_ENABLE) == jm.SLVERR
+    assert bench.model.write(ctrl, jm.Q_CTRL_HIGH) == jm.OKAY
+    assert bench.reg(0, jm.Q_CTRL) == jm.Q_CTRL_HIGH
     queue.inflight.clear()
     assert bench.model.write(ctrl, jm.Q_CTRL_ENABLE | jm.Q_CTRL_HIGH) == jm.OKAY
     assert bench.reg(0, jm.Q_STATUS) == jm.Q_STATUS_ENABLED
@@ -642,14 +644,16 @@ def test_abort_after_failed_write(bench):
     bench.memory.add_write_error(queue.cpl_base + 2 * jm.CPL_BYTES, queue.cpl_base + 3 * jm.CPL_BYTES)
     bench.post(0, long_and_short_jobs(bench, 3))
     bench.model.settle(running={0})
-    assert bench.model.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT) == jm.SLVERR
-    bench.model.settle()
-    assert bench.model.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT) == jm.OKAY
+
+    # The abort is taken while the job below the failure runs, and a re-enable is refused
+    ctrl = jm.queue_reg(0, jm.Q_CTRL)
+    assert bench.model.write(ctrl, jm.Q_CTRL_ABORT) == jm.OKAY
+    assert bench.model.write(ctrl, jm.Q_CTRL_ENABLE) == jm.SLVERR
     bench.model.settle()
     status = bench.reg(0, jm.Q_STATUS)
     assert status & jm.Q_STATUS_ABORT_DONE and status & jm.Q_STATUS_HALTED
     assert bench.reg(0, jm.Q_CPL_HEAD) == 2 and bench.reg(0, jm.Q_DROPPED) == 2
-    assert bench.model.expects[-1].position == 0 and bench.model.expects[-1].record.code == jm.JOB_OK
+    assert bench.model.expects[-1].position == 0 and jm.JOB_ABORTED in bench.model.expects[-1].codes
 
     # An abort of the halted queue ends too
     bench.memory.clear_errors()
@@ -674,10 +678,16 @@ def test_descriptor_error_behind_a_running_job(bench):
     bench.model.settle(running={0})
     assert bench.reg(0, jm.Q_CPL_HEAD) == 0 and queue.written == {1, 2}
     assert bench.reg(0, jm.Q_STATUS) == jm.Q_STATUS_ENABLED
+
+    # Disabled before the halt, the queue cannot be enabled again until it has halted
+    ctrl = jm.queue_reg(0, jm.Q_CTRL)
+    assert bench.model.write(ctrl, jm.Q_CTRL_IRQ_ENABLE) == jm.OKAY
+    assert bench.model.write(ctrl, jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE) == jm.SLVERR
     bench.model.settle()
     assert bench.reg(0, jm.Q_CPL_HEAD) == 3 and bench.reg(0, jm.Q_DESC_HEAD) == 3
     assert bench.reg(0, jm.Q_STATUS) == (jm.Q_STATUS_HALTED | jm.Q_STATUS_IRQ
                                          | jm.CAUSE_DESC_ERROR << jm.Q_STATUS_CAUSE_LSB)
+    assert bench.model.write(ctrl, jm.Q_CTRL_ENABLE) == jm.OKAY
 
 
 def test_bus_errors(bench):
