@@ -532,12 +532,12 @@ fetching from ``Q_DESC_HEAD``. It also clears HALTED, the halt cause, ABORT_DONE
 the other fields. A halt and an abort clear ENABLE. Clearing ENABLE stops fetching and
 dispatch. Jobs already running complete normally, and jobs fetched but not yet started
 wait until the queue is enabled again. A ``Q_CTRL`` write is answered SLVERR with no
-effect while the queue is aborting. A write that would enable a disabled queue (ENABLE
-= 1, ABORT = 0) is also refused after a descriptor read error or a failed record write
-until the queue has halted with no job in flight, and while a halted queue still has a
-job in flight. Outside an abort every other ``Q_CTRL`` write is taken, so in these
-windows you can clear ENABLE, abort the queue, or change HIGH_PRIORITY and IRQ_ENABLE,
-which take effect at once.
+effect while the queue is aborting. A write with ENABLE = 1 and ABORT = 0 is also
+refused after a descriptor read error or a failed record write until the queue has
+halted with no job in flight, and while a halted queue still has a job in flight, even
+if ENABLE is still set. Outside an abort every other ``Q_CTRL`` write is taken, so in
+these windows you can clear ENABLE, abort the queue, or change HIGH_PRIORITY and
+IRQ_ENABLE with ENABLE = 0, which take effect at once.
 
 Normal operation
 ----------------

@@ -1730,8 +1730,10 @@ module tb_ctrl_jobs;
     if (q_failed[2] != 1) fail($sformatf("abort after failure: %0d failed writes", q_failed[2]));
     check_q(2, Q_STATUS, 32'h1, 32'h3);
     check_q(2, Q_CPL_HEAD, start_head);
+    write_q(2, Q_CTRL, 32'hB, AXI_RESP_SLVERR);
+    check_q(2, Q_CTRL, 32'h9);
 
-    // The abort is taken, and only a re-enable is refused while it runs
+    // The abort is taken, and only a write with ENABLE set is refused while it runs
     q_aborting[2] = 1'b1;
     write_q(2, Q_CTRL, 32'hC);
     check_q(2, Q_CTRL, 32'hC);

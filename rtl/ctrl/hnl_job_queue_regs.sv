@@ -173,10 +173,10 @@ module hnl_job_queue_regs
     merged = apply_strobes(read_value, i_req.wdata, i_req.wstrb);
   end
 
-  // Refuse every Q_CTRL write while the queue aborts, and one that would
-  // enable a stopped queue while a job of it is in flight
+  // Refuse every Q_CTRL write while the queue aborts, and one with ENABLE set
+  // while a queue stopped by an error has a job in flight
   assign ctrl_refused = aborting_r[bus_queue] || (enable_locked[bus_queue]
-      && merged[Q_CTRL_ENABLE_BIT] && !merged[Q_CTRL_ABORT_BIT] && !enable_r[bus_queue]);
+      && merged[Q_CTRL_ENABLE_BIT] && !merged[Q_CTRL_ABORT_BIT]);
   assign write_refused = (bus_offset == Q_CTRL) ? ctrl_refused : reg_refused;
 
   always_ff @(posedge i_clk) begin
@@ -542,8 +542,8 @@ module hnl_job_queue_regs
 
     a_enable_only_when_settled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        g_queue[q].enable_rise && (halted_r[q] || fail_r[q] || desc_stop_r[q])
-        |-> halted_r[q] && settled[q])
+        g_queue[q].ctrl_write && merged[Q_CTRL_ENABLE_BIT] && !merged[Q_CTRL_ABORT_BIT]
+        && (halted_r[q] || fail_r[q] || desc_stop_r[q]) |-> halted_r[q] && settled[q])
     else $error("%m: queue %0d enabled again before it halted with no job in flight", q);
 
     a_no_fetch_while_stopped :

@@ -703,14 +703,14 @@ class JobModel:
     def _write_queue(self, q, offset, value, strobe):
         queue = self.queues[q]
         if offset == Q_CTRL:
-            # A queue stopped by an error is enabled again only once it has halted with no
+            # A queue stopped by an error takes ENABLE = 1 only once it has halted with no
             # job in flight, so that the next job takes the position where the head stopped.
             # Every other write is taken.
             old = self._read_queue(q, Q_CTRL)[0]
             new = apply_strobe(old, value, strobe)
             abort = new & Q_CTRL_ABORT and value & Q_CTRL_ABORT and strobe & 1
             stopped = queue.halted or queue.fetch_stopped()
-            enabling = new & Q_CTRL_ENABLE and not abort and not queue.enable
+            enabling = new & Q_CTRL_ENABLE and not abort
             if queue.aborting or (enabling and stopped and (queue.inflight or queue.written)):
                 return SLVERR
             queue.high = bool(new & Q_CTRL_HIGH)
