@@ -169,7 +169,8 @@ def case_cpl_fail_ahead(case):
 
 
 def case_cpl_abort_failed(case):
-    """Aborts after a failed record write, of a halted queue, and with records written ahead."""
+    """Aborts after a failed record write while a job below it runs, of a halted queue, and with
+    records written ahead."""
     profile = start(case)
     case.setup_queue(0, desc_log2=4, cpl_log2=4, irq_count=0)
     case.setup_queue(1, desc_log2=4, cpl_log2=4, irq_count=0)
@@ -183,15 +184,21 @@ def case_cpl_abort_failed(case):
     wait_record_write(case, 0, 2)
     partial_settle(case, {jobs[0].tag})
 
-    case.echo("abort queue 0 while its long job runs is refused, and taken once the queue halts")
-    response = case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
-    assert response == jm.SLVERR
+    case.echo("abort queue 0 while its long job runs below the failed record: taken")
+    ctrl = jm.queue_reg(0, jm.Q_CTRL)
+    response = case.write(ctrl, jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
+    assert response == jm.OKAY
     case.check(jm.queue_reg(0, jm.Q_STATUS))
+    case.check(ctrl)
+
+    case.echo("enable while the abort runs is refused")
+    assert case.write(ctrl, jm.Q_CTRL_ENABLE | jm.Q_CTRL_IRQ_ENABLE) == jm.SLVERR
+    case.check(ctrl)
+
+    case.echo("the long job stops, the head halts at the failed record and the abort ends")
     case.settle()
-    case.irq_wait(0, 1)
-    case.check(jm.queue_reg(0, jm.Q_CPL_HEAD))
-    case.write(jm.queue_reg(0, jm.Q_CTRL), jm.Q_CTRL_ABORT | jm.Q_CTRL_IRQ_ENABLE)
-    case.settle()
+    long_job = next(e for e in case.model.expects if e.queue == 0 and e.record.tag == jobs[0].tag)
+    assert jm.JOB_ABORTED in long_job.codes and long_job.record_written
     case.irq_wait(0, 1)
     queue_checks(case, 0)
     case.check(jm.queue_reg(0, jm.Q_ABORT_COUNT))
@@ -311,6 +318,13 @@ def case_cpl_desc_error_running(case):
     for offset in (jm.Q_STATUS, jm.Q_DESC_HEAD, jm.Q_CPL_HEAD):
         case.check(jm.queue_reg(0, offset))
     case.irq_expect(0)
+
+    case.echo("disabled before the halt, the queue cannot be enabled again")
+    ctrl = jm.queue_reg(0, jm.Q_CTRL)
+    value = case.model.read(ctrl)[0] & ~jm.Q_CTRL_ENABLE
+    assert case.write(ctrl, value) == jm.OKAY
+    assert case.write(ctrl, value | jm.Q_CTRL_ENABLE) == jm.SLVERR
+    case.check(ctrl)
 
     case.echo("the long job ends, then the queue halts")
     case.irq_allow(0, True)
