@@ -58,7 +58,7 @@ module hnl_engine
   hnl_eng_ctx_t check_ctx;
   hnl_eng_check_row_t checks;
   hnl_eng_member_row_t check_vote_members;
-  hnl_eng_window_sel_t [NUM_TAPS-1:0][SEL_COPIES-1:0] check_sels;
+  hnl_eng_window_sel_t [NUM_TAPS-1:0][CHECK_SEL_COPIES-1:0] check_sels;
 
   // Messages
   hnl_eng_row_t message_row;

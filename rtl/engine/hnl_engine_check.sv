@@ -15,7 +15,7 @@ module hnl_engine_check
     output hnl_eng_ctx_t                                        o_ctx,
     output hnl_eng_check_row_t                                  o_checks,
     output hnl_eng_member_row_t                                 o_vote_members,
-    output hnl_eng_window_sel_t [ NUM_TAPS-1:0][SEL_COPIES-1:0] o_check_sels
+    output hnl_eng_window_sel_t [ NUM_TAPS-1:0][CHECK_SEL_COPIES-1:0] o_check_sels
 );
 
   hnl_eng_row_t row_r;
@@ -26,7 +26,7 @@ module hnl_engine_check
 
   // Synthesis would join equal registers and put the whole window back on one select net,
   // so the copies are kept
-  (* keep *) hnl_eng_window_sel_t [NUM_TAPS-1:0][SEL_COPIES-1:0] check_sels_r;
+  (* keep *) hnl_eng_window_sel_t [NUM_TAPS-1:0][CHECK_SEL_COPIES-1:0] check_sels_r;
 
   // Merge the seven groups in three levels
   always_comb begin
@@ -71,7 +71,7 @@ module hnl_engine_check
   // Load the ring selects at call start and step them with every row
   always_ff @(posedge i_clk) begin
     for (int tap = 0; tap < NUM_TAPS; tap++) begin
-      for (int copy = 0; copy < SEL_COPIES; copy++) begin
+      for (int copy = 0; copy < CHECK_SEL_COPIES; copy++) begin
         if (i_row.valid && i_row.first) begin
           check_sels_r[tap][copy] <= window_select(i_ctx.check_delay[tap]);
         end else if (i_row.valid) begin
@@ -104,7 +104,7 @@ module hnl_engine_check
   else $error("%m: check summary is X");
 
   a_select_copies :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_r.valid |-> copies_equal(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_r.valid |-> check_copies_equal(
       check_sels_r
   ))
   else $error("%m: window select copies disagree");

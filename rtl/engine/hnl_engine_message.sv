@@ -10,7 +10,7 @@ module hnl_engine_message
     input hnl_eng_ctx_t i_ctx,
     input hnl_eng_check_row_t i_checks,
     input hnl_eng_member_row_t i_vote_members,
-    input hnl_eng_window_sel_t [NUM_TAPS-1:0][SEL_COPIES-1:0] i_check_sels,
+    input hnl_eng_window_sel_t [NUM_TAPS-1:0][CHECK_SEL_COPIES-1:0] i_check_sels,
     output hnl_eng_row_t o_row,
     output logic [ROW_LANES-1:0] o_lane_valid,
     output logic [FB_ENABLES-1:0] o_register_valid,
@@ -57,7 +57,7 @@ module hnl_engine_message
   for (genvar tap = 0; tap < NUM_TAPS; tap++) begin : g_tap
     hnl_engine_window #(
         .WIDTH (CHECK_BITS),
-        .COPIES(SEL_COPIES)
+        .COPIES(CHECK_SEL_COPIES)
     ) u_window (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),

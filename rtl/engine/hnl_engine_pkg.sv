@@ -26,6 +26,9 @@ package hnl_engine_pkg;
   // Register copies of each window select, each driving two steps of its window
   localparam int SEL_COPIES = 4;
 
+  // Check window selects drive wider lanes, so each copy drives one step
+  localparam int CHECK_SEL_COPIES = 8;
+
   // Feedback syndrome register of m+8 check positions, read through a window of two rows
   localparam int FB_POSITIONS = M_MAX + ROW_STEPS;
   localparam int FB_PADDED = ROW_STEPS * (ROW_STEPS + 1);
@@ -293,6 +296,21 @@ package hnl_engine_pkg;
       end
     end
     return taps;
+  endfunction
+
+  // Register copies of every check window select agree
+  function automatic logic check_copies_equal(
+      hnl_eng_window_sel_t [NUM_TAPS-1:0][CHECK_SEL_COPIES-1:0] selects);
+    logic equal;
+    equal = 1'b1;
+    for (int tap = 0; tap < NUM_TAPS; tap++) begin
+      for (int copy = 1; copy < CHECK_SEL_COPIES; copy++) begin
+        if (selects[tap][copy] !== selects[tap][0]) begin
+          equal = 1'b0;
+        end
+      end
+    end
+    return equal;
   endfunction
 
   // Register copies of every window select agree
