@@ -621,12 +621,50 @@ def unit_files(unit):
     return files
 
 
-def collect(units):
+def named_files(names, units):
+    """Resolve --files to RTL paths, each under the folder of a drawn unit."""
+    paths = []
+    for name in names:
+        path = Path(name)
+        if not path.is_absolute():
+            path = ROOT / path
+        path = path.resolve()
+        parts = Path(relative(path)).parts
+        if len(parts) != 3 or parts[0] != "rtl" or parts[1] not in UNITS or path.suffix != ".sv":
+            raise DrawError(f"{name} is not a .sv file in a unit folder under rtl/")
+        if not path.is_file():
+            raise DrawError(f"no file {name}")
+        if units and parts[1] not in units:
+            raise DrawError(f"{name} lies outside the units {' '.join(units)}")
+        paths.append(path)
+    return paths
+
+
+def changed_lines(path, revision):
+    """Line numbers of a file that were added or changed since a revision."""
+    result = subprocess.run(["git", "diff", "--no-color", "--no-ext-diff", "-U0", revision, "--", relative(path)],
+                            cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        raise DrawError(f"git diff {revision} failed: {result.stderr.strip()}")
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        start = int(match.group(1))
+        length = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(start, start + length))
+    return numbers
+
+
+def collect(units, files=None, since=None):
     pool = []
     for unit in units:
         for path in unit_files(unit):
+            if files is not None and path.resolve() not in files:
+                continue
+            changed = None if since is None else changed_lines(path, since)
             scan = FileScan(path)
             for number, line, kind, options in scan.candidates():
+                if changed is not None and number not in changed:
+                    continue
                 pool.append({
                     "unit": unit,
                     "file": relative(path),
@@ -688,15 +726,30 @@ def draw(pool, count, seed, folder):
 
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL faults into the mutant table.")
-    parser.add_argument("--units", nargs="+", required=True, choices=UNITS)
+    parser.add_argument("--units", nargs="+", choices=UNITS,
+                        help="units to draw from, by default those of --files")
+    parser.add_argument("--files", nargs="+", metavar="FILE",
+                        help="draw only from these RTL files")
+    parser.add_argument("--since", metavar="REVISION",
+                        help="draw only lines added or changed since this git revision")
     parser.add_argument("--count", type=int, default=0, help="lines to draw")
     parser.add_argument("--seed", required=True, help="seed of the shuf random source")
     parser.add_argument("--table", default="dv/mutants/mutants.csv")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     args = parser.parse_args()
 
+    if not args.units and not args.files:
+        parser.error("name --units, --files or both")
     if shutil.which("shuf") is None:
         raise DrawError("shuf is not on PATH")
+
+    # Restrict the draw to named files
+    files = None
+    units = args.units
+    if args.files:
+        files = named_files(args.files, args.units)
+        if not units:
+            units = [unit for unit in UNITS if any(Path(relative(path)).parts[1] == unit for path in files)]
     table = Path(args.table)
     if not table.is_absolute():
         table = ROOT / table
@@ -705,7 +758,7 @@ def main():
     rows = read_table(table) if table.exists() else []
     taken_lines = {(row["file"], int(row["line"])) for row in rows}
     taken_texts = {(row["file"], row["old"]) for row in rows}
-    pool = collect(args.units)
+    pool = collect(units, None if files is None else set(files), args.since)
     pool = [entry for entry in pool
             if (entry["file"], entry["line"]) not in taken_lines
             and (entry["file"], entry["text"].strip()) not in taken_texts]
@@ -726,8 +779,14 @@ def main():
     # Number the new rows after the last one
     numbers = [int(row["id"][1:]) for row in rows if re.fullmatch(r"M\d+", row["id"])]
     next_number = max(numbers, default=0) + 1
-    command = shlex.join(["dv/mutants/draw.py", "--units", *args.units, "--count", str(args.count),
-                          "--seed", args.seed, "--table", relative(table)])
+    words = ["dv/mutants/draw.py"]
+    if args.units:
+        words += ["--units", *args.units]
+    if files is not None:
+        words += ["--files", *(relative(path) for path in files)]
+    if args.since:
+        words += ["--since", args.since]
+    command = shlex.join(words + ["--count", str(args.count), "--seed", args.seed, "--table", relative(table)])
     draws = 0
     if table.exists():
         draws = sum(1 for line in table.read_text().splitlines() if line.startswith("# draw "))
