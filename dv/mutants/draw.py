@@ -776,8 +776,12 @@ def main():
     with tempfile.TemporaryDirectory() as folder:
         chosen = draw(pool, args.count, args.seed, Path(folder))
 
-    # Number the new rows after the last one
+    # Number the new rows after the last one. The comment lines count too, because an
+    # id whose row has left the table must not come back as another mutant.
     numbers = [int(row["id"][1:]) for row in rows if re.fullmatch(r"M\d+", row["id"])]
+    if table.exists():
+        numbers += [int(number) for line in table.read_text().splitlines() if line.startswith("#")
+                    for number in re.findall(r"\bM(\d+)\b", line)]
     next_number = max(numbers, default=0) + 1
     words = ["dv/mutants/draw.py"]
     if args.units:
