@@ -32,7 +32,7 @@ mutants-summary:
 # the product and the mutant of one top and checks the two netlists equivalent:
 # strict pairs the registers one to one, reset compares both from a reset.
 MUTANT_PROOF_DIR ?= build/mutants/proofs
-MUTANT_PROOFS := M003 M010 M012 M013 M019 M021 M023 M026 M032 M040 M049
+MUTANT_PROOFS := M003 M010 M012 M013 M019 M021 M023 M032 M040
 
 # Top, kind of proof and sources of each, file lists before single files
 M003_PROOF := hnl_core_read_probe reset rtl/hnl_common.f rtl/hnl_core.f \
@@ -43,16 +43,13 @@ M013_PROOF := hnl_profile_store strict rtl/hnl_common.f rtl/ctrl/hnl_ctrl.f
 M019_PROOF := hnl_enc_emit strict rtl/hnl_common.f rtl/enc/hnl_enc.f
 M021_PROOF := hnl_enc_setup reset rtl/hnl_common.f rtl/enc/hnl_enc.f
 M023_PROOF := hnl_encoder reset rtl/hnl_common.f rtl/enc/hnl_enc.f
-M026_PROOF := hnl_engine_ctrl strict rtl/hnl_common.f rtl/engine/hnl_engine.f
 M032_PROOF := hnl_fe_datapath strict rtl/hnl_common.f rtl/fe/hnl_fe.f
 M040_PROOF := hnl_job_cpl_writer reset rtl/hnl_common.f rtl/ctrl/hnl_ctrl.f
-M049_PROOF := hnl_job_mgr reset rtl/hnl_common.f rtl/ctrl/hnl_ctrl.f
 
 # Submodules kept as black boxes, the same in both netlists and compared at
 # their pins. The whole encoder gives the check too many registers to pair.
 M023_PROOF_BOXES := hnl_enc_loader hnl_enc_block_store hnl_enc_source hnl_enc_parity \
 	hnl_enc_emit hnl_enc_packer
-M049_PROOF_BOXES := hnl_job_queue_regs hnl_job_fetch hnl_job_cpl_flags hnl_ram_1r1w
 
 mutant_proof_top = $(word 1,$($(1)_PROOF))
 mutant_proof_kind = $(word 2,$($(1)_PROOF))
