@@ -645,8 +645,8 @@ module tb_ctrl_profile;
     $display("test: global registers and decoding (cycle %0d)", cycle);
     u_axil.read_check(REG_ID, ID_VALUE);
 
-    // Block code and release 1.0 as the specification gives them
-    u_axil.read_check(REG_ID, 32'h484E_4C10);
+    // Block code and release 1.2 as the specification gives them
+    u_axil.read_check(REG_ID, 32'h484E_4C12);
     u_axil.read_check(REG_CONFIG, {8'd0, 8'(NUM_PROFILES), 8'(NUM_QUEUES), 8'(NUM_CORES)});
     u_axil.read_check(REG_CTRL, 32'd0);
     u_axil.write_check(REG_CTRL, 32'h1);
@@ -708,9 +708,9 @@ module tb_ctrl_profile;
     u_axil.write_check(REG_SH_BLOCK, 32'hFFFF_FFFF);
     u_axil.read_check(REG_SH_BLOCK, 32'h0003_07FF);
     u_axil.write_check(REG_SH_SCHED, 32'hFFFF_FFFF);
-    u_axil.read_check(REG_SH_SCHED, 32'h1F0F_7FF7);
+    u_axil.read_check(REG_SH_SCHED, 32'h1F0F_FFF7);
     u_axil.write_check(REG_SH_SCHED, 32'h0000_0000, AXI_RESP_OKAY, 4'b0100);
-    u_axil.read_check(REG_SH_SCHED, 32'h1F00_7FF7);
+    u_axil.read_check(REG_SH_SCHED, 32'h1F00_FFF7);
     u_axil.write_check(REG_SH_PUNCT, 32'hFFFF_FFFF);
     u_axil.read_check(REG_SH_PUNCT, 32'h0000_003F);
     u_axil.write_check(REG_SH_CRC_POLY, 32'h04C1_1DB7);
