@@ -174,12 +174,14 @@ change these units.
        feedback register copy. The product stage keeps one copy for each step
        of the results.
    * - Engine window reads of the member and check rings
-     - Each tap's window select is held in ``SEL_COPIES`` (four) equal copies
-       (``member_sels_r``, ``check_sels_r``), each driving two of the eight
-       steps of the window, with the attribute ``keep``. A single select flop
-       drove the whole window of a tap (75 and 82 loads on its two
+     - Each tap's member window select is held in ``SEL_COPIES`` (four) equal
+       copies (``member_sels_r``), each driving two of the eight steps of the
+       window, and each check window select in ``CHECK_SEL_COPIES`` (eight)
+       copies (``check_sels_r``), one a step, because a check lane is wider
+       than a member lane. All carry the attribute ``keep``. A single select
+       flop drove the whole window of a tap (75 and 82 loads on its two
        polarities in ``hnl_core``) and left the full-size timing report at
-       -45.0 ps.
+       -45.0 ps, and four check copies still left one endpoint at -43.5 ps.
    * - Engine output gearbox (``hnl_engine_outbox``)
      - The vote's row is held for one cycle (``held_results_r``) and read in
        place from there, so the beat leaves in the same cycle as before. The
@@ -404,12 +406,17 @@ What was not run
 - The full-size top is synthesized but neither laid out nor proved whole,
   because its netlist is too large. Its units and the one-core top are laid
   out instead, with the results below.
-- The full-size timing report of the present RTL reads -43.5 ps at one
-  endpoint, a check window select of core 2 (``u_check.check_sels_r`` into
-  ``u_message.messages_r``). The select copy drives 42 loads through an x1
+- The full-size timing report of the present RTL reads -45.2 ps, at 20
+  endpoints of the job manager's record pick (``u_cpl_writer.last_queue_r``
+  into ``u_cpl_writer.group_r``), whose unit synthesis reads 129.0 ps and
+  whose layout meets its targets. This was the second of the two attempts
+  with the decision-feedback stage. The first read -43.5 ps at one endpoint,
+  a check window select of core 2 (``u_check.check_sels_r`` into
+  ``u_message.messages_r``), whose copy drove 42 loads through an x1
   inverter and 41 through a second one, because each of the four copies of
-  a check select drives two steps of the window. The fix of the same kind,
-  one copy per step (``SEL_COPIES`` of eight), has not been run. The paths
+  a check select drove two steps of the window. The second attempt gives
+  each step of a check window its own copy (``CHECK_SEL_COPIES`` of eight),
+  and no engine endpoint is then among the 20 worst. The paths
   that were negative on the release RTL, the vote products
   (``u_vote.scale_r`` into ``u_vote.product_r``, -20.2 ps in core 4) and the
   outbox fill compare (``u_outbox.fill_r`` into ``u_outbox.units_r``, down to
@@ -464,9 +471,16 @@ attempts that missed are named in their rows.
      - Run time
      - Make target
    * - ``hnl_scpcc_top``
-     - Synthesis of the present RTL, with the decision-feedback stage and the
-       select copies of the engine's last stages, the gearboxes and the output
-       unit: 2,960,104 cells, 578,872 µm², 381,871 flops, 502 macros (58 in
+     - Synthesis of the present RTL, second attempt, with one check select
+       copy per window step: 3,019,172 cells, 586,252 µm², 396,849 flops, 502
+       macros, setup slack 50 ps by the estimate and -45.2 ps in the timing
+       report. Every one of the 20 reported endpoints is in the job manager's
+       record pick, from its round-robin pointer
+       (``u_job_mgr.u_cpl_writer.last_queue_r``) into the group stage
+       (``group_r``), -45.2 to -30.0 ps. No engine endpoint is among them.
+       The first attempt, with the decision-feedback stage and the select
+       copies of the engine's last stages, the gearboxes and the output unit,
+       gave 2,960,104 cells, 578,872 µm², 381,871 flops, 502 macros (58 in
        each core and 38 outside them, as budgeted), setup slack 2 ps by the
        estimate and -43.5 ps in the timing report. One endpoint reads
        negative, from the check window select ``u_check.check_sels_r`` into
@@ -477,7 +491,8 @@ attempts that missed are named in their rows.
        reported. The release RTL read -20.2 ps at ten endpoints of the vote
        products (core 4) and the outbox (core 1), with 2,749,949 cells,
        359,998 flops and 24 ps by the estimate. Not laid out.
-     - 17 min 32 s on four threads, 10.2 GB (12 min 28 s for the release RTL)
+     - 17 min 32 s on four threads, 10.2 GB, for the first attempt (12 min
+       28 s for the release RTL)
      - ``make synth``
    * - ``hnl_engine``
      - Synthesis: 160,641 cells, 15,717 flops, 0 macros, setup slack 127 ps by
@@ -537,12 +552,14 @@ attempts that missed are named in their rows.
      - 3 min 45 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_encoder``
    * - ``hnl_job_mgr``
-     - Synthesis: 58,420 cells, 13,260 flops, 0 macros, setup slack 27 ps by the
-       estimate and 66.8 ps in the timing report. Layout: 69,849 cells, 9,164
-       µm² of cells on a die of 169.3 µm, setup and hold slack 213.9 and 32.3 ps
-       at WC, 780.4 and 6.2 ps at BC, 0 unrouted nets, 0 router DRC violations,
-       equivalent.
-     - 3 min 17 s in all, three threads
+     - Present RTL, with completion records at their own ring positions.
+       Synthesis: 69,488 cells, 15,184 flops, 0 macros, setup slack 36 ps by
+       the estimate and 129.0 ps in the timing report. Layout: 81,652 cells,
+       10,712 µm² of cells on a die of 183.5 µm, setup and hold slack 274.1 and
+       42.4 ps at WC, 803.1 and 11.7 ps at BC, 0 unrouted nets, 0 router DRC
+       violations, equivalent. The release RTL read 66.8 ps in synthesis and
+       213.9 ps at WC after layout.
+     - 1 min 21 s synthesis, 10 min 51 s in all, two threads, beside other runs
      - ``make pnr PNR_TOPS=hnl_job_mgr``
    * - ``hnl_profile_store``
      - Synthesis: 24,033 cells, 5,821 flops, 15 macros, setup slack 36 ps by the
