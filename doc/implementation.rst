@@ -495,12 +495,19 @@ attempts that missed are named in their rows.
        28 s for the release RTL)
      - ``make synth``
    * - ``hnl_engine``
-     - Synthesis: 160,641 cells, 15,717 flops, 0 macros, setup slack 127 ps by
-       the estimate and 240.8 ps in the timing report. Layout: 185,654 cells,
-       23,318 µm² of cells on a die of 269.8 µm, setup and hold slack 618.9 and
-       52.3 ps at WC, 965.3 and 19.5 ps at BC, 0 unrouted nets, 0 router DRC
-       violations, equivalent.
-     - 8 min 41 s in all, three threads
+     - Present RTL, with the decision-feedback stage and eight check select
+       copies. Synthesis: 192,109 cells, 19,841 flops, 0 macros, setup slack
+       28 ps by the estimate and 182.3 ps in the timing report, whose worst
+       path is the feedback loop (into ``u_vote.u_feedback.syndrome_r``).
+       Layout: 216,719 cells, 27,306 µm² of cells on a die of 293.2 µm, setup
+       and hold slack 431.6 and 51.2 ps at WC, 898.5 and 20.6 ps at BC, 0
+       unrouted nets, 0 router DRC violations, equivalent. The worst WC setup
+       path after layout is the feedback loop too, from the messages
+       (``u_message.messages_r``) into the feedback register. The release RTL
+       read 240.8 ps in synthesis and 618.9 ps at WC after layout, with 185,654
+       cells.
+     - 22 min in all, three threads, beside other runs (8 min 41 s for the
+       release RTL)
      - ``make pnr PNR_TOPS=hnl_engine``
    * - ``hnl_core``
      - Synthesis: 310,130 cells, 37,235 flops, 58 macros, setup slack 16 ps by
