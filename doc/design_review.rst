@@ -456,8 +456,9 @@ that is not written yet says so.
        register, the sign correction, one vote sign and the register update.
        Feedback keeps eight steps a cycle.
      - ``make test TESTS="engine_fb engine_fb_sim"`` (14 feedback cases bit-exact,
-       27.0 cycles a call back to back); ``make synth SYNTH_TOPS=hnl_engine``
-       (worst feedback path reported); the top-level feedback cases
+       27.0 cycles a call back to back); ``make pnr PNR_TOPS=hnl_engine``
+       (the feedback loop is the worst path: 182.3 ps in synthesis, 431.6 ps
+       at WC after layout); the top-level feedback cases
        (``make test TESTS=top``, parts ``top_feedback_*``)
    * - R43
      - With rows issued every second cycle, the last half-row of slot A's feedback
