@@ -314,13 +314,13 @@ module hnl_job_cpl_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wreq_valid |-> o_wreq.addr == i_view[cur_queue_r].cpl_base
           + (AXI_ADDR_W'(cur_pos_r & i_view[cur_queue_r].cpl_mask) << CPL_ADDR_LSB)
-          && RING_ROOM_W'(cur_pos_r - i_view[cur_queue_r].cpl_tail)
+          && RING_ROOM_W'(RING_IDX_W'(cur_pos_r - i_view[cur_queue_r].cpl_tail))
              <= RING_ROOM_W'(i_view[cur_queue_r].cpl_mask))
   else $error("%m: record of position %0d sent to %h", cur_pos_r, o_wreq.addr);
 
   a_write_at_or_past_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wreq_valid |-> RING_ROOM_W'(cur_pos_r - i_view[cur_queue_r].cpl_head) < RING_ROOM_W'(CPL_FLAGS))
+      o_wreq_valid |-> RING_ROOM_W'(RING_IDX_W'(cur_pos_r - i_view[cur_queue_r].cpl_head)) < RING_ROOM_W'(CPL_FLAGS))
   else $error("%m: record of position %0d written behind the head", cur_pos_r);
 
   a_issue_done_entry :

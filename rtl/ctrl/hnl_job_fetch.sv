@@ -118,9 +118,9 @@ module hnl_job_fetch
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [RING_ROOM_W-1:0] ring_used;
         logic [RING_ROOM_W-1:0] ahead;
-        ring_used = RING_ROOM_W'(i_view[q].cpl_alloc - i_view[q].cpl_tail)
+        ring_used = RING_ROOM_W'(RING_IDX_W'(i_view[q].cpl_alloc - i_view[q].cpl_tail))
             + RING_ROOM_W'(fetch_cnt_r[q]);
-        ahead = RING_ROOM_W'(i_view[q].cpl_alloc - i_view[q].cpl_head)
+        ahead = RING_ROOM_W'(RING_IDX_W'(i_view[q].cpl_alloc - i_view[q].cpl_head))
             + RING_ROOM_W'(fetch_cnt_r[q]);
         room_r[q] <= (i_view[q].fetch_ptr != i_view[q].desc_tail)
             && (i_held_cnt[q] < PENDING_W'(CPL_QUEUE_CAP))
@@ -352,9 +352,9 @@ module hnl_job_fetch
   a_grant_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       grant_valid |->
-          RING_ROOM_W'(i_view[grant_queue].cpl_alloc - i_view[grant_queue].cpl_tail)
+          RING_ROOM_W'(RING_IDX_W'(i_view[grant_queue].cpl_alloc - i_view[grant_queue].cpl_tail))
               + RING_ROOM_W'(fetch_cnt_r[grant_queue]) <= RING_ROOM_W'(i_view[grant_queue].cpl_mask)
-          && RING_ROOM_W'(i_view[grant_queue].cpl_alloc - i_view[grant_queue].cpl_head)
+          && RING_ROOM_W'(RING_IDX_W'(i_view[grant_queue].cpl_alloc - i_view[grant_queue].cpl_head))
               + RING_ROOM_W'(fetch_cnt_r[grant_queue]) < RING_ROOM_W'(CPL_FLAGS))
   else $error("%m: fetch granted without a record position in room");
 

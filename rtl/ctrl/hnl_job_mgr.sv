@@ -925,8 +925,8 @@ module hnl_job_mgr
     for (int e = 0; e < CPL_ENTRIES; e++) begin
       if (ent_state_r[e] != ENT_FREE && ent_state_r[e] != ENT_FETCH && !ent_discard_r[e]
           && ent_queue_r[e] == QUEUE_W'(q)
-          && RING_ROOM_W'(ent_pos_r[e] - view[q].cpl_head)
-             >= RING_ROOM_W'(view[q].cpl_alloc - view[q].cpl_head)) begin
+          && RING_ROOM_W'(RING_IDX_W'(ent_pos_r[e] - view[q].cpl_head))
+             >= RING_ROOM_W'(RING_IDX_W'(view[q].cpl_alloc - view[q].cpl_head))) begin
         return 1'b0;
       end
     end

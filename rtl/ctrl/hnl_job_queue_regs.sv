@@ -254,7 +254,7 @@ module hnl_job_queue_regs
     end
 
     // Check them a cycle later
-    assign tail_too_far[q] = RING_ROOM_W'(tail_value_r[q] - desc_head_r[q]) > ring_entries(
+    assign tail_too_far[q] = RING_ROOM_W'(RING_IDX_W'(tail_value_r[q] - desc_head_r[q])) > ring_entries(
         desc_size_r[q]
     );
     assign ack_too_far[q] = (ack_value_r[q] - cpl_tail_r[q]) > unacked[q];
@@ -519,20 +519,20 @@ module hnl_job_queue_regs
 
     a_ring_never_overfull :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        RING_ROOM_W'(alloc_r[q] - cpl_tail_r[q]) <= ring_entries(
+        RING_ROOM_W'(RING_IDX_W'(alloc_r[q] - cpl_tail_r[q])) <= ring_entries(
         cpl_size_r[q]
     ))
     else $error("%m: queue %0d completion ring holds more than its size", q);
 
     a_alloc_within_flags :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        RING_ROOM_W'(alloc_r[q] - cpl_head_r[q]) <= RING_ROOM_W'(CPL_FLAGS))
+        RING_ROOM_W'(RING_IDX_W'(alloc_r[q] - cpl_head_r[q])) <= RING_ROOM_W'(CPL_FLAGS))
     else $error("%m: queue %0d took a position beyond its written flags", q);
 
     a_failure_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        fail_r[q] |-> RING_ROOM_W'(fail_pos_r[q] - cpl_head_r[q])
-                      < RING_ROOM_W'(alloc_r[q] - cpl_head_r[q]))
+        fail_r[q] |-> RING_ROOM_W'(RING_IDX_W'(fail_pos_r[q] - cpl_head_r[q]))
+                      < RING_ROOM_W'(RING_IDX_W'(alloc_r[q] - cpl_head_r[q])))
     else $error("%m: queue %0d failed position lies outside its fetched positions", q);
 
     a_stopped_queue_disabled :
