@@ -333,17 +333,30 @@ module hnl_fv_job_mgr
     return u_mgr.u_cpl_writer.state_r == CPLW_READ || u_mgr.u_cpl_writer.state_r == CPLW_REQ;
   endfunction
 
+  // Distance between two ring indices, modulo the index width. A size cast
+  // alone would take the difference at the wider width, which the RTL's room
+  // checks do but which is no distance once the index wraps.
+  function automatic logic [RING_ROOM_W-1:0] distance(logic [RING_IDX_W-1:0] to,
+                                                      logic [RING_IDX_W-1:0] from);
+    return RING_ROOM_W'(RING_IDX_W'(to - from));
+  endfunction
+
   function automatic logic [RING_ROOM_W-1:0] ahead_of_head(int q, logic [RING_IDX_W-1:0] pos);
-    return RING_ROOM_W'(pos - u_mgr.view[q].cpl_head);
+    return distance(pos, u_mgr.view[q].cpl_head);
   endfunction
 
   function automatic logic [RING_ROOM_W-1:0] fetched(int q);
-    return RING_ROOM_W'(u_mgr.view[q].cpl_alloc - u_mgr.view[q].cpl_head);
+    return distance(u_mgr.view[q].cpl_alloc, u_mgr.view[q].cpl_head);
   endfunction
 
   // Positions taken and reads in flight, each of which will take one
   function automatic logic [RING_ROOM_W-1:0] claimed(int q);
     return fetched(q) + RING_ROOM_W'(u_mgr.u_fetch.fetch_cnt_r[q]);
+  endfunction
+
+  function automatic logic [RING_ROOM_W-1:0] used(int q);
+    return distance(u_mgr.view[q].cpl_alloc, u_mgr.view[q].cpl_tail)
+        + RING_ROOM_W'(u_mgr.u_fetch.fetch_cnt_r[q]);
   endfunction
 
   function automatic logic fresh_address(int q);
@@ -405,14 +418,23 @@ module hnl_fv_job_mgr
         || !u_mgr.u_fetch.beat_second_r);
     a_inv_room :
     assert property (@(posedge i_clk) !rst_n || !u_mgr.u_fetch.room_r[q]
-        || RING_ROOM_W'(u_mgr.view[q].cpl_alloc - u_mgr.view[q].cpl_tail)
-           + RING_ROOM_W'(u_mgr.u_fetch.fetch_cnt_r[q]) <= RING_ROOM_W'(u_mgr.view[q].cpl_mask)
+        || used(q) <= RING_ROOM_W'(u_mgr.view[q].cpl_mask)
         || u_mgr.u_fetch.req_valid_r || !u_mgr.view[q].enabled || u_mgr.view[q].bounds_pending);
+
+    // The ring's used room and the reads in flight fit the largest ring, and
+    // the queue's own ring while a read is in flight. The mask can change
+    // only while the queue is idle, so with no read in flight.
+    a_inv_used :
+    assert property (@(posedge i_clk) !rst_n
+        || (!u_mgr.view[q].cpl_mask[RING_IDX_W-1]
+            && used(q) <= RING_ROOM_W'(1) << (RING_IDX_W - 1)
+            && (u_mgr.u_fetch.fetch_cnt_r[q] == '0
+                || used(q) <= RING_ROOM_W'(u_mgr.view[q].cpl_mask) + 1'b1)));
 
     // The tail lies at or behind the head, and the head at or behind the next position
     a_inv_tail :
     assert property (@(posedge i_clk) !rst_n
-        || fetched(q) <= RING_ROOM_W'(u_mgr.view[q].cpl_alloc - u_mgr.view[q].cpl_tail));
+        || fetched(q) <= distance(u_mgr.view[q].cpl_alloc, u_mgr.view[q].cpl_tail));
   end
 
   // Software never reaches the other queues, so they stay disabled and empty
@@ -438,10 +460,10 @@ module hnl_fv_job_mgr
            < fetched(int'(u_mgr.ent_queue_r[e])));
     a_inv_entry_room :
     assert property (@(posedge i_clk) !rst_n || !positioned(e)
-        || (RING_ROOM_W'(u_mgr.ent_pos_r[e] - u_mgr.view[u_mgr.ent_queue_r[e]].cpl_tail)
+        || (distance(u_mgr.ent_pos_r[e], u_mgr.view[u_mgr.ent_queue_r[e]].cpl_tail)
                <= RING_ROOM_W'(u_mgr.view[u_mgr.ent_queue_r[e]].cpl_mask)
             && ahead_of_head(int'(u_mgr.ent_queue_r[e]), u_mgr.ent_pos_r[e])
-               <= RING_ROOM_W'(u_mgr.ent_pos_r[e] - u_mgr.view[u_mgr.ent_queue_r[e]].cpl_tail)));
+               <= distance(u_mgr.ent_pos_r[e], u_mgr.view[u_mgr.ent_queue_r[e]].cpl_tail)));
     // No two entries share a position; inside the window of 128 the low bits tell them apart
     for (genvar f = e + 1; f < CPL_ENTRIES; f++) begin : g_pair
       a_inv_distinct :

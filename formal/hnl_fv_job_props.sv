@@ -198,7 +198,7 @@ module hnl_fv_job_props
       && i_cur_entry == first_r.entry)
       || (i_wreq.addr == i_view[first_r.queue_id].cpl_base
           + (AXI_ADDR_W'(first_r.pos & i_view[first_r.queue_id].cpl_mask) << CPL_ADDR_LSB)
-          && RING_ROOM_W'(first_r.pos - i_view[first_r.queue_id].cpl_tail)
+          && RING_ROOM_W'(RING_IDX_W'(first_r.pos - i_view[first_r.queue_id].cpl_tail))
              <= RING_ROOM_W'(i_view[first_r.queue_id].cpl_mask)));
 
   // A job leaves the table written and answered, or dropped by a discard or a failure
