@@ -794,7 +794,7 @@ module hnl_fv_job_mgr
             && (!u_mgr.ent_discard_r[job.entry] || job.excused)));
     a_inv_waiting :
     assert property (@(posedge i_clk) !rst_n || !job.waiting
-        || (!job.held && job.written && job.placed
+        || (!job.held && job.written && job.placed && int'(job.queue_id) < USED_QUEUES
             && ahead_of_head(int'(job.queue_id), job.pos) < fetched(int'(job.queue_id))
             && u_mgr.u_cpl_flags.written_r[job.queue_id][job.pos[CPL_FLAG_W-1:0]] == job.shown_ok
             && (job.shown_ok || u_mgr.view[job.queue_id].failed)));
