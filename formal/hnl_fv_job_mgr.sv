@@ -795,6 +795,7 @@ module hnl_fv_job_mgr
     a_inv_waiting :
     assert property (@(posedge i_clk) !rst_n || !job.waiting
         || (!job.held && job.written && job.placed && int'(job.queue_id) < USED_QUEUES
+            && job.entry == follow_entry[f]
             && ahead_of_head(int'(job.queue_id), job.pos) < fetched(int'(job.queue_id))
             && u_mgr.u_cpl_flags.written_r[job.queue_id][job.pos[CPL_FLAG_W-1:0]] == job.shown_ok
             && (job.shown_ok || u_mgr.view[job.queue_id].failed)));
@@ -807,6 +808,19 @@ module hnl_fv_job_mgr
         || ahead_of_head(int'(job.queue_id), job.pos) < fetched(int'(job.queue_id)));
   end
 
+  function automatic logic fetching(follow_view_t job);
+    return job.held && !job.placed && u_mgr.ent_state_r[job.entry] == ENT_FETCH;
+  endfunction
+
+  function automatic int return_slot(logic [JOB_ID_W-1:0] entry);
+    for (int k = 0; k < FETCH_MAX; k++) begin
+      if (return_held[k] && return_list[k].entry == entry) begin
+        return k;
+      end
+    end
+    return FETCH_MAX;
+  endfunction
+
   function automatic logic alone(follow_view_t job);
     for (int e = 0; e < CPL_ENTRIES; e++) begin
       if (positioned(e) && !(job.held && u_mgr.ent_queue_r[e] == job.queue_id
@@ -818,11 +832,18 @@ module hnl_fv_job_mgr
     return 1'b1;
   endfunction
 
-  // The second job is placed behind the first in their queue's positions
+  // The second job's descriptor returns after the first's, and it is placed
+  // behind the first in their queue's positions. A first job whose fetch was
+  // discarded takes no position, so the second can pass it.
+  a_inv_fetch_order :
+  assert property (@(posedge i_clk) !rst_n
+      || !(fetching(u_props.first_r) && fetching(u_props.second_r))
+      || return_slot(u_props.first_r.entry) < return_slot(u_props.second_r.entry));
+
   a_inv_order :
   assert property (@(posedge i_clk) !rst_n
       || !((u_props.second_r.held && u_props.second_r.placed) || u_props.second_r.waiting)
-      || (!(u_props.first_r.held && !u_props.first_r.placed)
+      || (!fetching(u_props.first_r)
           && (!((u_props.first_r.held && u_props.first_r.placed) || u_props.first_r.waiting)
               || (u_props.second_r.queue_id == u_props.first_r.queue_id
                   && follow_entry[1] != follow_entry[0]
