@@ -152,6 +152,12 @@ full job manager with one core, so two decoder slots, each of which can hold
 a running job and a next one, and the encoder. Software reaches only queues
 0 and 1, so the rest of the design folds away.
 
+The job proofs run at the design's own sizes: 32 completion entries, four
+queues of which software reaches two, 128 written flags per queue, 16-bit
+ring indices and completion rings of up to 2^15 records. The package sets
+these as constants and the job manager takes no parameter for them, so the
+proofs cannot run at smaller sizes without a change to the RTL.
+
 Induction
 ---------
 
@@ -170,6 +176,19 @@ It also states that every entry with a record position lies between its
 queue's head and next position, that no two such entries share a position,
 that no written flag is set at the position of an entry still held, and that
 a set flag lies between the head and the next position.
+
+The job harness takes every distance between two ring indices modulo 2^16,
+the width of a ring index. Note that a size cast such as
+``RING_ROOM_W'(alloc - tail)`` widens the subtraction to 17 bits before it
+truncates, so it is not a distance once the index has wrapped. An induction
+step can start from a state in which the head lies ahead of the next position
+and still meet an invariant written with such a cast, which is why the job
+proofs first failed on ``a_inv_tail`` and ``a_inv_flags``. The harness also
+bounds the used room of each completion ring (from the tail to the next
+position, plus the descriptor reads in flight) by 2^15 records, the largest
+ring, and by the queue's own ring while a read is in flight, because the
+ring size can change only while the queue is idle. A followed job that waits
+for the head stays on one of the queues that software reaches.
 
 Proofs in two parts
 -------------------

@@ -20,20 +20,8 @@ job_bound: smtbmc yices
 job_once: read_slang -D HNL_FV_JOB_ONCE -f job.f hnl_fv_job_props.sv hnl_fv_job_mgr.sv --top hnl_fv_job_mgr
 job_order: read_slang -D HNL_FV_JOB_ORDER -f job.f hnl_fv_job_props.sv hnl_fv_job_mgr.sv --top hnl_fv_job_mgr
 job_bound: read_slang -f job.f hnl_fv_cpl_writer.sv --top hnl_fv_cpl_writer
-# The full optimization of prep took most of the run on this harness, so only
-# one pass runs here and sby's own fast optimization does the rest
-job_once: hierarchy -check -top hnl_fv_job_mgr
-job_order: hierarchy -check -top hnl_fv_job_mgr
-job_once: proc
-job_order: proc
-job_once: opt_expr -keepdc
-job_order: opt_expr -keepdc
-job_once: opt_clean
-job_order: opt_clean
-job_once: memory_collect
-job_order: memory_collect
-job_once: opt_clean
-job_order: opt_clean
+job_once: prep -top hnl_fv_job_mgr
+job_order: prep -top hnl_fv_job_mgr
 job_bound: prep -top hnl_fv_cpl_writer
 
 # Data that no property reads is left free: the job counts and tags, which
