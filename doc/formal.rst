@@ -528,14 +528,14 @@ time is the one that ``make formal`` prints.
      - fail, listed
      - depth 2 (base case)
      - smtbmc bitwuzla
-     - see below
-     - see below
+     - 667 s
+     - 643 s
    * - ``job_order``
      - fail, listed
      - depth 2 (base case)
      - smtbmc bitwuzla
-     - see below
-     - see below
+     - 601 s
+     - 577 s
    * - ``job_bound``
      - pass
      - unbounded
@@ -545,16 +545,28 @@ time is the one that ``make formal`` prints.
 
 The job rows come from runs of the job proofs alone (``make
 build/formal/job_once.seconds`` and the like) on the present tree, at a load
-average near 15, and the other rows from the full run before the records moved
-to their own positions, which has not been repeated. ``job_bound`` proved its
-new bound by induction. ``job_once`` and ``job_order`` now need about 7 minutes
-of elaboration before the solver starts, because of the invariants over every
-entry, pair of entries and written flag. Their base cases passed at depth 2,
-and their induction steps failed on harness invariants that are not complete
-(``a_inv_tail`` and ``a_inv_flags``), about 10 minutes into each run,
-so both are listed in ``formal/known_issues.txt``. With its 600 s limit for a
-listed proof, ``make formal`` will report them as timed out until the
-invariants are finished and the elaboration is made shorter.
+average between 9 and 14, and the other rows from the full run before the
+records moved to their own positions, which has not been repeated.
+``job_bound`` proved its new bound by induction. ``job_once`` and
+``job_order`` need about 6 minutes of elaboration before the solver starts,
+because of the invariants over every entry, pair of entries and written flag.
+Their base cases passed at depth 2. Their induction steps now fail on
+``a_inv_entry_address`` (entries 23 and 11), about 4 minutes after the solver
+starts, so both stay listed in
+``formal/known_issues.txt``. The counterexample of ``job_once`` starts from a
+completion ring mask of 0x5e79, which no ring size gives, so the next
+invariant to add ties each queue's mask to its size. The earlier stops on
+``a_inv_tail`` and ``a_inv_flags`` came from distances taken with a size cast
+(see Induction), and the stops that followed on ``a_inv_waiting``,
+``a_inv_order`` and ``a_inv_second_held`` are closed by the invariants on the
+waiting job's queue and entry and on the order of the followed jobs'
+descriptor returns.
+
+A lighter elaboration (one optimization pass in place of ``prep``) cut the
+elaboration to about 2 minutes, but sby's own optimization then took 2
+minutes more and the induction step ran more than twice as long, so the job
+proofs keep ``prep``. The listed limit of 600 s sits at the present run time,
+so ``make formal`` can report them as timed out rather than failed.
 
 The processor times of the fourteen proofs in the earlier full run added up to 1,095 s, and
 ``make formal JOBS=2`` took about 950 s of wall time. Every proof stayed
