@@ -333,17 +333,30 @@ module hnl_fv_job_mgr
     return u_mgr.u_cpl_writer.state_r == CPLW_READ || u_mgr.u_cpl_writer.state_r == CPLW_REQ;
   endfunction
 
+  // Distance between two ring indices, modulo the index width. A size cast
+  // alone would take the difference at the wider width, which the RTL's room
+  // checks do but which is no distance once the index wraps.
+  function automatic logic [RING_ROOM_W-1:0] distance(logic [RING_IDX_W-1:0] to,
+                                                      logic [RING_IDX_W-1:0] from);
+    return RING_ROOM_W'(RING_IDX_W'(to - from));
+  endfunction
+
   function automatic logic [RING_ROOM_W-1:0] ahead_of_head(int q, logic [RING_IDX_W-1:0] pos);
-    return RING_ROOM_W'(pos - u_mgr.view[q].cpl_head);
+    return distance(pos, u_mgr.view[q].cpl_head);
   endfunction
 
   function automatic logic [RING_ROOM_W-1:0] fetched(int q);
-    return RING_ROOM_W'(u_mgr.view[q].cpl_alloc - u_mgr.view[q].cpl_head);
+    return distance(u_mgr.view[q].cpl_alloc, u_mgr.view[q].cpl_head);
   endfunction
 
   // Positions taken and reads in flight, each of which will take one
   function automatic logic [RING_ROOM_W-1:0] claimed(int q);
     return fetched(q) + RING_ROOM_W'(u_mgr.u_fetch.fetch_cnt_r[q]);
+  endfunction
+
+  function automatic logic [RING_ROOM_W-1:0] used(int q);
+    return distance(u_mgr.view[q].cpl_alloc, u_mgr.view[q].cpl_tail)
+        + RING_ROOM_W'(u_mgr.u_fetch.fetch_cnt_r[q]);
   endfunction
 
   function automatic logic fresh_address(int q);
@@ -405,14 +418,23 @@ module hnl_fv_job_mgr
         || !u_mgr.u_fetch.beat_second_r);
     a_inv_room :
     assert property (@(posedge i_clk) !rst_n || !u_mgr.u_fetch.room_r[q]
-        || RING_ROOM_W'(u_mgr.view[q].cpl_alloc - u_mgr.view[q].cpl_tail)
-           + RING_ROOM_W'(u_mgr.u_fetch.fetch_cnt_r[q]) <= RING_ROOM_W'(u_mgr.view[q].cpl_mask)
+        || used(q) <= RING_ROOM_W'(u_mgr.view[q].cpl_mask)
         || u_mgr.u_fetch.req_valid_r || !u_mgr.view[q].enabled || u_mgr.view[q].bounds_pending);
+
+    // The ring's used room and the reads in flight fit the largest ring, and
+    // the queue's own ring while a read is in flight. The mask can change
+    // only while the queue is idle, so with no read in flight.
+    a_inv_used :
+    assert property (@(posedge i_clk) !rst_n
+        || (!u_mgr.view[q].cpl_mask[RING_IDX_W-1]
+            && used(q) <= RING_ROOM_W'(1) << (RING_IDX_W - 1)
+            && (u_mgr.u_fetch.fetch_cnt_r[q] == '0
+                || used(q) <= RING_ROOM_W'(u_mgr.view[q].cpl_mask) + 1'b1)));
 
     // The tail lies at or behind the head, and the head at or behind the next position
     a_inv_tail :
     assert property (@(posedge i_clk) !rst_n
-        || fetched(q) <= RING_ROOM_W'(u_mgr.view[q].cpl_alloc - u_mgr.view[q].cpl_tail));
+        || fetched(q) <= distance(u_mgr.view[q].cpl_alloc, u_mgr.view[q].cpl_tail));
   end
 
   // Software never reaches the other queues, so they stay disabled and empty
@@ -438,10 +460,10 @@ module hnl_fv_job_mgr
            < fetched(int'(u_mgr.ent_queue_r[e])));
     a_inv_entry_room :
     assert property (@(posedge i_clk) !rst_n || !positioned(e)
-        || (RING_ROOM_W'(u_mgr.ent_pos_r[e] - u_mgr.view[u_mgr.ent_queue_r[e]].cpl_tail)
+        || (distance(u_mgr.ent_pos_r[e], u_mgr.view[u_mgr.ent_queue_r[e]].cpl_tail)
                <= RING_ROOM_W'(u_mgr.view[u_mgr.ent_queue_r[e]].cpl_mask)
             && ahead_of_head(int'(u_mgr.ent_queue_r[e]), u_mgr.ent_pos_r[e])
-               <= RING_ROOM_W'(u_mgr.ent_pos_r[e] - u_mgr.view[u_mgr.ent_queue_r[e]].cpl_tail)));
+               <= distance(u_mgr.ent_pos_r[e], u_mgr.view[u_mgr.ent_queue_r[e]].cpl_tail)));
     // No two entries share a position; inside the window of 128 the low bits tell them apart
     for (genvar f = e + 1; f < CPL_ENTRIES; f++) begin : g_pair
       a_inv_distinct :
@@ -772,7 +794,8 @@ module hnl_fv_job_mgr
             && (!u_mgr.ent_discard_r[job.entry] || job.excused)));
     a_inv_waiting :
     assert property (@(posedge i_clk) !rst_n || !job.waiting
-        || (!job.held && job.written && job.placed
+        || (!job.held && job.written && job.placed && int'(job.queue_id) < USED_QUEUES
+            && job.entry == follow_entry[f]
             && ahead_of_head(int'(job.queue_id), job.pos) < fetched(int'(job.queue_id))
             && u_mgr.u_cpl_flags.written_r[job.queue_id][job.pos[CPL_FLAG_W-1:0]] == job.shown_ok
             && (job.shown_ok || u_mgr.view[job.queue_id].failed)));
@@ -785,6 +808,19 @@ module hnl_fv_job_mgr
         || ahead_of_head(int'(job.queue_id), job.pos) < fetched(int'(job.queue_id)));
   end
 
+  function automatic logic fetching(follow_view_t job);
+    return job.held && !job.placed && u_mgr.ent_state_r[job.entry] == ENT_FETCH;
+  endfunction
+
+  function automatic int return_slot(logic [JOB_ID_W-1:0] entry);
+    for (int k = 0; k < FETCH_MAX; k++) begin
+      if (return_held[k] && return_list[k].entry == entry) begin
+        return k;
+      end
+    end
+    return FETCH_MAX;
+  endfunction
+
   function automatic logic alone(follow_view_t job);
     for (int e = 0; e < CPL_ENTRIES; e++) begin
       if (positioned(e) && !(job.held && u_mgr.ent_queue_r[e] == job.queue_id
@@ -796,11 +832,18 @@ module hnl_fv_job_mgr
     return 1'b1;
   endfunction
 
-  // The second job is placed behind the first in their queue's positions
+  // The second job's descriptor returns after the first's, and it is placed
+  // behind the first in their queue's positions. A first job whose fetch was
+  // discarded takes no position, so the second can pass it.
+  a_inv_fetch_order :
+  assert property (@(posedge i_clk) !rst_n
+      || !(fetching(u_props.first_r) && fetching(u_props.second_r))
+      || return_slot(u_props.first_r.entry) < return_slot(u_props.second_r.entry));
+
   a_inv_order :
   assert property (@(posedge i_clk) !rst_n
       || !((u_props.second_r.held && u_props.second_r.placed) || u_props.second_r.waiting)
-      || (!(u_props.first_r.held && !u_props.first_r.placed)
+      || (!fetching(u_props.first_r)
           && (!((u_props.first_r.held && u_props.first_r.placed) || u_props.first_r.waiting)
               || (u_props.second_r.queue_id == u_props.first_r.queue_id
                   && follow_entry[1] != follow_entry[0]
