@@ -408,8 +408,9 @@ What was not run
   out instead, with the results below.
 - The full-size timing report of the present RTL reads -45.2 ps, at 20
   endpoints of the job manager's record pick (``u_cpl_writer.last_queue_r``
-  into ``u_cpl_writer.group_r``), whose unit synthesis reads 129.0 ps and
-  whose layout meets its targets. This was the second of the two attempts
+  into ``u_cpl_writer.group_r``), whose unit synthesis reads 98.8 ps and
+  whose layout meets its targets. That run was made before the job
+  manager's ring distances were taken modulo the 16-bit index. This was the second of the two attempts
   with the decision-feedback stage. The first read -43.5 ps at one endpoint,
   a check window select of core 2 (``u_check.check_sels_r`` into
   ``u_message.messages_r``), whose copy drove 42 loads through an x1
@@ -559,14 +560,15 @@ attempts that missed are named in their rows.
      - 3 min 45 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_encoder``
    * - ``hnl_job_mgr``
-     - Present RTL, with completion records at their own ring positions.
-       Synthesis: 69,488 cells, 15,184 flops, 0 macros, setup slack 36 ps by
-       the estimate and 129.0 ps in the timing report. Layout: 81,652 cells,
-       10,712 µm² of cells on a die of 183.5 µm, setup and hold slack 274.1 and
-       42.4 ps at WC, 803.1 and 11.7 ps at BC, 0 unrouted nets, 0 router DRC
-       violations, equivalent. The release RTL read 66.8 ps in synthesis and
-       213.9 ps at WC after layout.
-     - 1 min 21 s synthesis, 10 min 51 s in all, two threads, beside other runs
+     - Present RTL, with completion records at their own ring positions and
+       ring distances taken modulo the 16-bit index. Synthesis: 69,417 cells,
+       15,184 flops, 0 macros, setup slack 20 ps by the estimate and 98.8 ps
+       in the timing report. Layout: 81,132 cells, 10,658 µm² of cells on a
+       die of 183.5 µm, setup and hold slack 190.0 and 44.4 ps at WC, 777.4
+       and 10.4 ps at BC, 0 unrouted nets, 0 router DRC violations,
+       equivalent. The run before the modulo distances read 129.0 ps in
+       synthesis and 274.1 ps at WC, and the release RTL 66.8 ps and 213.9 ps.
+     - 48 s synthesis, 7 min 30 s in all, two threads, beside other runs
      - ``make pnr PNR_TOPS=hnl_job_mgr``
    * - ``hnl_profile_store``
      - Synthesis: 24,033 cells, 5,821 flops, 15 macros, setup slack 36 ps by the
