@@ -511,8 +511,16 @@ attempts that missed are named in their rows.
        release RTL)
      - ``make pnr PNR_TOPS=hnl_engine``
    * - ``hnl_core``
-     - Synthesis: 310,130 cells, 37,235 flops, 58 macros, setup slack 16 ps by
-       the estimate and 117.8 ps in the timing report. Layout, second
+     - Present RTL, with the decision-feedback stage and the select copies of
+       the engine, the gearboxes and the output unit. Synthesis: 335,328
+       cells, 41,414 flops, 58 macros, setup slack 32 ps by the estimate and
+       107.3 ps in the timing report. Layout: 399,346 cells, 72,726 µm² of
+       cells on a die of 476.2 µm, setup and hold slack 319.3 and 50.4 ps at
+       WC, 998.1 and 4.4 ps at BC, 0 unrouted nets, 0 router DRC violations,
+       equivalent. The worst WC setup path after layout is the engine's
+       feedback loop (``u_engine.u_vote.u_feedback.syndrome_r`` into itself).
+       Release 1.0: synthesis 310,130 cells, 37,235 flops, setup slack 16 ps
+       by the estimate and 117.8 ps in the timing report. Layout, second
        attempt, with the macros turned and moved for their pins, rows 5 µm
        from their sides and M5 blocked over their pin gaps: 388,866 cells,
        70,327 µm² of cells on a die of 463.7 µm, setup and hold slack 45.1
@@ -523,8 +531,8 @@ attempts that missed are named in their rows.
        select copies, left 9 DRC violations (end-of-line and metal spacing,
        and one short to a power stripe) at the M4 pins of the E1 banks 6 and
        8 and the E2 bank 11.
-     - 1 min 14 s synthesis, 30 min 37 s in all, three threads (81 min
-       for the first attempt)
+     - 3 min 56 s synthesis, 35 min in all, three threads, beside other runs
+       (release 1.0: 30 min 37 s, and 81 min for its first attempt)
      - ``make pnr PNR_TOPS=hnl_core``
    * - ``hnl_dma``
      - Synthesis of the release RTL: 106,286 cells, 26,211 flops, 22 macros,
