@@ -25,7 +25,7 @@
 #define HNL_ID_BLOCK_W 24U
 #define HNL_ID_BLOCK              0x484E4CU
 #define HNL_ID_RELEASE_MAJOR      1U
-#define HNL_ID_RELEASE_MINOR      0U
+#define HNL_ID_RELEASE_MINOR      2U
 
 /* CONFIG fields */
 #define HNL_CONFIG_CORES_LSB    0U
