@@ -266,12 +266,15 @@ module tb_ctrl_profile;
     p.change_window = 1'($urandom_range(0, 1));
     p.crc_next = 1'($urandom_range(0, 1));
     p.first_reverse = 1'($urandom_range(0, 1));
-    p.feedback = 1'($urandom_range(0, 1));
     p.offset = 4'($urandom);
     p.scale = 5'($urandom);
     p.punct_period = 6'($urandom_range(1, 32));
     p.punct_mask[0] = $urandom;
     p.punct_mask[1] = $urandom;
+
+    // Take the feedback bit from a drawn mask, so that the fields drawn
+    // before it keep the sequence that reaches their cover points
+    p.feedback = p.punct_mask[0][7];
     p.crc_sel = hnl_crc_sel_e'($urandom_range(3));
     while (crc_bits(
         p.crc_sel
