@@ -528,29 +528,7 @@ def case_feedback_random(case):
 
 def case_throughput_feedback(case, length=12):
     """The throughput case with the feedback profile."""
-    profile = feedback_profile()
-    top.slow_memory_start(case, profile)
-    slots = jm.NUM_SLOTS * case.model.num_cores
-    per_queue = -(-slots // jm.NUM_QUEUES)
-    jobs = {q: [] for q in range(jm.NUM_QUEUES)}
-    for index in range(slots):
-        q = index % jm.NUM_QUEUES
-        jobs[q].append(case.decode_job(profile, 0, length, tag=0x7100 + index, ebn0=3.5, early=False,
-                                       skew=index % 32))
-    for q in range(jm.NUM_QUEUES):
-        case.setup_queue(q, desc_log2=3, cpl_log2=3, irq_count=per_queue)
-    case.mark("start")
-    for q in range(jm.NUM_QUEUES):
-        case.post(q, jobs[q])
-    case.poll(jm.REG_SLOT_BUSY, (1 << slots) - 1, (1 << slots) - 1, 20_000)
-    case.settle(2_000_000)
-    case.mark("done")
-    case.checks.append({
-        "type": "throughput", "t_len": profile.t_len, "payload_bits": profile.payload_bits, "clock_mhz": 425.0,
-        "target_gbps": 2.0, "status": [{"addr": d.status_addr, "blocks": d.chain_length}
-                                       for q in range(jm.NUM_QUEUES) for d in jobs[q]],
-    })
-    return 3_000_000
+    return top.case_throughput(case, length, profile=feedback_profile(), tag_base=0x7100)
 
 
 def cases(module):

@@ -1221,16 +1221,16 @@ def slow_memory_start(case, profile):
     case.load_profile(0, profile, check=False)
 
 
-def case_throughput(case, length=12):
+def case_throughput(case, length=12, profile=None, tag_base=0x7000):
     """Eight cores, every slot busy, early termination off, slow memory."""
-    profile = default_profile()
+    profile = profile or default_profile()
     slow_memory_start(case, profile)
     slots = jm.NUM_SLOTS * case.model.num_cores
     per_queue = -(-slots // jm.NUM_QUEUES)
     jobs = {q: [] for q in range(jm.NUM_QUEUES)}
     for index in range(slots):
         q = index % jm.NUM_QUEUES
-        jobs[q].append(case.decode_job(profile, 0, length, tag=0x7000 + index, ebn0=3.5, early=False,
+        jobs[q].append(case.decode_job(profile, 0, length, tag=tag_base + index, ebn0=3.5, early=False,
                                        skew=index % 32))
     for q in range(jm.NUM_QUEUES):
         case.setup_queue(q, desc_log2=3, cpl_log2=3, irq_count=per_queue)
