@@ -1612,16 +1612,11 @@ module tb_ctrl_jobs;
     write_q(0, Q_CTRL, 32'h1);
   endtask
 
-  // A record written ahead, then a failed write above it while the oldest job
-  // runs: the head passes the two below the failure and stops there
-  task automatic test_cpl_error_ahead();
-    logic [AXI_ADDR_W-1:0] bad_addr;
-    logic [31:0] start_head;
-    logic [31:0] head;
-    int unsigned ok_before;
-    int unsigned long_tag;
-    int unsigned base;
-    $display("test: failed completion write above a record written ahead (cycle %0d)", cycle);
+  // Post four jobs on queue 2 with the record write two above the head set to
+  // fail, and wait until it has failed while the oldest job still runs
+  task automatic start_failure_ahead(input string what, output logic [AXI_ADDR_W-1:0] bad_addr,
+                                     output logic [31:0] start_head, output int unsigned ok_before,
+                                     output int unsigned long_tag, output int unsigned base);
     setup_queue(2, 4, 4, 1'b0, 1'b1);
     read_q(2, Q_CPL_HEAD, start_head);
     ok_before = q_ok[2];
@@ -1635,12 +1630,26 @@ module tb_ctrl_jobs;
     post(2, OP_DECODE, 6000);
     doorbell(2);
 
-    // Fetching has stopped, the head waits for the oldest job, nothing halts yet
     repeat (800) @(posedge clk);
-    if (result_of.exists(long_tag)) fail("failure ahead: the long job ended too soon");
-    if (q_failed[2] != 1) fail($sformatf("failure ahead: %0d failed writes", q_failed[2]));
+    if (result_of.exists(long_tag)) fail($sformatf("%s: the long job ended too soon", what));
+    if (q_failed[2] != 1) fail($sformatf("%s: %0d failed writes", what, q_failed[2]));
     check_q(2, Q_STATUS, 32'h1, 32'h3);
     check_q(2, Q_CPL_HEAD, start_head);
+  endtask
+
+  // A record written ahead, then a failed write above it while the oldest job
+  // runs: the head passes the two below the failure and stops there
+  task automatic test_cpl_error_ahead();
+    logic [AXI_ADDR_W-1:0] bad_addr;
+    logic [31:0] start_head;
+    logic [31:0] head;
+    int unsigned ok_before;
+    int unsigned long_tag;
+    int unsigned base;
+    $display("test: failed completion write above a record written ahead (cycle %0d)", cycle);
+
+    // Fetching has stopped, the head waits for the oldest job, nothing halts yet
+    start_failure_ahead("failure ahead", bad_addr, start_head, ok_before, long_tag, base);
     check_q(2, Q_DROPPED, 32'd2);
 
     // Clearing ENABLE is taken, and the jobs below the failure still run.
@@ -1663,18 +1672,7 @@ module tb_ctrl_jobs;
     if (((head - base) & 16'hFFFF) != 4) fail("failure ahead: not four jobs fetched");
 
     // Enabled again, the next job takes the failed position
-    cpl_error_at.delete(bad_addr);
-    acknowledge(2);
-    q_discarded[2] += 2;
-    write_q(2, Q_CTRL, 32'h9);
-    restart_after_failure(2, head);
-    check_q(2, Q_DROPPED, 32'h0);
-    for (int n = 0; n < 2; n++) post(2, OP_DECODE, 30);
-    doorbell(2);
-    wait_ok(2, ok_before + 4, "after failure ahead");
-    wait_idle("after failure ahead");
-    acknowledge(2);
-    check_accounts(2, "failure ahead");
+    enable_after_failure(2, bad_addr, 2, "after failure ahead");
     write_q(2, Q_CTRL, 32'h1);
   endtask
 
@@ -1711,25 +1709,9 @@ module tb_ctrl_jobs;
     int unsigned long_tag;
     int unsigned base;
     $display("test: abort after a failed completion write (cycle %0d)", cycle);
-    setup_queue(2, 4, 4, 1'b0, 1'b1);
-    read_q(2, Q_CPL_HEAD, start_head);
-    ok_before = q_ok[2];
-    bad_addr = q_cpl_base[2] + AXI_ADDR_W'(32 * ((start_head + 2) % 16));
-    cpl_error_at[bad_addr] = 1'b1;
-    long_tag = next_tag;
-    base = q_tail[2];
-    post(2, OP_DECODE, 3000);
-    post(2, OP_DECODE, 20);
-    post(2, OP_DECODE, 40);
-    post(2, OP_DECODE, 6000);
-    doorbell(2);
 
     // The write two above the head fails while the oldest job runs
-    repeat (800) @(posedge clk);
-    if (result_of.exists(long_tag)) fail("abort after failure: the long job ended too soon");
-    if (q_failed[2] != 1) fail($sformatf("abort after failure: %0d failed writes", q_failed[2]));
-    check_q(2, Q_STATUS, 32'h1, 32'h3);
-    check_q(2, Q_CPL_HEAD, start_head);
+    start_failure_ahead("abort after failure", bad_addr, start_head, ok_before, long_tag, base);
     write_q(2, Q_CTRL, 32'hB, AXI_RESP_SLVERR);
     check_q(2, Q_CTRL, 32'h9);
 
