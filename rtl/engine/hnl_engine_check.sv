@@ -103,11 +103,12 @@ module hnl_engine_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row.valid |-> !$isunknown(o_checks))
   else $error("%m: check summary is X");
 
-  a_select_copies :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_r.valid |-> check_copies_equal(
-      check_sels_r
-  ))
-  else $error("%m: window select copies disagree");
+  for (genvar tap = 0; tap < NUM_TAPS; tap++) begin : g_select_copies
+    a_select_copies :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        row_r.valid |-> check_sels_r[tap] === {CHECK_SEL_COPIES{check_sels_r[tap][0]}})
+    else $error("%m: window select copies of tap %0d disagree", tap);
+  end
 
   function automatic logic delays_in_ring(logic [NUM_TAPS-1:0][DELAY_W-1:0] delays);
     logic in_ring;

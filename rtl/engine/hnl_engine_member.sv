@@ -164,10 +164,11 @@ module hnl_engine_member
   )))
   else $error("%m: row control is X");
 
-  a_select_copies :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_r.valid |-> copies_equal(
-      member_sels_r
-  ))
-  else $error("%m: window select copies disagree");
+  for (genvar tap = 0; tap < NUM_TAPS; tap++) begin : g_select_copies
+    a_select_copies :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        row_r.valid |-> member_sels_r[tap] === {SEL_COPIES{member_sels_r[tap][0]}})
+    else $error("%m: window select copies of tap %0d disagree", tap);
+  end
 
 endmodule

@@ -298,34 +298,4 @@ package hnl_engine_pkg;
     return taps;
   endfunction
 
-  // Register copies of every check window select agree
-  function automatic logic check_copies_equal(
-      hnl_eng_window_sel_t [NUM_TAPS-1:0][CHECK_SEL_COPIES-1:0] selects);
-    logic equal;
-    equal = 1'b1;
-    for (int tap = 0; tap < NUM_TAPS; tap++) begin
-      for (int copy = 1; copy < CHECK_SEL_COPIES; copy++) begin
-        if (selects[tap][copy] !== selects[tap][0]) begin
-          equal = 1'b0;
-        end
-      end
-    end
-    return equal;
-  endfunction
-
-  // Register copies of every window select agree
-  function automatic logic copies_equal(
-      hnl_eng_window_sel_t [NUM_TAPS-1:0][SEL_COPIES-1:0] selects);
-    logic equal;
-    equal = 1'b1;
-    for (int tap = 0; tap < NUM_TAPS; tap++) begin
-      for (int copy = 1; copy < SEL_COPIES; copy++) begin
-        if (selects[tap][copy] !== selects[tap][0]) begin
-          equal = 1'b0;
-        end
-      end
-    end
-    return equal;
-  endfunction
-
 endpackage
