@@ -2,11 +2,13 @@ Heinola-SCPCC interface specification
 ======================================
 
 Heinola-SCPCC is seen from outside through one clock, one reset, an AXI4-Lite
-register port, a 256-bit AXI4 memory master and four interrupt lines. You load code
-profiles through the registers, place descriptors in rings in memory, ring a doorbell,
-and collect completion records and output buffers from memory. This page gives every
-behaviour that is visible at those ports. The decoder's arithmetic is specified in
-:doc:`fixed_point`, and the units behind the ports in :doc:`architecture`.
+register port, a 256-bit AXI4 memory master, an AXI4-Stream LLR input with its request
+lines, and four interrupt lines. You load code profiles through the registers, place
+descriptors in rings in memory, ring a doorbell, and collect completion records and
+output buffers from memory. A decode job takes its LLRs either from memory or from the
+stream input. This page gives every behaviour that is visible at those ports. The
+decoder's arithmetic is specified in :doc:`fixed_point`, and the units behind the ports
+in :doc:`architecture`.
 
 Names of constants (``K_MAX``, ``REG_SH_CODE`` and so on) are those of the package
 ``hnl_pkg`` in ``rtl/hnl_pkg.sv``. The C header ``sw/hnl_scpcc_regs.h`` gives the
@@ -117,6 +119,39 @@ Every port is synchronous to ``i_clk``. There is one clock domain.
      - out
      - 1
      - AXI4 read data ready
+   * - ``i_llr_tvalid``
+     - in
+     - 1
+     - Stream beat valid
+   * - ``o_llr_tready``
+     - out
+     - 1
+     - Stream beat ready. A beat is taken in every cycle in which ``i_llr_tvalid`` and
+       ``o_llr_tready`` are both high.
+   * - ``i_llr_tdata[127:0]``
+     - in
+     - 128
+     - 16 LLR bytes, byte i in bits [8i+7:8i], byte 0 first in the stream
+   * - ``i_llr_tkeep[15:0]``
+     - in
+     - 16
+     - Bit i set when byte i is part of the packet
+   * - ``i_llr_tlast``
+     - in
+     - 1
+     - Last beat of a packet
+   * - ``i_llr_tdest[3:0]``
+     - in
+     - 4
+     - Stream channel of the packet
+   * - ``i_llr_tuser[0]``
+     - in
+     - 1
+     - Chain start, read on the first beat of a packet
+   * - ``o_llr_request[15:0]``
+     - out
+     - 16
+     - One request bit per stream channel
    * - ``o_irq[3:0]``
      - out
      - 4
@@ -191,13 +226,18 @@ Every register offset, port and record format is the same in every build.
 Reset
 -----
 
-``i_rst_n`` resets every register, ring, profile slot, job and interrupt. While it is
-low, every ready and valid output of both AXI interfaces is low and ``o_irq`` is 0.
-Transfers in flight on the memory bus when reset is asserted are abandoned: the
+``i_rst_n`` resets every register, ring, profile slot, job, interrupt and stream
+channel. While it is low, every ready and valid output of both AXI interfaces is low,
+and ``o_irq``, ``o_llr_tready`` and ``o_llr_request`` are 0. The two stream outputs
+also stay 0 in the cycle that ends with the first rising edge at which ``i_rst_n`` is
+high. Transfers in flight on the memory bus when reset is asserted are abandoned: the
 interconnect must be reset with the block. After the first rising edge with
-``i_rst_n`` high, the register port accepts an access in that same cycle, every
-profile slot is empty, every queue is disabled with all indices 0, every core is asleep
-and no job exists.
+``i_rst_n`` high, the register port accepts an access in that same cycle and the
+stream port can take a beat. Every profile slot is then empty, every queue is disabled
+with all indices 0, every core is asleep and no job exists. Every stream channel is
+free with its request bit at 0, both packet buffers are empty and every
+``STREAM_DROPPED`` counter reads 0. A packet cut by the reset is lost. Its beats that
+arrive after the reset are taken as the beats of a new packet and checked as such.
 
 Registers
 ---------
@@ -250,6 +290,16 @@ Global registers
      - ``SLOT_BUSY``
      - RO
      - [15:0] one bit per job slot, slot 2c+s for core c (0)
+   * - 0x0020
+     - ``STREAM_STATUS``
+     - RO
+     - [15:0] BOUND, one bit per stream channel, set while the channel is bound to a
+       job (0); [31:16] REQUEST, the levels of ``o_llr_request`` (0)
+   * - 0x0040 + 4c
+     - ``STREAM_DROPPED<c>``
+     - RO
+     - Packets of stream channel c (c = 0..15) dropped since reset, wrapping at 2^32
+       (0). Which packets count is given under Stream input.
 
 Shadow profile and commit
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -619,14 +669,16 @@ A descriptor is 64 bytes, little-endian.
    * - 0x00
      - ``CONTROL``
      - [1:0] operation (1 encode, 2 decode), [6:4] profile slot, [8] early
-       termination, [9] HARQ combine, [10] HARQ store, [31:16] chain length L (1 to
-       65,535)
+       termination, [9] HARQ combine, [10] HARQ store, [11] STREAM (decode input from
+       the stream), [15:12] CHANNEL (stream channel, read only with STREAM set),
+       [31:16] chain length L (1 to 65,535)
    * - 0x04
      - ``TAG``
      - Copied into the completion record
    * - 0x08
      - ``IN_ADDR``
-     - Input buffer, 64 bits (payload bits to encode, or LLR bytes to decode)
+     - Input buffer, 64 bits (payload bits to encode, or LLR bytes to decode). Unused
+       with STREAM set.
    * - 0x10
      - ``OUT_ADDR``
      - Output buffer, 64 bits (transmission stream, or decoded payloads)
@@ -641,7 +693,7 @@ A descriptor is 64 bytes, little-endian.
      - Combined LLRs written back (decode with store)
    * - 0x30
      - ``IN_LEN``
-     - Input length in bytes
+     - Input length in bytes. Unused with STREAM set.
    * - 0x34
      - ``OUT_LEN``
      - Output length in bytes
@@ -667,7 +719,7 @@ parity steps of a column, and C the CRC length. A job needs:
      - L·(T−C)/8
    * - Encode output
      - ceil((L·T + (L+m_sc)·(K_0+K_1)) / 8)
-   * - Decode input
+   * - Decode input (memory)
      - L·T + (L+m_sc)·(K_0+K_1)
    * - Decode output
      - L·(T−C)/8
@@ -677,7 +729,8 @@ parity steps of a column, and C the CRC length. A job needs:
      - L·T + (L+m_sc)·2N
 
 A job whose buffers are shorter completes with ``LENGTH_ERROR`` and no block before
-any transfer. Unused buffers are not checked. Every write is checked against the bounds
+any transfer. Unused buffers are not checked, and the input of a stream job is not a
+buffer. Every write is checked against the bounds
 of its buffer, registered when the job starts, and a write outside them is never issued.
 
 Completion record
@@ -744,7 +797,12 @@ A completion record is 32 bytes.
      - The descriptor could not be read; the queue halts once the head passes this record
    * - 6
      - ``BAD_DESCRIPTOR``
-     - The operation field is neither 1 nor 2, or L is 0; nothing was transferred
+     - The operation field is neither 1 nor 2, L is 0, or an encode descriptor has
+       STREAM set; nothing was transferred
+   * - 7
+     - ``STREAM_ERROR``
+     - A packet of the job broke the framing rules of the stream input; blocks written
+       before it are counted
 
 Memory access count
 ~~~~~~~~~~~~~~~~~~~
@@ -791,8 +849,13 @@ where the inner sum runs over the columns of the window of target t. The default
 profile with L = 4 and all four sweeps on every target counts 7,507. A job that ends
 with ``LENGTH_ERROR`` has made its permutation copy and counts T/16, and a job that
 ends with ``PROFILE_EMPTY``, ``BAD_DESCRIPTOR`` or ``DESC_ERROR`` counts 0. A job that
-stops with ``ABORTED`` or ``BUS_ERROR`` counts the accesses it made, which are never
-more than those of the whole job. The count saturates at 2^32 − 1.
+stops with ``ABORTED``, ``BUS_ERROR`` or ``STREAM_ERROR`` counts the accesses it made,
+which are never more than those of the whole job. The count saturates at 2^32 − 1.
+
+A stream job counts exactly what the same job counts with memory input, because its
+loads write the same rows. The stream port and the packet buffer add nothing. A load
+that ends without store writes (a framing error or a withdrawn request) adds nothing
+either.
 
 Block status word
 -----------------
@@ -858,6 +921,184 @@ HARQ buffer
 
 The code construction and the CRC are specified in :doc:`fixed_point`.
 
+Stream input
+------------
+
+A decode job whose descriptor has STREAM set takes its LLRs from the AXI4-Stream port
+rather than from ``IN_ADDR``. The port is a slave on ``i_clk`` and carries 16 LLR bytes
+a beat. Everything else about the job is as with memory input: the profile, HARQ
+combine and store, decoding, the output, the block status words and the record.
+
+Packets
+~~~~~~~
+
+A packet carries one transmission t of one chain. Its bytes are those that memory
+input holds for t, in the same order (LLR bytes under Data formats), so a packet has
+
+   B_t = T·[t < L] + K_0 + K_1
+
+bytes, where [t < L] is 1 for a transmission that carries a block and 0 otherwise. The
+largest packet that the profile limits allow has 3,198 bytes (k = 1, T = 1,024,
+m = 63, nothing punctured). A transmission with B_t = 0 has no packet. That happens
+for t ≥ L when the keep masks keep no parity step of the column.
+
+Every beat of a packet but the last has ``i_llr_tkeep`` = 0xFFFF. The last beat has
+``i_llr_tkeep`` = 2^n − 1 for some n from 1 to 16, so a packet of b beats holds
+16·(b−1) + n bytes. Bytes whose keep bit is 0 are ignored. ``i_llr_tdest`` names the
+packet's channel and must hold the same value on every beat of it. The block takes
+the channel from the first beat. ``i_llr_tuser[0]`` marks transmission 0 of a chain.
+It is read on the first beat of a packet only, and no other packet of a chain may
+carry it. The beats of one packet follow each other on the port, and a packet of
+another channel starts only after its TLAST.
+
+Channels and dispatch
+~~~~~~~~~~~~~~~~~~~~~
+
+CHANNEL selects one of 16 stream channels. A channel is bound to at most one job at a
+time. It is bound when the job is dispatched and is freed when the TLAST beat of the
+packet of the job's last transmission with bytes is taken, or when the job completes,
+whichever comes first. Transmissions without bytes after that packet do not hold the
+channel. ``STREAM_STATUS.BOUND`` shows the bound channels.
+
+A stream job is dispatched only while its channel is free. A queue whose next job
+names a bound channel waits, and the other queues go on, as when the next job waits
+for the busy encoder. Because a waiting job holds up its whole queue, software that
+runs several channels does best to spread them over queues. The next job of a channel
+can be dispatched as soon as the previous one has taken its last packet, so its
+setup overlaps the end of the previous job as with memory input.
+
+You must post the jobs of one channel to one queue, in the order of their chains. The
+order of jobs of one channel that are posted to different queues is not defined.
+
+Requests
+~~~~~~~~
+
+Flow control is by request. ``o_llr_request[c]`` is high while the job bound to
+channel c has asked for its next transmission and no packet of channel c has started
+since. A job asks for each of its transmissions with bytes once, in order, and for
+one at a time. The request for t+1 is raised only after the packet for t has
+started, and it can rise while that packet is still arriving. A job can ask well
+ahead of its decoding, as far as its slot's stores have room for the transmission. A
+transmission without bytes raises no request and is loaded at once.
+
+The bit rises in the cycle after the job's loader has asked for the transmission. It
+falls in the cycle after the first beat of a packet of channel c is taken, unless that
+packet is dropped to resynchronize the channel (Chain start, below).
+
+The source must send a packet of channel c only after it has seen
+``o_llr_request[c]`` high, and one packet for each request. It may send the first
+beat in the cycle in which it first sees the bit high. When several bits are high,
+the source can send their packets in any order.
+
+In the example below the loader of the job bound to channel 2 asks for transmission 0
+in cycle 0 and for transmission 1 in cycle 5. The packet of transmission 0 ends in
+cycle k, after which the source can send the packet of transmission 1.
+
+::
+
+   i_clk cycle          0   1   2   3   4   5   6   7  ...  k  k+1
+   o_llr_request[2]     0   1   1   1   0   0   1   1  ...  1   1
+   i_llr_tvalid         0   0   0   1   1   1   1   1  ...  1   0
+   o_llr_tready         1   1   1   1   1   1   1   1  ...  1   1
+   i_llr_tdest          -   -   -   2   2   2   2   2  ...  2   -
+   i_llr_tuser[0]       -   -   -   1   -   -   -   -  ...  -   -
+   i_llr_tlast          -   -   -   0   0   0   0   0  ...  1   -
+
+Taking packets
+~~~~~~~~~~~~~~
+
+The block holds two packet buffers, each the size of the largest packet, so one
+packet can fill while the other loads into a slot's stores. A buffer is freed once
+the last byte of its packet has been loaded. Once the first beat of a packet has been
+taken, ``o_llr_tready`` is high in every cycle up to and including its TLAST beat,
+whether the packet is kept or dropped. Before a packet's first beat it is low only
+while both buffers hold a packet, and it rises again when a buffer is freed.
+
+The first beat of a packet of channel c decides what happens to the whole packet,
+from ``o_llr_request[c]`` in the cycle in which the beat is taken and from the
+transmission that the request asks for:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 46 16
+
+   * - First beat
+     - Outcome
+     - ``STREAM_DROPPED<c>``
+   * - ``o_llr_request[c]`` low, including a channel that is not bound
+     - Dropped whole
+     - +1
+   * - ``o_llr_request[c]`` high for transmission 0, ``i_llr_tuser[0]`` = 0
+     - Dropped whole, and the request stays high
+     - +1
+   * - ``o_llr_request[c]`` high for a transmission t > 0, ``i_llr_tuser[0]`` = 1
+     - Framing error
+     - no change
+   * - ``o_llr_request[c]`` high, any other case
+     - Answers the request and fills a buffer
+     - no change
+
+A packet that is dropped whole is taken up to and including its TLAST beat and
+discarded without any check. A packet that answers its request without a framing
+error becomes the load of transmission t of its job once its TLAST beat is taken.
+
+Framing errors
+~~~~~~~~~~~~~~
+
+A packet that answers a request is a framing error when any of these holds:
+
+- its byte count differs from B_t, whether it is shorter or longer;
+- a beat before TLAST has ``i_llr_tkeep`` other than 0xFFFF, or the TLAST beat has a
+  keep value of 0 or one that is not contiguous from byte 0;
+- it carries ``i_llr_tuser[0]`` = 1 where a transmission t > 0 was asked for.
+
+The packet is taken up to its TLAST beat and dropped, also when it is longer than a
+buffer, and ``STREAM_DROPPED<c>`` does not count it. Its load writes no rows of the
+stores. The job is marked, stops at its next call boundary, drains its transfers,
+drops its unfinished blocks and completes with ``STREAM_ERROR``, as after a bus
+error. Blocks written before the stop are counted.
+
+Chain start
+~~~~~~~~~~~
+
+The first request of a job asks for transmission 0 of its chain, which only a packet
+with ``i_llr_tuser[0]`` = 1 can answer. An unmarked packet that arrives instead is the
+rest of an earlier chain. It is dropped and counted, the request stays high, and the
+channel picks up the next chain start by itself. A channel therefore recovers with
+no action by software after a job that ended before its last transmission (a framing
+error, a bus error, an abort, ``PROFILE_EMPTY`` or ``LENGTH_ERROR``) and after a
+reset, while the source sends the rest of the old chain and then the next one. Every
+packet of the old chain that arrives after the stop is dropped and counted, as an
+unrequested packet while the old job holds the channel and as a resynchronization
+drop once the next job has asked for its first transmission.
+
+Job stops
+~~~~~~~~~
+
+A job stops early on an abort of its queue, when its record position is dropped after
+a failed record write, on a bus error and on a framing error. When a job with a
+request outstanding stops, the request is withdrawn at once and
+``o_llr_request[c]`` falls. The load of the withdrawn transmission writes no rows of
+the stores. If the packet for it has started and is not complete, the rest of it is
+taken up to its TLAST beat, and the packet is dropped and counted in
+``STREAM_DROPPED<c>``. An abort never waits for the stream. Packets that were complete
+before the stop still load, and a stopped job makes no further request, so the
+channel's next packets are dropped as unrequested until the channel is freed.
+
+HARQ
+~~~~
+
+With HARQ combine, the HARQ input read of a transmission is issued only after the
+TLAST beat of its packet has been taken. HARQ store writes the same bytes as with
+memory input, and the HARQ buffer layout does not change.
+
+Dropped packets
+~~~~~~~~~~~~~~~
+
+``STREAM_DROPPED<c>`` counts every packet of channel c that was dropped whole
+(unrequested packets and resynchronization drops) and every packet cut by a job stop.
+It does not count framing errors, which show in the job's record.
+
 Errors, aborts and halts
 ------------------------
 
@@ -868,6 +1109,10 @@ Bus error
   write got the error is not counted, but its status word may already have been sent
   and is then written, because the writes of one block are issued before their
   responses return. Only the blocks that the record counts are valid.
+
+Stream error
+  A framing error on a packet of a stream job marks the job, which then stops as
+  after a bus error and completes with ``STREAM_ERROR`` (Stream input, Framing errors).
 
 Abort
   Writing 1 to ``Q_CTRL.ABORT`` stops fetching from the queue and clears ENABLE. Every
@@ -921,8 +1166,8 @@ Completion write error
   of the queue is in flight.
 
 Bad descriptor
-  A descriptor whose operation is neither encode nor decode, or whose L is 0, is not
-  dispatched. Its record says ``BAD_DESCRIPTOR`` at its own position, and the queue
+  A descriptor whose operation is neither encode nor decode, whose L is 0, or that asks
+  for an encode with STREAM set is not dispatched. Its record says ``BAD_DESCRIPTOR`` at its own position, and the queue
   goes on.
 
 Requests that meet
@@ -1012,3 +1257,28 @@ Requests that meet
      - The verdict completes. When it stops the window, or when it follows the window's
        I_H-th sweep, the target block and its status word are written. The job then
        stops before its next call.
+   * - First beat of a packet of channel c in the cycle in which the job bound to c
+       completes and frees the channel
+     - The packet is dropped whole and counted, because a job that completes has no
+       request outstanding. It is never taken by the next job of the channel.
+   * - Stream job ready for dispatch in the cycle in which a completion or a last
+       TLAST beat frees its channel
+     - The job is dispatched one cycle later at the earliest, and the channel is never
+       bound to two jobs.
+   * - First beat of a packet of channel c in the cycle in which a job stop withdraws
+       the request of c
+     - Order free. The packet is dropped whole, either as unrequested or as a cut
+       packet, and counted once. The withdrawn load writes no store rows.
+   * - Unrequested packets while a packet buffer loads into the stores
+     - They are taken a beat a cycle, dropped and counted. The buffered packet loads
+       unchanged, and a requested packet that follows is taken as usual.
+   * - First beat of a packet while both packet buffers hold a packet
+     - ``o_llr_tready`` stays low until a buffer is freed, whatever the packet's channel
+       and whether it would be dropped. No packet is dropped for want of room.
+   * - Framing error of a job that a bus error or an abort has already marked, or the
+       reverse
+     - Order free. The record reads ``STREAM_ERROR``, ``BUS_ERROR`` or ``ABORTED`` and
+       counts the blocks written before the stop.
+   * - Read of ``STREAM_STATUS`` or ``STREAM_DROPPED<c>`` in the cycle in which it
+       changes
+     - Order free. The read returns the value before or after the change.
