@@ -7,6 +7,7 @@ package hnl_pkg;
   localparam int NUM_SLOTS = 2;
   localparam int NUM_QUEUES = 4;
   localparam int NUM_PROFILES = 8;
+  localparam int NUM_STREAM_CHANNELS = 16;
 
   // Profile limits
   localparam int K_MAX = 4;
@@ -232,7 +233,8 @@ package hnl_pkg;
     JOB_BUS_ERROR = 8'd3,
     JOB_ABORTED = 8'd4,
     JOB_DESC_ERROR = 8'd5,
-    JOB_BAD_DESCRIPTOR = 8'd6
+    JOB_BAD_DESCRIPTOR = 8'd6,
+    JOB_STREAM_ERROR = 8'd7
   } hnl_job_status_e;
 
   typedef struct packed {
@@ -311,6 +313,9 @@ package hnl_pkg;
   localparam int DESC_FLAG_ET_BIT = 8;
   localparam int DESC_FLAG_HARQ_COMBINE_BIT = 9;
   localparam int DESC_FLAG_HARQ_STORE_BIT = 10;
+  localparam int DESC_FLAG_STREAM_BIT = 11;
+  localparam int DESC_CHANNEL_LSB = 12;
+  localparam int DESC_CHANNEL_W = 4;
   localparam int DESC_CHAIN_LSB = 16;
   localparam int DESC_CHAIN_W = CHAIN_W;
 
@@ -379,6 +384,17 @@ package hnl_pkg;
   // STATUS fields
   localparam int STATUS_BUSY_BIT = 0;
   localparam int STATUS_ENCODER_BUSY_BIT = 1;
+
+  // Stream input, STREAM_DROPPED<c> at REG_STREAM_DROPPED_BASE + c * STREAM_DROPPED_STRIDE
+  localparam logic [AXIL_ADDR_W-1:0] REG_STREAM_STATUS = 16'h0020;
+  localparam logic [AXIL_ADDR_W-1:0] REG_STREAM_DROPPED_BASE = 16'h0040;
+  localparam int STREAM_DROPPED_STRIDE = 4;
+
+  // STREAM_STATUS fields
+  localparam int STREAM_STATUS_BOUND_LSB = 0;
+  localparam int STREAM_STATUS_BOUND_W = NUM_STREAM_CHANNELS;
+  localparam int STREAM_STATUS_REQUEST_LSB = 16;
+  localparam int STREAM_STATUS_REQUEST_W = NUM_STREAM_CHANNELS;
 
   // Shadow profile
   localparam logic [AXIL_ADDR_W-1:0] REG_SH_CODE = 16'h0100;

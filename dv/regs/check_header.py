@@ -17,7 +17,7 @@ GUARD = "HNL_SCPCC_REGS_H"
 
 # Constants that software sees, by name
 VISIBLE_PREFIXES = ("REG_", "ID_", "Q_", "SH_", "COMMIT_", "CONFIG_", "CTRL_", "STATUS_",
-                    "DESC_", "CPL_", "BLK_")
+                    "DESC_", "CPL_", "BLK_", "STREAM_")
 VISIBLE_NAMES = ("QUEUE_STRIDE",)
 
 # Codes that software writes or reads, by enum type
@@ -54,6 +54,7 @@ FIELDS = {
 LIMITS = {
     "NUM_QUEUES": "NUM_QUEUES",
     "NUM_PROFILES": "NUM_PROFILES",
+    "NUM_STREAM_CHANNELS": "NUM_STREAM_CHANNELS",
     "NUM_SLOTS": "NUM_SLOTS",
     "K_MAX": "K_MAX",
     "M_MAX": "M_MAX",
