@@ -11,7 +11,8 @@ the target and block t+1 in one pass added R27 to R29, and a review of the overl
 job change added R30 to R39. The memories of the shared units outside the cores
 were reorganised before any review, and the review made after their RTL added R40
 and R41. A review of decision feedback and of completion records written at their
-own ring positions, made before their RTL, added R42 to R46. Each row gives the failing case,
+own ring positions, made before their RTL, added R42 to R46, and a review of the
+stream input, made before its RTL, added R47 to R50. Each row gives the failing case,
 its severity, the fix now in the design, and the test or run that covers it. A test
 that is not written yet says so.
 
@@ -501,3 +502,59 @@ that is not written yet says so.
      - The queue can be enabled again only when no job of it is in flight (SLVERR
        otherwise), and the next job then takes position p.
      - Top-level cases ``cpl_enable_running`` and ``cpl_stale_flag``
+   * - R47
+     - A packet that no job had asked for stalled the port for every channel. One
+       queue held a 40-block job on channel 0 and 8-block jobs on channels 1 and 2,
+       then the next job of each. The next jobs of channels 1 and 2 waited in ring
+       order behind that of channel 0, which waited for channel 0 to free. A
+       round-robin source sent the first transmissions of channels 1 and 2, they
+       filled both packet buffers with no job to take them, and channel 0's next
+       packet could not enter.
+     - Deadlock
+     - Flow control by request. Bit c of ``o_llr_request`` is high while the job of
+       channel c has asked for a transmission whose packet has not started, the
+       source sends only on requested channels, and an unrequested packet is dropped
+       whole and counted in ``STREAM_DROPPED<c>``.
+     - Top-level case ``top_stream_ring`` (that ring, a source that sends as soon as
+       a request rises, and unrequested packets on idle channels, every chain checked
+       against the model and the dropped counts). Not yet run.
+   * - R48
+     - After a job ended early, nothing told where the next chain began on its
+       channel. A 20-block job took a bus error after nine transmissions and the next
+       job of the channel was dispatched at once. The rest of the old chain still
+       came from the source, every transmission t < L has the same length, and the
+       record counts blocks, not transmissions, so a discard count set by software
+       either let the old chain's tenth transmission become the new job's first or
+       dropped one of the new chain's. A reset in mid-chain did the same.
+     - Data corruption
+     - ``i_llr_tuser[0]`` marks a chain's first transmission. A job's first request
+       drops unmarked packets, counting them, until a marked one arrives, and a
+       marked packet where a later transmission was asked for is a framing error.
+       Software sets no discard count.
+     - Top-level cases ``top_stream_resync_framing``, ``top_stream_bus_error``,
+       ``top_stream_abort`` and ``top_stream_reset`` (a framing error, a bus error,
+       an abort and a reset in mid-chain, each followed by the rest of that chain and
+       the next chain, which must decode bit-exact, and the dropped count). Not yet
+       run.
+   * - R49
+     - A stream load with HARQ combine waited for its memory read while it held a
+       packet buffer. With combine on every stream job, each packet held its buffer
+       for about 320 cycles (the fill, a read of about 240 cycles and the drain), so
+       two buffers carried about 5 bytes a cycle against 10.2, about 1.1 Gb/s, where
+       the plan said that a stream load never waits for memory.
+     - Throughput with HARQ, no target
+     - The rule holds for loads without combine only. A combining stream load issues
+       its HARQ read once its packet is complete, and the rate with combine on every
+       stream job is measured and reported.
+     - HARQ stream throughput run ``top_stream_harq_throughput``, reported beside the
+       memory HARQ run. Not yet run.
+   * - R50
+     - A transmission with no bytes hung its job. Keep masks that keep no parity
+       step give a parity-only tail column of zero bytes, which AXI4-Stream cannot
+       carry as a packet, so the job waited for it for ever and held its channel and
+       its queue.
+     - Hang
+     - A transmission with no bytes takes no packet and raises no request, and it is
+       loaded at once.
+     - Top-level case ``top_stream_empty_tail`` (m_sc = 1 and keep masks of zero,
+       decoded bit-exact through the stream). Not yet run.
