@@ -27,11 +27,13 @@ Block diagram
           |                             |                   |
    +------v------+   +----------------+ |  +----------------v-------+
    | hnl_encoder |   | hnl_front_end  | |  |        hnl_dma         |<==> AXI4
-   +------+------+   +-------+--------+ |  +----------^-------------+
-          |                  | loads    |             | block output
-          |          +-------v----------v-------------+--+
-          |          |  hnl_core x 8  (2 slots, engine)  |
-          |          +-----------------------------------+
+   +------+------+   | hnl_stream_in  | |  +----------^-------------+
+          |          +--^-----+-------+ |             | block output
+          |             |     | loads   |             |
+          |             |  +--v---------v-------------+----------+
+          |             |  |     hnl_core x 8  (2 slots, engine) |
+          |             |  +-------------------------------------+
+          |             +<==> AXI4-Stream, o_llr_request[15:0]
           +---------- hnl_power_ctrl gates idle cores
 
 Units
@@ -65,7 +67,7 @@ Units
    * - ``hnl_front_end``
      - 1
      - LLR unpacking and saturation, depuncturing, HARQ combining, loads into the
-       stores of a slot
+       stores of a slot, and the stream input (``hnl_stream_in``)
    * - ``hnl_core``
      - 8
      - Two job slots with their window schedulers, the permutation unit, the threshold
@@ -1005,6 +1007,99 @@ early-termination profile, whose first sweep runs in reverse, the first call alr
 needs transmission 2, and a change costs about 580 cycles. With m_sc = 2 and w = 3
 the new job makes two calls before it waits, about 450 cycles.
 
+Stream input
+------------
+
+The stream unit ``hnl_stream_in`` sits in the front end between the AXI4-Stream port
+and the front end's datapath. It keeps the channel table and the request bits, checks
+the framing of every packet, stores good packets in the packet buffer and offers each
+complete packet to the front end as a load. A stream load then goes through the same
+setup, unpacking, depuncturing, HARQ combining and store writes as a memory load,
+with its bytes taken from the packet buffer rather than from the DMA. The behaviour at
+the port is specified in :doc:`interface` (Stream input).
+
+Channel table
+~~~~~~~~~~~~~
+
+The table has one entry per channel, in registers. An entry holds the bound flag and
+the job number, and for an outstanding request the transmission's byte count B_t,
+whether it is the job's first or last transmission, and the front end's load record,
+which the unit hands back with the packet. The job manager binds an entry at dispatch
+and releases it when it takes the job's completion. The unit frees the entry itself
+once the loader has issued the job's last transmission, which its request marks, and
+every packet of the job has been taken whole. ``o_bound`` shows the entries from the
+cycle after the bind.
+
+The front end's loader issues a request for each transmission of a stream job, in
+order, and the unit takes it only while the channel has no request outstanding. A
+transmission without bytes is returned at once as an empty load. A request with bytes
+sets the channel's request bit, a register that drives ``o_llr_request``, in the next
+cycle. The bit is cleared in the cycle after the first beat of a packet that answers
+it. The unit also shows the outstanding requests to the front end, which routes
+other loads around a channel whose packet has not come.
+
+A stop of a job (abort, dropped record position, bus error or framing error) reaches
+the unit as a level for the job's number. It withdraws the job's outstanding request
+at once, returns its load as withdrawn, and cuts a packet in reception for it, which
+is then taken to its TLAST and counted as dropped.
+
+Packets and framing checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first beat of a packet is sorted by the channel's request bit, the first-request
+flag and TUSER into four kinds: unrequested, resynchronization, misplaced mark and
+stored. The first two are dropped and counted, the third is a framing error, and
+only the last is written to a buffer. While a stored packet arrives, the unit checks
+every beat's keep bits, counts its bytes against B_t at TLAST, and stops writing at
+200 beats, the size of a buffer. A packet that fails a check is taken to its TLAST,
+its buffer is given back, and its load is returned as a framing error. The front end
+ends that load without store writes and marks the job as it would for a bus error.
+The unit also gives a one-cycle pulse and the kind of each framing error (short,
+long, keep, mark, oversize) for the testbench's cover points.
+
+The 16 dropped-packet counters are 32-bit registers (512 flops). A counter steps at
+the TLAST beat of each packet of its channel that is dropped or cut.
+
+Packet buffer
+~~~~~~~~~~~~~
+
+The two packet buffers share one one-port RAM of 256 words of 256 bits behind the RAM
+wrapper, which maps it to one fakeram7_256x256 macro. A word holds two beats, and
+buffer b takes words 128b to 128b + 99, which hold the 200 beats of the largest
+packet (3,198 bytes). Port writes, one word for every two beats, and drain reads
+alternate cycles, so the port takes a beat in every cycle and the drain gives 16 bytes
+a cycle. The drain shows the next bytes of the admitted loads in a 16-byte window, in
+admission order, and a window never mixes the bytes of two loads. A buffer is freed
+when the last byte of its packet has been consumed.
+
+Datapath sharing
+~~~~~~~~~~~~~~~~
+
+Admitted stream loads and memory loads share the front end's datapath. A stream load
+is admitted only once its packet is complete, and an outstanding request holds no
+place in the datapath, so a stream load without HARQ combining never waits for a
+memory read and a memory load never waits for the stream source. A stream load with
+combining issues its HARQ read once its packet is complete and holds its buffer until
+the read has returned and the bytes have gone through. With combining on every stream
+job, a packet then holds its buffer for its fill, a read of about 240 cycles and its
+drain, about 320 cycles in all, so the two buffers carry about 5 bytes a cycle
+against the 10.2 that the target rate needs (about 1.1 Gb/s). That rate has no target.
+It is measured by the HARQ stream throughput run, which has not yet been run.
+
+Dispatch
+~~~~~~~~
+
+For a staged job with STREAM set, the job manager also needs the job's channel free
+in ``o_bound``. It binds the channel when it dispatches the job. Because ``o_bound``
+shows a bind one cycle late, the job manager treats the channel that it bound in the
+previous cycle as bound too, so a channel is never bound twice. A queue whose staged
+job waits for its channel is passed over like one whose job waits for the busy
+encoder, and the other queues go on. The job manager releases the channel with the
+job's completion, which frees it if the unit has not done so already. Because the
+unit frees a channel at its last packet, the next job of the channel is dispatched
+while the old job still runs its last windows, and stream jobs keep the overlap of
+job changes described above.
+
 Power
 -----
 
@@ -1140,3 +1235,8 @@ Budgets
        cycle through the register read, the sign correction of J messages, the vote sign
        and the XOR update of up to 8k flips, about 1.5 ns of 2.35 ns. A register of m+8
        = 71 check positions.
+   * - Stream input
+     - 16 LLR bytes a beat (6.8 GB/s) against 10.2 bytes a cycle at 2.1 Gb/s. Two
+       packet buffers of 3,198 bytes (about 51 kbit) in one 256 × 256 macro. A channel
+       table of 16 entries with their request bits, and 16 dropped-packet counters of
+       32 bits.

@@ -955,10 +955,10 @@ Channels and dispatch
 ~~~~~~~~~~~~~~~~~~~~~
 
 CHANNEL selects one of 16 stream channels. A channel is bound to at most one job at a
-time. It is bound when the job is dispatched and is freed when the TLAST beat of the
-packet of the job's last transmission with bytes is taken, or when the job completes,
-whichever comes first. Transmissions without bytes after that packet do not hold the
-channel. ``STREAM_STATUS.BOUND`` shows the bound channels.
+time. It is bound when the job is dispatched. It is freed once the job has asked for
+its last transmission and the TLAST beat of the packet of its last transmission with
+bytes has been taken, or when the job completes, whichever comes first.
+``STREAM_STATUS.BOUND`` shows the bound channels.
 
 A stream job is dispatched only while its channel is free. A queue whose next job
 names a bound channel waits, and the other queues go on, as when the next job waits
