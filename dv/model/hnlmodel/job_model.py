@@ -1,5 +1,6 @@
 """Job-level model of the register port, profile store, rings and interrupts"""
 
+import collections
 import dataclasses
 
 import numpy as np
@@ -9,6 +10,7 @@ from .channel import front_end
 from .decoder import decode
 from .encoder import column_sources, encode, pack_bits, unpack_bits
 from .profile import Profile, buffer_rows, validate
+from . import stream as st
 
 NUM_QUEUES = 4
 NUM_PROFILES = 8
@@ -27,7 +29,9 @@ REG_STATUS = 0x000C
 REG_CORE_AWAKE = 0x0010
 REG_IRQ_STATUS = 0x0014
 REG_SLOT_BUSY = 0x0018
-ID_VALUE = 0x484E4C12  # block code "HNL", release 1.2
+REG_STREAM_STATUS = 0x0020
+REG_STREAM_DROPPED = 0x0040
+ID_VALUE = 0x484E4C13  # block code "HNL", release 1.3
 
 # Shadow profile and commit
 REG_SH_CODE = 0x0100
@@ -115,6 +119,10 @@ JOB_BUS_ERROR = 3
 JOB_ABORTED = 4
 JOB_DESC_ERROR = 5
 JOB_BAD_DESCRIPTOR = 6
+JOB_STREAM_ERROR = 7
+
+CONTROL_STREAM = 1 << 11
+CONTROL_CHANNEL_LSB = 12
 
 CRC_LENGTHS = (0, 16, 24, 32)
 
@@ -124,6 +132,10 @@ COMMIT_STATUS_DONE = 1 << 1
 
 def queue_reg(queue, offset):
     return REG_QUEUE_BASE + queue * QUEUE_STRIDE + offset
+
+
+def stream_dropped_reg(channel):
+    return REG_STREAM_DROPPED + 4 * channel
 
 
 def apply_strobe(old, new, strobe):
@@ -223,10 +235,13 @@ class Descriptor:
     out_len: int = 0
     status_len: int = 0
     harq_len: int = 0
+    stream: bool = False
+    channel: int = 0
 
     def control(self):
         return ((self.op & 3) | (self.profile & 7) << 4 | int(self.early) << 8 | int(self.harq_combine) << 9
-                | int(self.harq_store) << 10 | (self.chain_length & 0xFFFF) << 16)
+                | int(self.harq_store) << 10 | int(self.stream) << 11 | (self.channel & 0xF) << CONTROL_CHANNEL_LSB
+                | (self.chain_length & 0xFFFF) << 16)
 
     def to_bytes(self):
         words = [(0x00, 4, self.control()), (0x04, 4, self.tag), (0x08, 8, self.in_addr), (0x10, 8, self.out_addr),
@@ -245,6 +260,7 @@ class Descriptor:
         control = field(0x00, 4)
         return cls(op=control & 3, profile=control >> 4 & 7, early=bool(control >> 8 & 1),
                    harq_combine=bool(control >> 9 & 1), harq_store=bool(control >> 10 & 1),
+                   stream=bool(control & CONTROL_STREAM), channel=control >> CONTROL_CHANNEL_LSB & 0xF,
                    chain_length=control >> 16, tag=field(0x04, 4), in_addr=field(0x08, 8),
                    out_addr=field(0x10, 8), status_addr=field(0x18, 8), harq_in_addr=field(0x20, 8),
                    harq_out_addr=field(0x28, 8), in_len=field(0x30, 4), out_len=field(0x34, 4),
@@ -515,6 +531,10 @@ class Job:
     waiting: bool = False
     abort_uncertain: bool = False
     abort_certain: bool = False
+    serial: int = 0
+    bound: bool = False
+    stalled: bool = False
+    stream_profile: Profile = None
 
 
 # ---------------------------------------------------------------------------
@@ -577,6 +597,8 @@ class JobModel:
     def __init__(self, num_cores=8, memory=None):
         self.num_cores = num_cores
         self.memory = memory if memory is not None else Memory()
+        self.sources = [collections.deque() for _ in range(st.STREAM_CHANNELS)]
+        self.serial = 0
         self.reset()
 
     def reset(self):
@@ -597,6 +619,8 @@ class JobModel:
         self.last_served = {True: NUM_QUEUES - 1, False: NUM_QUEUES - 1}
         self.timer_expired = [False] * NUM_QUEUES
         self.race = None
+        self.stream = st.StreamPort()
+        self.running = set()
 
     # -- register port -------------------------------------------------------
 
@@ -631,6 +655,10 @@ class JobModel:
             return int(self.busy()) | int(self.encoder_busy()) << 1, OKAY
         if addr in (REG_CORE_AWAKE, REG_SLOT_BUSY):
             return 0, OKAY
+        if addr == REG_STREAM_STATUS:
+            return self.stream.status(), OKAY
+        if REG_STREAM_DROPPED <= addr < REG_STREAM_DROPPED + 4 * st.STREAM_CHANNELS:
+            return self.stream.dropped[(addr - REG_STREAM_DROPPED) // 4], OKAY
         if addr == REG_IRQ_STATUS:
             return sum(int(self.irq_level(q)) << q for q in range(NUM_QUEUES)), OKAY
         if addr in SHADOW_MASKS:
@@ -863,7 +891,8 @@ class JobModel:
                and queue.desc_head != queue.desc_tail and not queue.fetch_stopped() and self._room(q)):
             index = queue.desc_head
             addr = queue.desc_base + (index & ((1 << queue.desc_size) - 1)) * DESC_BYTES
-            job = Job(q, index, queue.cpl_next)
+            job = Job(q, index, queue.cpl_next, serial=self.serial)
+            self.serial += 1
             queue.cpl_next = (queue.cpl_next + 1) & INDEX_MASK
             if self.memory.read_fault(addr, DESC_BYTES) is not None:
                 job.desc_error = True
@@ -881,7 +910,7 @@ class JobModel:
         for job in queue.inflight:
             if job.desc_error:
                 continue
-            if job.waiting or not (self.ctrl_enable or job.started):
+            if job.waiting or job.stalled or not (self.ctrl_enable or job.started):
                 job.abort_certain = True
             else:
                 job.abort_uncertain = True
@@ -912,6 +941,9 @@ class JobModel:
         if self.commit_busy:
             self._finish_commit()
         running = set(running)
+        self.running = running
+        for channel in range(st.STREAM_CHANNELS):
+            self._pump(channel)
         while True:
             for q in range(NUM_QUEUES):
                 self._fetch(q)
@@ -942,7 +974,13 @@ class JobModel:
                 if queue.high != high:
                     continue
                 for job in queue.inflight:
+                    if self._channel_busy(job):
+                        break
                     if job.descriptor is not None and job.descriptor.tag in running:
+                        if self.ctrl_enable and self._stream_profile(job) is not None and not job.bound:
+                            self._bind(job)
+                        continue
+                    if job.stalled and not self._stream_can_end(job):
                         continue
                     if self.ctrl_enable or job.abort_certain or job.desc_error:
                         self.last_served[high] = q
@@ -953,6 +991,14 @@ class JobModel:
     def _complete(self, q, job):
         """End one fetched job and write its record at the job's own position."""
         queue = self.queues[q]
+        if self._stream_profile(job) is not None:
+            if self.race is not None and job.descriptor.profile == self.race[0]:
+                raise ValueError("the model does not race a commit with a stream job")
+            if not job.bound:
+                self._bind(job)
+            if not self._stream_can_end(job):
+                job.started = job.stalled = True
+                return
         queue.inflight.remove(job)
         record_addr = queue.cpl_base + ((job.position & ((1 << queue.cpl_size) - 1)) * CPL_BYTES)
         dropped = queue.failed_at is not None and self._at_or_after(job.position, queue.failed_at)
@@ -965,6 +1011,7 @@ class JobModel:
             expect.record_written = False
             self._unsure(record_addr, CPL_BYTES)
             self.expects.append(expect)
+            self._unbind(job)
             return
         if self.race is not None and job.descriptor is not None and job.descriptor.profile == self.race[0]:
             expect = self._run_raced(job, record_addr)
@@ -982,6 +1029,7 @@ class JobModel:
                 self._unsure(record_addr, CPL_BYTES)
             queue.written.add(job.position)
         self.expects.append(expect)
+        self._unbind(job)
         self._advance(queue)
 
     @staticmethod
@@ -1051,24 +1099,18 @@ class JobModel:
             return JobExpect(q, job.ring_idx, record_addr, record, op=0)
         d = job.descriptor
         base = Record(ring_idx=job.ring_idx, code=JOB_OK, op=d.op, tag=d.tag)
-        if d.op not in (OP_ENCODE, OP_DECODE) or d.chain_length == 0:
+        if self._bad_descriptor(d):
             base.code = JOB_BAD_DESCRIPTOR
             return JobExpect(q, job.ring_idx, record_addr, base, op=d.op)
-        if job.abort_certain:
+        if job.abort_certain and not job.bound:
             base.code = JOB_ABORTED
             return JobExpect(q, job.ring_idx, record_addr, base, op=d.op)
-        profile = self.profiles[d.profile]
+        profile = job.stream_profile if job.bound else self.profiles[d.profile]
         if profile is None:
             base.code = JOB_PROFILE_EMPTY
             return JobExpect(q, job.ring_idx, record_addr, base, op=d.op)
         sizes = chain_sizes(profile, d.chain_length)
-        if d.op == OP_ENCODE:
-            short = d.in_len < sizes["encode_in"] or d.out_len < sizes["encode_out"]
-        else:
-            short = (d.in_len < sizes["decode_in"] or d.out_len < sizes["decode_out"]
-                     or d.status_len < sizes["decode_status"]
-                     or ((d.harq_combine or d.harq_store) and d.harq_len < sizes["harq"]))
-        if short:
+        if self._short(d, sizes):
             base.code = JOB_LENGTH_ERROR
             if d.op == OP_DECODE:
                 base.mem_accesses = copy_accesses(profile)
@@ -1080,6 +1122,19 @@ class JobModel:
         if job.abort_uncertain or dropped:
             self._loosen(expect, abort=job.abort_uncertain)
         return expect
+
+    @staticmethod
+    def _bad_descriptor(d):
+        return (d.op not in (OP_ENCODE, OP_DECODE) or d.chain_length == 0
+                or (d.op == OP_ENCODE and d.stream))
+
+    @staticmethod
+    def _short(d, sizes):
+        if d.op == OP_ENCODE:
+            return d.in_len < sizes["encode_in"] or d.out_len < sizes["encode_out"]
+        return ((not d.stream and d.in_len < sizes["decode_in"]) or d.out_len < sizes["decode_out"]
+                or d.status_len < sizes["decode_status"]
+                or ((d.harq_combine or d.harq_store) and d.harq_len < sizes["harq"]))
 
     def _loosen(self, expect, abort):
         """A job that may have been stopped: its full outcome or an early stop."""
@@ -1130,7 +1185,11 @@ class JobModel:
         p = profile
         memory = self.memory
         length = d.chain_length
-        stream = np.frombuffer(memory.read(d.in_addr, sizes["decode_in"]), np.int8)
+        if d.stream:
+            state, stop_at = self._intake(job)
+            stream = self._intake_bytes(job, p, length)
+        else:
+            stream = np.frombuffer(memory.read(d.in_addr, sizes["decode_in"]), np.int8)
         harq_in = None
         if d.harq_combine:
             harq_in = np.frombuffer(memory.read(d.harq_in_addr, sizes["harq"]), np.int8)
@@ -1158,6 +1217,15 @@ class JobModel:
 
         # Bus errors: the last block that can still be written whole
         limit = self._decode_fault_limit(d, p, sizes)
+        code = JOB_BUS_ERROR
+
+        # Stream jobs that stopped before their last transmission
+        if d.stream and state != "done":
+            fault = self._fault_transmission(d, p, sizes)
+            if fault is None or fault >= stop_at:
+                code = JOB_STREAM_ERROR if state == "framing" else JOB_ABORTED
+                limit = (0, blocks_before(p, length, stop_at))
+
         if limit is None:
             for region in expect.regions():
                 self._put(region.addr, region.expected)
@@ -1165,8 +1233,8 @@ class JobModel:
         for region in expect.regions():
             self._unsure(region.addr, len(region.expected))
         expect.exact = False
-        expect.codes = (JOB_BUS_ERROR,)
-        record.code = JOB_BUS_ERROR
+        expect.codes = (code,)
+        record.code = code
         expect.blocks_min, expect.blocks_max = limit
         return expect
 
@@ -1178,7 +1246,7 @@ class JobModel:
         limits = []
         offsets = transmission_offsets(p, length)
         harq_offsets = transmission_offsets(p, length, harq=True)
-        fault = memory.read_fault(d.in_addr, sizes["decode_in"])
+        fault = None if d.stream else memory.read_fault(d.in_addr, sizes["decode_in"])
         if fault is not None:
             limits.append((0, blocks_before(p, length, transmission_of(offsets, fault))))
         if d.harq_combine:
@@ -1197,3 +1265,120 @@ class JobModel:
         if not limits:
             return None
         return min(low for low, _ in limits), min(high for _, high in limits)
+
+    def _fault_transmission(self, d, p, sizes):
+        """First transmission at whose load or write-out a failing transfer stops the job."""
+        memory = self.memory
+        length = d.chain_length
+        harq_offsets = transmission_offsets(p, length, harq=True)
+        found = []
+        if d.harq_combine:
+            fault = memory.read_fault(d.harq_in_addr, sizes["harq"])
+            if fault is not None:
+                found.append(transmission_of(harq_offsets, fault))
+        if d.harq_store:
+            fault = memory.write_fault(d.harq_out_addr, sizes["harq"])
+            if fault is not None:
+                found.append(transmission_of(harq_offsets, fault))
+        payload_bytes = p.payload_bits // 8
+        for t in range(length):
+            if (memory.write_fault(d.out_addr + t * payload_bytes, payload_bytes) is not None
+                    or memory.write_fault(d.status_addr + 4 * t, 4) is not None):
+                found.append(min(t + p.w - 1, length + p.msc - 1))
+                break
+        return min(found) if found else None
+
+    # -- stream input ------------------------------------------------------------
+
+    def stream_queue(self, channel, packets):
+        """Give the source packets for a channel; it sends one each time the request rises."""
+        self.sources[channel].extend(packets)
+        self._pump(channel)
+
+    def stream_push(self, packet):
+        """Send a packet now, requested or not; returns its stream.Outcome."""
+        outcome = self.stream.send(packet)
+        self._drain()
+        self._pump(packet.channel)
+        return outcome
+
+    def stream_pending(self, channel):
+        """Packets the source still holds for a channel."""
+        return len(self.sources[channel])
+
+    def _pump(self, channel):
+        binding = self.stream.bindings[channel]
+        if binding is None or binding.job in self._running_serials():
+            return
+        source = self.sources[channel]
+        while source and self.stream.requested(channel) is not None:
+            self.stream.send(source.popleft())
+            self._drain()
+
+    def _drain(self):
+        while self.stream.buffered:
+            self.stream.drain()
+
+    def _running_serials(self):
+        return {job.serial for queue in self.queues for job in queue.inflight
+                if job.descriptor is not None and job.descriptor.tag in self.running}
+
+    def _stream_profile(self, job):
+        """Profile of a stream decode job that will load from the stream, else None."""
+        d = job.descriptor
+        if job.desc_error or d is None or not d.stream or d.op != OP_DECODE or self._bad_descriptor(d):
+            return None
+        if job.bound:
+            return job.stream_profile
+        profile = self.profiles[d.profile]
+        if profile is None or job.abort_certain or self._short(d, chain_sizes(profile, d.chain_length)):
+            return None
+        return profile
+
+    def _channel_busy(self, job):
+        """A stream job not yet dispatched whose channel another job holds."""
+        d = job.descriptor
+        if job.bound or job.desc_error or job.abort_certain or d is None or not d.stream or d.op != OP_DECODE:
+            return False
+        return self.stream.bindings[d.channel] is not None
+
+    def _bind(self, job):
+        d = job.descriptor
+        job.stream_profile = self.profiles[d.profile]
+        job.bound = True
+        self.stream.bind(d.channel, job.serial, st.transmission_lengths(job.stream_profile, d.chain_length))
+        self._pump(d.channel)
+
+    def _unbind(self, job):
+        if job.bound:
+            self.stream.release(job.serial)
+            self._pump(job.descriptor.channel)
+
+    def _intake(self, job):
+        """("done", None), ("framing", t) or ("stall", t) for the next transmission t."""
+        loads = self.stream.loads_of(job.serial)
+        framing = [load.transmission for load in loads if load.status == st.LOAD_FRAMING]
+        if framing:
+            return "framing", framing[0]
+        taken = len(self.stream.taken(job.serial))
+        if taken == job.descriptor.chain_length + job.stream_profile.msc:
+            return "done", None
+        return "stall", taken
+
+    def _stream_can_end(self, job):
+        state, at = self._intake(job)
+        if state != "stall" or job.abort_certain or job.abort_uncertain:
+            return True
+        d = job.descriptor
+        fault = self._fault_transmission(d, job.stream_profile, chain_sizes(job.stream_profile, d.chain_length))
+        return fault is not None and fault < at
+
+    def _intake_bytes(self, job, profile, length):
+        """The job's LLR bytes as loaded, zero where no packet arrived."""
+        offsets = transmission_offsets(profile, length)
+        data = np.zeros(offsets[-1], np.int8)
+        for load in self.stream.loads_of(job.serial):
+            if load.status == st.LOAD_DATA:
+                t = load.transmission
+                data[offsets[t]:offsets[t + 1]] = np.frombuffer(load.data, np.int8)
+        return data
