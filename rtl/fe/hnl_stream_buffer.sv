@@ -1,0 +1,343 @@
+// Stream packet buffer and drain
+
+module hnl_stream_buffer
+  import hnl_pkg::*;
+  import hnl_stream_pkg::*;
+#(
+    parameter int REC_W = 64
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Receiver
+    output logic                                       o_free_next,
+    input  logic                                       i_alloc_valid,
+    input  logic             [   STREAM_CHANNEL_W-1:0] i_alloc_channel,
+    input  logic             [           JOB_ID_W-1:0] i_alloc_job,
+    input  logic             [     STREAM_BYTES_W-1:0] i_alloc_bytes,
+    input  logic             [              REC_W-1:0] i_alloc_rec,
+    input  logic                                       i_write_valid,
+    input  logic             [STREAM_WORD_INDEX_W-1:0] i_write_word,
+    input  logic             [      STREAM_WORD_W-1:0] i_write_data,
+    input  logic                                       i_resolve_valid,
+    input  hnl_stream_load_e                           i_resolve_status,
+
+    // Loads of stored packets, oldest first
+    output logic                                   o_offer_valid,
+    input  logic                                   i_offer_take,
+    output hnl_stream_load_e                       o_offer_status,
+    output logic             [       JOB_ID_W-1:0] o_offer_job,
+    output logic             [ STREAM_BYTES_W-1:0] o_offer_bytes,
+    output logic             [          REC_W-1:0] o_offer_rec,
+    output logic             [STREAM_CHANNELS-1:0] o_block,
+
+    // Byte window
+    output logic [STREAM_BEAT_BYTES-1:0][7:0] o_byte_window,
+    output logic [   STREAM_COUNT_W-1:0]      o_byte_count,
+    input  logic [   STREAM_COUNT_W-1:0]      i_byte_consume,
+    output logic                              o_empty
+);
+
+  localparam int RING_SLOTS = 4;
+  localparam int RING_W = $clog2(RING_SLOTS);
+  localparam int WORD_COUNT_W = $clog2(STREAM_WORD_BYTES + 1);
+  localparam int WORD_OFFSET_W = $clog2(STREAM_WORD_BYTES);
+  localparam int OFFSET_SUM_W = WORD_OFFSET_W + 1;
+
+  hnl_stream_buffer_e [     STREAM_BUFFERS-1:0]                             state_r;
+  hnl_stream_buffer_e [     STREAM_BUFFERS-1:0]                             state_nxt;
+  hnl_stream_load_e   [     STREAM_BUFFERS-1:0]                             status_r;
+  logic               [     STREAM_BUFFERS-1:0][ STREAM_CHANNEL_W-1:0]      channel_r;
+  logic               [     STREAM_BUFFERS-1:0][         JOB_ID_W-1:0]      job_r;
+  logic               [     STREAM_BUFFERS-1:0][   STREAM_BYTES_W-1:0]      bytes_r;
+  logic               [     STREAM_BUFFERS-1:0][            REC_W-1:0]      rec_r;
+  logic                                                                     second_older_r;
+  logic               [     STREAM_BUFFERS-1:0]                             read_done_r;
+  logic               [     STREAM_BUFFERS-1:0]                             ready;
+  logic               [     STREAM_BUFFERS-1:0]                             unread;
+  logic               [     STREAM_BUFFERS-1:0]                             draining;
+  logic               [    STREAM_BUFFER_W-1:0]                             alloc_buffer;
+  logic               [    STREAM_BUFFER_W-1:0]                             fill_buffer_r;
+  logic               [    STREAM_BUFFER_W-1:0]                             resolve_buffer;
+  logic               [    STREAM_BUFFER_W-1:0]                             offer_buffer;
+  logic               [    STREAM_BUFFER_W-1:0]                             read_buffer;
+  logic               [    STREAM_BUFFER_W-1:0]                             drain_buffer;
+
+  logic                                                                     read_valid;
+  logic                                                                     read_issue;
+  logic               [STREAM_WORD_INDEX_W-1:0]                             read_word_r;
+  logic               [STREAM_WORD_INDEX_W-1:0]                             read_last_word;
+  logic               [     STREAM_BYTES_W-1:0]                             read_bytes_less;
+  logic                                                                     read_last;
+  logic                                                                     ram_en;
+  logic               [  STREAM_RAM_ADDR_W-1:0]                             ram_addr;
+  logic               [      STREAM_WORD_W-1:0]                             ram_rd_data;
+  logic                                                                     capture_r;
+  logic               [             RING_W-1:0]                             capture_slot_r;
+
+  logic               [         RING_SLOTS-1:0][STREAM_WORD_BYTES-1:0][7:0] ring_data_r;
+  logic               [         RING_SLOTS-1:0][     WORD_COUNT_W-1:0]      ring_bytes_r;
+  logic               [         RING_SLOTS-1:0]                             ring_last_r;
+  logic               [         RING_SLOTS-1:0]                             ring_valid_r;
+  logic               [             RING_W-1:0]                             head_r;
+  logic               [             RING_W-1:0]                             next_slot;
+  logic               [             RING_W-1:0]                             tail_r;
+  logic               [               RING_W:0]                             used_r;
+  logic               [      WORD_OFFSET_W-1:0]                             offset_r;
+  logic               [         OFFSET_SUM_W:0]                             avail;
+  logic               [         OFFSET_SUM_W:0]                             consumed;
+  logic                                                                     pop;
+  logic                                                                     pop_last;
+  logic               [2*STREAM_WORD_BYTES-1:0][                  7:0]      pair;
+
+  // Pick the oldest buffer among candidates
+  function automatic logic [STREAM_BUFFER_W-1:0] oldest(logic [STREAM_BUFFERS-1:0] candidates,
+                                                        logic second_older);
+    oldest = candidates[1] && (!candidates[0] || second_older);
+  endfunction
+
+  // Classify the buffers
+  always_comb begin
+    for (int buffer = 0; buffer < STREAM_BUFFERS; buffer++) begin
+      ready[buffer] = state_r[buffer] == STREAM_BUFFER_READY;
+      draining[buffer] = state_r[buffer] == STREAM_BUFFER_DRAIN;
+      unread[buffer] = draining[buffer] && !read_done_r[buffer];
+    end
+  end
+
+  assign alloc_buffer = state_r[0] != STREAM_BUFFER_FREE;
+  assign resolve_buffer = i_alloc_valid ? alloc_buffer : fill_buffer_r;
+  assign offer_buffer = oldest(ready, second_older_r);
+  assign read_buffer = oldest(unread, second_older_r);
+  assign drain_buffer = oldest(draining, second_older_r);
+
+  // Offer the oldest resolved packet
+  assign o_offer_valid = |ready;
+  assign o_offer_status = status_r[offer_buffer];
+  assign o_offer_job = job_r[offer_buffer];
+  assign o_offer_bytes = status_r[offer_buffer] == STREAM_LOAD_DATA ? bytes_r[offer_buffer] : '0;
+  assign o_offer_rec = rec_r[offer_buffer];
+
+  // Hold back other loads of a channel with a packet not yet offered
+  always_comb begin
+    o_block = '0;
+    for (int buffer = 0; buffer < STREAM_BUFFERS; buffer++) begin
+      if (state_r[buffer] == STREAM_BUFFER_FILL || state_r[buffer] == STREAM_BUFFER_READY) begin
+        o_block[channel_r[buffer]] = 1'b1;
+      end
+    end
+  end
+
+  // Step the buffer states
+  always_comb begin
+    state_nxt = state_r;
+    if (i_alloc_valid) begin
+      state_nxt[alloc_buffer] = STREAM_BUFFER_FILL;
+    end
+    if (i_resolve_valid) begin
+      state_nxt[resolve_buffer] = STREAM_BUFFER_READY;
+    end
+    if (i_offer_take) begin
+      state_nxt[offer_buffer] = status_r[offer_buffer] == STREAM_LOAD_DATA ?
+          STREAM_BUFFER_DRAIN : STREAM_BUFFER_FREE;
+    end
+    if (pop_last) begin
+      state_nxt[drain_buffer] = STREAM_BUFFER_FREE;
+    end
+  end
+
+  assign o_free_next = state_nxt[0] == STREAM_BUFFER_FREE || state_nxt[1] == STREAM_BUFFER_FREE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= {STREAM_BUFFERS{STREAM_BUFFER_FREE}};
+      status_r <= {STREAM_BUFFERS{STREAM_LOAD_DATA}};
+      channel_r <= '0;
+      second_older_r <= 1'b0;
+      read_done_r <= '0;
+      fill_buffer_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      if (i_alloc_valid) begin
+        channel_r[alloc_buffer] <= i_alloc_channel;
+        second_older_r <= alloc_buffer == '0;
+        fill_buffer_r <= alloc_buffer;
+      end
+      if (i_resolve_valid) begin
+        status_r[resolve_buffer] <= i_resolve_status;
+      end
+      if (i_offer_take) begin
+        read_done_r[offer_buffer] <= 1'b0;
+      end
+      if (read_issue && read_last) begin
+        read_done_r[read_buffer] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      job_r[alloc_buffer]   <= i_alloc_job;
+      bytes_r[alloc_buffer] <= i_alloc_bytes;
+      rec_r[alloc_buffer]   <= i_alloc_rec;
+    end
+  end
+
+  // Read the next word of the oldest packet still unread, after the port's writes
+  assign read_valid = |unread;
+  assign read_issue = read_valid && !i_write_valid && int'(used_r) < RING_SLOTS;
+  assign read_bytes_less = bytes_r[read_buffer] - 1'b1;
+  assign read_last_word = STREAM_WORD_INDEX_W'(read_bytes_less >> WORD_OFFSET_W);
+  assign read_last = read_word_r == read_last_word;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_word_r <= '0;
+    end else if (read_issue) begin
+      read_word_r <= read_last ? '0 : read_word_r + 1'b1;
+    end
+  end
+
+  assign ram_en   = i_write_valid || read_issue;
+  assign ram_addr = i_write_valid ? {fill_buffer_r, i_write_word} : {read_buffer, read_word_r};
+
+  hnl_ram_1rw #(
+      .DEPTH(STREAM_RAM_DEPTH),
+      .WIDTH(STREAM_WORD_W)
+  ) u_ram (
+      .i_clk    (i_clk),
+      .i_en     (ram_en),
+      .i_we     (i_write_valid),
+      .i_addr   (ram_addr),
+      .i_wr_data(i_write_data),
+      .o_rd_data(ram_rd_data)
+  );
+
+  // Reserve a ring slot at the read and fill it a cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      capture_r <= 1'b0;
+      capture_slot_r <= '0;
+      tail_r <= '0;
+    end else begin
+      capture_r <= read_issue;
+      capture_slot_r <= tail_r;
+      if (read_issue) begin
+        tail_r <= tail_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_issue) begin
+      ring_bytes_r[tail_r] <= read_last ? WORD_COUNT_W'(read_bytes_less[WORD_OFFSET_W-1:0]) + 1'b1 :
+          WORD_COUNT_W'(STREAM_WORD_BYTES);
+      ring_last_r[tail_r] <= read_last;
+    end
+    if (capture_r) begin
+      ring_data_r[capture_slot_r] <= ram_rd_data;
+    end
+  end
+
+  // Show the bytes of the head word and the next word of the same packet
+  assign next_slot = head_r + 1'b1;
+  assign pair = {ring_data_r[next_slot], ring_data_r[head_r]};
+
+  always_comb begin
+    avail = '0;
+    if (ring_valid_r[head_r]) begin
+      avail = (OFFSET_SUM_W + 1)'(ring_bytes_r[head_r]) - (OFFSET_SUM_W + 1)'(offset_r);
+      if (!ring_last_r[head_r] && ring_valid_r[next_slot]) begin
+        avail = avail + (OFFSET_SUM_W + 1)'(ring_bytes_r[next_slot]);
+      end
+    end
+  end
+
+  assign o_byte_count = int'(avail) > STREAM_BEAT_BYTES ? STREAM_COUNT_W'(STREAM_BEAT_BYTES) :
+      STREAM_COUNT_W'(avail);
+
+  always_comb begin
+    for (int lane = 0; lane < STREAM_BEAT_BYTES; lane++) begin
+      o_byte_window[lane] = lane < int'(o_byte_count) ? pair[int'(offset_r)+lane] : 8'h00;
+    end
+  end
+
+  // Drop the head word once its bytes are consumed
+  assign consumed = (OFFSET_SUM_W + 1)'(offset_r) + (OFFSET_SUM_W + 1)'(i_byte_consume);
+  assign pop = ring_valid_r[head_r] && consumed >= (OFFSET_SUM_W + 1)'(ring_bytes_r[head_r]);
+  assign pop_last = pop && ring_last_r[head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_valid_r <= '0;
+      head_r <= '0;
+      used_r <= '0;
+      offset_r <= '0;
+    end else begin
+      if (capture_r) begin
+        ring_valid_r[capture_slot_r] <= 1'b1;
+      end
+      if (pop) begin
+        ring_valid_r[head_r] <= 1'b0;
+        head_r <= next_slot;
+        offset_r <= WORD_OFFSET_W'(consumed - (OFFSET_SUM_W + 1)'(ring_bytes_r[head_r]));
+      end else begin
+        offset_r <= WORD_OFFSET_W'(consumed);
+      end
+      used_r <= used_r + (RING_W + 1)'(read_issue) - (RING_W + 1)'(pop);
+    end
+  end
+
+  assign o_empty = state_r[0] == STREAM_BUFFER_FREE && state_r[1] == STREAM_BUFFER_FREE;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_ring_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(used_r) <= RING_SLOTS)
+  else $error("%m: ring holds %0d words", used_r);
+
+  a_read_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid |-> int'(read_word_r) < STREAM_WORDS_MAX)
+  else $error("%m: read word %0d past the buffer", read_word_r);
+
+  a_consume_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_byte_consume <= o_byte_count)
+  else $error("%m: consumed %0d bytes with %0d shown", i_byte_consume, o_byte_count);
+
+  // The window never reaches past the end of the head packet
+  a_window_packet_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ring_valid_r[head_r] && ring_last_r[head_r] |->
+      int'(o_byte_count) + int'(offset_r) <= int'(ring_bytes_r[head_r]))
+  else $error("%m: window crosses a packet end");
+
+  a_window_when_draining :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_byte_count != '0 |-> |draining)
+  else $error("%m: bytes shown with no packet draining");
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid |-> state_r[alloc_buffer] == STREAM_BUFFER_FREE)
+  else $error("%m: packet stored with both buffers busy");
+
+  a_resolve_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_resolve_valid && !i_alloc_valid |-> state_r[fill_buffer_r] == STREAM_BUFFER_FILL)
+  else $error("%m: load resolved for a buffer that is not filling");
+
+  a_write_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write_valid |-> state_r[fill_buffer_r] inside {STREAM_BUFFER_FILL, STREAM_BUFFER_READY})
+  else $error("%m: write to a buffer that is not filling");
+
+  a_one_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(state_r[0] == STREAM_BUFFER_FILL && state_r[1] == STREAM_BUFFER_FILL))
+  else $error("%m: both buffers filling");
+
+  a_pop_drains :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> |draining)
+  else $error("%m: word consumed with no packet draining");
+`endif
+
+endmodule
