@@ -289,7 +289,7 @@ def test_descriptor_fields():
     assert jm.Descriptor.from_bytes(descriptor.to_bytes()) == descriptor
     assert jm.Descriptor.from_bytes(jm.Descriptor(op=jm.OP_DECODE, profile=0, chain_length=1).to_bytes()).stream is False
     model = jm.JobModel(8)
-    assert model.read(jm.REG_ID)[0] == 0x484E4C13
+    assert model.read(jm.REG_ID)[0] == jm.ID_VALUE
     assert model.read(jm.REG_STREAM_STATUS) == (0, jm.OKAY)
     assert model.read(jm.stream_dropped_reg(15)) == (0, jm.OKAY)
     assert model.write(jm.REG_STREAM_STATUS, 1) == jm.SLVERR
