@@ -213,6 +213,8 @@ package hnl_pkg;
     logic flag_et;
     logic flag_harq_combine;
     logic flag_harq_store;
+    logic flag_stream;
+    logic [$clog2(NUM_STREAM_CHANNELS)-1:0] channel;
     logic [CHAIN_W-1:0] chain_len;
     logic [31:0] tag;
     logic [AXI_ADDR_W-1:0] in_addr;

@@ -238,6 +238,8 @@ module hnl_job_fetch
     parsed.flag_et = control[DESC_FLAG_ET_BIT];
     parsed.flag_harq_combine = control[DESC_FLAG_HARQ_COMBINE_BIT];
     parsed.flag_harq_store = control[DESC_FLAG_HARQ_STORE_BIT];
+    parsed.flag_stream = control[DESC_FLAG_STREAM_BIT];
+    parsed.channel = control[DESC_CHANNEL_LSB+:DESC_CHANNEL_W];
     parsed.chain_len = control[DESC_CHAIN_LSB+:CHAIN_W];
     parsed.tag = beat0_r[DESC_TAG*8+:32];
     parsed.in_addr = beat0_r[DESC_IN_ADDR*8+:AXI_ADDR_W];
@@ -256,7 +258,7 @@ module hnl_job_fetch
   assign queue_stopped = i_view[return_tag.queue_id].aborting || i_view[return_tag.queue_id].halted
       || i_view[return_tag.queue_id].failed || i_view[return_tag.queue_id].desc_stop;
   assign bad_descriptor = !(parsed.op == OP_ENCODE || parsed.op == OP_DECODE)
-      || (parsed.chain_len == '0);
+      || (parsed.chain_len == '0) || (parsed.op == OP_ENCODE && parsed.flag_stream);
 
   always_comb begin
     o_ret_valid = desc_done;
