@@ -93,6 +93,8 @@ module hnl_job_mgr
   logic               [          CPL_ENTRIES-1:0]                            ent_counts_valid_r;
   logic               [          CPL_ENTRIES-1:0]                            ent_discard_r;
   logic               [          CPL_ENTRIES-1:0]                            ent_free;
+  logic               [          CPL_ENTRIES-1:0]                            ent_drop_nxt;
+  logic                                                                      ret_drop;
 
   // Entries held by each queue
   logic               [           NUM_QUEUES-1:0][            PENDING_W-1:0] held_cnt_r;
@@ -348,6 +350,13 @@ module hnl_job_mgr
   // Entry table
   // ---------------------------------------------------------------------------
 
+  // Mark a descriptor that takes its position while a record write of its
+  // queue fails. The failed position was taken earlier, so the new one lies
+  // above it. A discarded return takes no position and stays unmarked.
+  assign ret_drop = fail_valid && cpl_take[fail_queue] && !pos_before(
+      ret_pos[POS_CMP_W-1:0], fail_pos[POS_CMP_W-1:0]
+  );
+
   for (genvar e = 0; e < CPL_ENTRIES; e++) begin : g_entry
     logic done_here;
     logic free_here;
@@ -357,15 +366,27 @@ module hnl_job_mgr
     assign free_here   = (free_valid && free_entry == JOB_ID_W'(e))
         || (rsp_free_valid && rsp_free_entry == JOB_ID_W'(e));
 
-    // Mark jobs at or above a failed record position of their queue, a cycle late
+    // Mark jobs at or above a failed record position of their queue. A failed
+    // answer and a position taken in this cycle count as well, so that no such
+    // job starts in the cycle after the answer, when the queue shows the failure.
+    always_comb begin
+      logic placed;
+      logic above_failed;
+      logic above_answer;
+      placed = !ent_free[e] && (ent_state_r[e] != ENT_FETCH);
+      above_failed = view[ent_queue_r[e]].failed &&
+          !pos_before(ent_pos_r[e][POS_CMP_W-1:0], view[ent_queue_r[e]].fail_pos[POS_CMP_W-1:0]);
+      above_answer = fail_valid && (fail_queue == ent_queue_r[e]) &&
+          !pos_before(ent_pos_r[e][POS_CMP_W-1:0], fail_pos[POS_CMP_W-1:0]);
+      ent_drop_nxt[e] = (ret_valid && ret_entry == JOB_ID_W'(e)) ? ret_drop
+          : placed && (above_failed || above_answer);
+    end
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         ent_drop_r[e] <= 1'b0;
       end else begin
-        ent_drop_r[e] <= !ent_free[e] && (ent_state_r[e] != ENT_FETCH)
-            && view[ent_queue_r[e]].failed
-            && !pos_before(ent_pos_r[e][POS_CMP_W-1:0],
-                           view[ent_queue_r[e]].fail_pos[POS_CMP_W-1:0]);
+        ent_drop_r[e] <= ent_drop_nxt[e];
       end
     end
 
@@ -866,6 +887,15 @@ module hnl_job_mgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       run_start |-> ent_state_r[seq_job_nxt_entry] == ENT_STAGED)
   else $error("%m: dispatched an entry that is not staged");
+
+  // From the cycle after a failed answer, the queue shows the failure
+  a_no_start_above_failure :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_start && view[run_queue].failed
+      |-> pos_before(
+      ent_pos_r[seq_job_nxt_entry][POS_CMP_W-1:0], view[run_queue].fail_pos[POS_CMP_W-1:0]
+  ))
+  else $error("%m: queue %0d started a job at or above its failed position", $sampled(run_queue));
 
   a_dispatch_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
