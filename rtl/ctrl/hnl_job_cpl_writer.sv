@@ -118,6 +118,14 @@ module hnl_job_cpl_writer
     return pos_before(right.pos, left.pos) ? right : left;
   endfunction
 
+  // Keep each queue's rank beside the pointer and move both together, so that
+  // the pointer's subtract stays out of the pick tree
+  logic [NUM_QUEUES-1:0][QUEUE_W-1:0] rank_r;
+
+  function automatic logic [QUEUE_W-1:0] queue_rank(int q, logic [QUEUE_W-1:0] last);
+    return QUEUE_W'(q) - last - 1'b1;
+  endfunction
+
   // Pick in two registered stages, the best of each group of eight entries
   // and then the best of the groups, because one tree over all 32 does not
   // fit the clock period
@@ -128,7 +136,7 @@ module hnl_job_cpl_writer
         int e;
         e = g * GROUP_SIZE + k;
         node[GROUP_SIZE-1+k].valid = i_ent_state[e] == ENT_DONE;
-        node[GROUP_SIZE-1+k].rank = i_ent_queue[e] - last_queue_r - 1'b1;
+        node[GROUP_SIZE-1+k].rank = rank_r[i_ent_queue[e]];
         node[GROUP_SIZE-1+k].pos = i_ent_pos[e][POS_CMP_W-1:0];
         node[GROUP_SIZE-1+k].entry = JOB_ID_W'(e);
       end
@@ -178,6 +186,9 @@ module hnl_job_cpl_writer
     if (!i_rst_n) begin
       state_r <= CPLW_IDLE;
       last_queue_r <= QUEUE_W'(NUM_QUEUES - 1);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        rank_r[q] <= queue_rank(q, QUEUE_W'(NUM_QUEUES - 1));
+      end
       cur_queue_r <= '0;
       cur_entry_r <= '0;
       cur_pos_r <= '0;
@@ -189,9 +200,12 @@ module hnl_job_cpl_writer
           if (issue) begin
             state_r <= CPLW_READ;
             last_queue_r <= i_ent_queue[pick_entry_r];
+            for (int q = 0; q < NUM_QUEUES; q++) begin
+              rank_r[q] <= queue_rank(q, i_ent_queue[pick_entry_r]);
+            end
             cur_queue_r <= i_ent_queue[pick_entry_r];
             cur_entry_r <= pick_entry_r;
-            cur_pos_r <= i_ent_pos[pick_entry_r];
+            cur_pos_r   <= i_ent_pos[pick_entry_r];
           end
         end
         CPLW_READ: begin
@@ -332,6 +346,14 @@ module hnl_job_cpl_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rsp_take |-> i_ent_state[out_head.entry] == ENT_WRITE)
   else $error("%m: response for an entry that is not being written");
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_check
+    a_rank_follows_pointer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rank_r[q] == queue_rank(
+        q, last_queue_r
+    ))
+    else $error("%m: queue %0d rank differs from the pointer's", q);
+  end
 
   a_flag_on_okay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
