@@ -35,6 +35,7 @@ module tb_ctrl_jobs;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint cycle = 0;
+  longint cycle_limit = TIMEOUT_CYCLES;
   int unsigned errors = 0;
 
   // Loop bounds held in variables, which the compiler does not unroll
@@ -376,6 +377,9 @@ module tb_ctrl_jobs;
     return ((a - b) & 16'hFFFF) < 16'h8000;
   endfunction
 
+  // Long runs forget each job once its record is checked
+  bit forget_jobs = 1'b0;
+
   // Check one record against the descriptor and what its unit reported, and
   // return its record position. Records of one queue may arrive in any order,
   // but each goes to the position its descriptor took.
@@ -461,6 +465,13 @@ module tb_ctrl_jobs;
            want_op,
            want_counts
            ));
+    end
+    if (forget_jobs) begin
+      result_of.delete(d.tag);
+      dispatched.delete(d.tag);
+      dispatch_cycle.delete(d.tag);
+      dispatch_unit.delete(d.tag);
+      duration_of.delete(d.tag);
     end
     return pos;
   endfunction
@@ -581,6 +592,7 @@ module tb_ctrl_jobs;
   logic [UNITS-1:0] unit_busy_q = '0;
   logic [UNITS-1:0] unit_retiring_q = '0;
   int unsigned stops_seen = 0;
+  int unsigned q_stops[NUM_QUEUES];
   longint dispatch_cycle[int unsigned];
   int dispatch_unit[int unsigned];
 
@@ -735,6 +747,7 @@ module tb_ctrl_jobs;
               unit_saw_stop[u] = 1'b1;
               unit_stop_at[u]  = cycle + $urandom_range(50, 300);
               stops_seen++;
+              q_stops[unit_job[u].queue]++;
             end
             if (cycle >= unit_end[u] || (unit_saw_stop[u] && cycle >= unit_stop_at[u])) begin
               unit_result[u] = slot_result(unit_job[u], unit_saw_stop[u], cycle - unit_start[u]);
@@ -929,19 +942,27 @@ module tb_ctrl_jobs;
     write_q(q, Q_DESC_TAIL, q_tail[q]);
   endtask
 
-  // Acknowledge every record that the head shows; each must have been written with OKAY
-  task automatic acknowledge(input int q);
-    logic [31:0] head;
-    read_q(q, Q_CPL_HEAD, head);
+  // Acknowledge records up to a position; each must have been written with OKAY.
+  // Acknowledged positions leave the reference, so that the next lap can take them.
+  task automatic acknowledge_to(input int q, input logic [31:0] head);
     for (int unsigned pos = q_ack[q]; (pos & 16'hFFFF) != head; pos++) begin
       if (!ok_at.exists(key(q, pos & 16'hFFFF))) begin
         fail($sformatf("queue %0d head %0d shows position %0d, which has no record", q, head,
                        pos & 16'hFFFF));
         break;
       end
+      ok_at.delete(key(q, pos & 16'hFFFF));
+      written_at.delete(key(q, pos & 16'hFFFF));
     end
     q_ack[q] = head;
     write_q(q, Q_CPL_TAIL, head);
+  endtask
+
+  // Acknowledge every record that the head shows
+  task automatic acknowledge(input int q);
+    logic [31:0] head;
+    read_q(q, Q_CPL_HEAD, head);
+    acknowledge_to(q, head);
   endtask
 
   // Acknowledge in the background until told to stop
@@ -1083,6 +1104,7 @@ module tb_ctrl_jobs;
       q_aborting[q] = 1'b0;
       q_dispatches[q] = 0;
       q_any_dispatch[q] = 1'b0;
+      q_stops[q] = 0;
       auto_ack[q] = 1'b0;
     end
   endtask
@@ -2071,13 +2093,326 @@ module tb_ctrl_jobs;
     end
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Ring index wrap
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [31:0] ctrl_value(int q, bit enable, bit irq_enable, bit abort = 1'b0);
+    return 32'((int'(enable) << Q_CTRL_ENABLE_BIT) | (int'(q[0]) << Q_CTRL_HIGH_PRIORITY_BIT)
+               | (int'(abort) << Q_CTRL_ABORT_BIT) | (int'(irq_enable) << Q_CTRL_IRQ_ENABLE_BIT));
+  endfunction
+
+  // Record positions that posted descriptors take and software has not acknowledged
+  function automatic int unsigned unacknowledged(int q);
+    return (q_tail[q] - q_pos_offset[q] - q_ack[q]) & 16'hFFFF;
+  endfunction
+
+  // No unit holds a job of the queue and none of its records is on the bus
+  function automatic bit queue_quiet(int q);
+    for (int u = 0; u < unit_count; u++) begin
+      if (unit_state[u] != 0 && int'(unit_job[u].queue) == q) return 1'b0;
+      if (unit_next[u] && int'(unit_next_job[u].queue) == q) return 1'b0;
+    end
+    foreach (write_queue[n]) if (int'(write_queue[n].queue_id) == q) return 1'b0;
+    foreach (response_queue[n]) if (int'(response_queue[n].queue_id) == q) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic wait_queue_quiet(input int q, input string what);
+    longint start;
+    start = cycle;
+    while (!queue_quiet(q)) begin
+      @(posedge clk);
+      if (cycle - start > 60000) begin
+        fail($sformatf("%s: queue %0d still has jobs", what, q));
+        break;
+      end
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic wait_failed(input int q, input int unsigned count, input string what);
+    longint start;
+    start = cycle;
+    while (q_failed[q] < count) begin
+      @(posedge clk);
+      if (cycle - start > 60000) begin
+        fail($sformatf("%s: queue %0d saw %0d failed writes of %0d", what, q, q_failed[q], count));
+        break;
+      end
+    end
+  endtask
+
+  // Post short jobs, one in eight an encode job, and wait until all are in memory
+  task automatic post_short(input int q, input int count);
+    int unsigned last;
+    for (int n = 0; n < count; n++) begin
+      last = post_ticket++;
+      post_pending.push_back('{queue_id: QUEUE_W'(q),
+                             op: ($urandom_range(7) == 0) ? OP_ENCODE : OP_DECODE,
+                             duration: $urandom_range(2, 6), read_error: 1'b0, chain: CHAIN_W'(3)});
+    end
+    while (post_served <= last) @(posedge clk);
+  endtask
+
+  // Run short jobs through a queue, acknowledging whenever half its ring shows
+  task automatic run_jobs(input int q, input int unsigned count, input string what);
+    int unsigned left;
+    int unsigned ring;
+    int unsigned reported;
+    left = count;
+    ring = 1 << q_cpl_size[q];
+    reported = 0;
+    while (left != 0 || unacknowledged(q) != 0) begin
+      int unsigned batch;
+      int unsigned want;
+      longint start;
+      batch = ring - unacknowledged(q);
+      if (batch > left) batch = left;
+      if (batch != 0) begin
+        post_short(q, batch);
+        doorbell(q);
+        left -= batch;
+      end
+
+      want = (unacknowledged(q) < ring / 2) ? unacknowledged(q) : ring / 2;
+      start = cycle;
+      while (((q_ok[q] - q_ack[q]) & 16'hFFFF) < want) begin
+        @(posedge clk);
+        if (cycle - start > 20000) begin
+          fail($sformatf("%s: queue %0d stopped at descriptor %0d", what, q, q_tail[q]));
+          return;
+        end
+      end
+      acknowledge(q);
+
+      if (count - left >= reported + 16384) begin
+        reported += 16384;
+        $display("  queue %0d: %0d jobs run, descriptor tail %0d (cycle %0d)", q, reported,
+                 q_tail[q], cycle);
+      end
+    end
+  endtask
+
+  // Four jobs from position start: a doorbell past the ring is refused, the
+  // interrupt rises at the fourth pending record, and an acknowledgement past
+  // the head is refused
+  task automatic wrap_irq_ack(input int q, input string what);
+    logic [31:0] start;
+    int unsigned ok_before;
+    longint since;
+    start = q_ack[q];
+    ok_before = q_ok[q];
+    write_q(q, Q_IRQ_COUNT, 32'd4);
+    write_q(q, Q_CTRL, ctrl_value(q, 1'b1, 1'b1));
+
+    // Refuse a doorbell of 17 descriptors
+    write_q(q, Q_DESC_TAIL, (q_tail[q] + 17) & 16'hFFFF, AXI_RESP_SLVERR);
+    check_q(q, Q_DESC_TAIL, q_tail[q]);
+
+    // Stay below the count with three records
+    since = cycle;
+    for (int n = 0; n < 3; n++) post(q, OP_DECODE, 4);
+    doorbell(q);
+    wait_ok(q, ok_before + 3, what);
+    wait_head(q, (start + 3) & 16'hFFFF, what);
+    repeat (20) @(posedge clk);
+    if (irq[q] !== 1'b0 || irq_rise[q] >= since) begin
+      fail($sformatf("%s: interrupt raised with three records pending", what));
+    end
+
+    // Reach it with the fourth
+    post(q, OP_DECODE, 4);
+    doorbell(q);
+    wait_ok(q, ok_before + 4, what);
+    wait_head(q, (start + 4) & 16'hFFFF, what);
+    repeat (2) @(posedge clk);
+    if (irq[q] !== 1'b1) fail($sformatf("%s: interrupt low with four records pending", what));
+    u_axil.read_check(REG_IRQ_STATUS, 32'(1 << q), 32'(1 << q));
+    check_q(q, Q_STATUS, 32'h11, 32'h1F);
+
+    // Acknowledge two, refuse one past the head, then take the rest
+    acknowledge_to(q, (start + 2) & 16'hFFFF);
+    repeat (3) @(posedge clk);
+    if (irq[q] !== 1'b0) fail($sformatf("%s: interrupt high with two records pending", what));
+    write_q(q, Q_CPL_TAIL, (start + 5) & 16'hFFFF, AXI_RESP_SLVERR);
+    check_q(q, Q_CPL_TAIL, (start + 2) & 16'hFFFF);
+    acknowledge(q);
+    check_q(q, Q_CPL_TAIL, (start + 4) & 16'hFFFF);
+    write_q(q, Q_IRQ_COUNT, 32'd0);
+  endtask
+
+  // A running job at the head, the record above it written ahead and the next
+  // write failed, then the enable that lets the ring go on at the failed position
+  task automatic wrap_failure(input int q, input string what);
+    logic [AXI_ADDR_W-1:0] bad_addr;
+    logic [31:0] head;
+    int unsigned start;
+    int unsigned failed_pos;
+    int unsigned desc_start;
+    int unsigned failed_before;
+    int unsigned ok_before;
+    start = q_ack[q];
+    failed_pos = (start + 2) & 16'hFFFF;
+    desc_start = q_tail[q];
+    failed_before = q_failed[q];
+    bad_addr = q_cpl_base[q] + AXI_ADDR_W'(32 * (failed_pos % (1 << q_cpl_size[q])));
+    cpl_error_at[bad_addr] = 1'b1;
+
+    // The failing job runs long enough for both jobs above it to be fetched
+    post(q, OP_DECODE, 300);
+    post(q, OP_DECODE, 4);
+    post(q, OP_DECODE, 80);
+    post(q, OP_DECODE, 4);
+    post(q, OP_DECODE, 4);
+    doorbell(q);
+
+    // Hold the head below the failure while the oldest job runs
+    wait_failed(q, failed_before + 1, what);
+    check_q(q, Q_CPL_HEAD, start);
+    check_q(q, Q_STATUS, 32'h1, 32'h3);
+    if (irq[q] !== 1'b0) fail($sformatf("%s: interrupt before the halt", what));
+    write_q(q, Q_CTRL, ctrl_value(q, 1'b1, 1'b1), AXI_RESP_SLVERR);
+
+    // Halt at the failure once the oldest job ends
+    wait_status(q, Q_STATUS_HALTED_BIT, 1'b1, what);
+    check_q(q, Q_STATUS, 32'h0000_0212, 32'h0000_0F1F);
+    check_q(q, Q_CPL_HEAD, failed_pos);
+    if (irq[q] !== 1'b1) fail($sformatf("%s: interrupt low at the halt", what));
+    wait_queue_quiet(q, what);
+    check_q(q, Q_DESC_HEAD, (desc_start + 5) & 16'hFFFF);
+    check_q(q, Q_DROPPED, 32'd3);
+    check_accounts(q, what);
+
+    // Enable again: the next two records take the failed position and the one above
+    cpl_error_at.delete(bad_addr);
+    acknowledge(q);
+    read_q(q, Q_DESC_HEAD, head);
+    q_discarded[q] += 3;
+    write_q(q, Q_CTRL, ctrl_value(q, 1'b1, 1'b1));
+    check_q(q, Q_STATUS, 32'h1);
+    check_q(q, Q_DROPPED, 32'h0);
+    if (irq[q] !== 1'b0) fail($sformatf("%s: interrupt high after the enable", what));
+    restart_after_failure(q, head);
+    q_next_record[q] = head;
+    ok_before = q_ok[q];
+    post(q, OP_DECODE, 4);
+    post(q, OP_DECODE, 4);
+    doorbell(q);
+    wait_ok(q, ok_before + 2, what);
+    wait_head(q, (failed_pos + 2) & 16'hFFFF, what);
+  endtask
+
+  // An abort with two jobs running, records written ahead and two descriptors
+  // left unfetched for want of completion ring room
+  task automatic wrap_abort(input int q, input string what);
+    int unsigned fetched;
+    int unsigned desc_start;
+    int unsigned cpl_start;
+    int unsigned ok_before;
+    int unsigned dispatches_before;
+    int unsigned stops_before;
+    longint start;
+    fetched = (1 << q_cpl_size[q]) - unacknowledged(q);
+    desc_start = q_tail[q];
+    cpl_start = (q_tail[q] - q_pos_offset[q]) & 16'hFFFF;
+    ok_before = q_ok[q];
+    dispatches_before = q_dispatches[q];
+    stops_before = q_stops[q];
+    post(q, OP_DECODE, 2000);
+    post(q, OP_DECODE, 2000);
+    for (int n = 2; n < fetched + 2; n++) post(q, OP_DECODE, 4);
+    doorbell(q);
+
+    // Wait for the short records and both long jobs to start
+    wait_ok(q, ok_before + fetched - 2, what);
+    start = cycle;
+    while (q_dispatches[q] < dispatches_before + fetched && cycle - start < 20000) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    check_q(q, Q_DESC_HEAD, (desc_start + fetched) & 16'hFFFF);
+    check_q(q, Q_CPL_HEAD, cpl_start);
+
+    // Abort with the interrupt enabled
+    q_aborting[q] = 1'b1;
+    write_q(q, Q_CTRL, ctrl_value(q, 1'b0, 1'b1, 1'b1));
+    wait_status(q, Q_STATUS_ABORT_DONE_BIT, 1'b1, what);
+    check_q(q, Q_STATUS, 32'h18, 32'hF1F);
+    if (irq[q] !== 1'b1) fail($sformatf("%s: interrupt low at ABORT_DONE", what));
+    if (q_stops[q] != stops_before + 2) begin
+      fail($sformatf("%s: %0d running jobs stopped, expected 2", what, q_stops[q] - stops_before));
+    end
+    check_q(q, Q_ABORT_FIRST, (desc_start + fetched) & 16'hFFFF);
+    check_q(q, Q_ABORT_COUNT, 32'd2);
+    check_q(q, Q_DESC_HEAD, q_tail[q]);
+    check_q(q, Q_CPL_HEAD, (cpl_start + fetched) & 16'hFFFF);
+    check_q(q, Q_DROPPED, 32'h0);
+    q_discarded[q] += 2;
+    check_accounts(q, what);
+    q_next_record[q] = q_tail[q];
+    resync_positions(q);
+    q_aborting[q] = 1'b0;
+
+    // Enable again
+    write_q(q, Q_CTRL, ctrl_value(q, 1'b1, 1'b1));
+    check_q(q, Q_STATUS, 32'h1);
+    if (irq[q] !== 1'b0) fail($sformatf("%s: interrupt high after the enable", what));
+    acknowledge(q);
+  endtask
+
+  // Run a queue up to start, pass its wrap with every event, then run on
+  task automatic wrap_queue(input int q, input int unsigned start);
+    string what;
+    what = $sformatf("wrap, queue %0d", q);
+    run_jobs(q, start, what);
+    $display("  queue %0d: events from descriptor %0d (cycle %0d)", q, q_tail[q], cycle);
+    wrap_irq_ack(q, what);
+    $display("  queue %0d: interrupt and acknowledgements done, next position %0d", q, q_ack[q]);
+    wrap_failure(q, what);
+    $display("  queue %0d: failed write done, next descriptor %0d", q, q_tail[q]);
+    wrap_abort(q, what);
+    $display("  queue %0d: abort done, next descriptor %0d, next position %0d", q, q_tail[q],
+             q_ack[q]);
+    run_jobs(q, 64, what);
+    check_accounts(q, what);
+    check_q(q, Q_STATUS, 32'h1);
+    $display("  queue %0d: %0d records written, descriptor tail %0d (cycle %0d)", q, q_ok[q],
+             q_tail[q], cycle);
+  endtask
+
+  // Each queue starts its events at its own distance from the wrap, so that
+  // on some queue each event straddles it
+  task automatic test_wrap();
+    $display("test: ring index wrap on four queues at once (cycle %0d)", cycle);
+    forget_jobs = 1'b1;
+    desc_latency_min = 1;
+    desc_latency_max = 4;
+    cpl_latency_max = 4;
+    stall_percent = 10;
+    u_axil.stall_percent = 10;
+    u_axil.write_check(REG_CTRL, 32'h1);
+    for (int q = 0; q < NUM_QUEUES; q++) setup_queue(q, 4, 3, q[0], 1'b0);
+    fork
+      wrap_queue(0, 32'hFFFE);
+      wrap_queue(1, 32'hFFFA);
+      wrap_queue(2, 32'hFFEE);
+      wrap_queue(3, 32'hFFF9);
+    join
+    wait_idle("wrap");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
+  // +case=wrap runs that case alone, and no case runs the rest
   initial begin
     int seed;
+    string case_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("case=%s", case_name)) case_name = "";
     void'($urandom(seed));
     $display("tb_ctrl_jobs: seed %0d", seed);
     reset_reference();
@@ -2087,23 +2422,30 @@ module tb_ctrl_jobs;
     @(posedge clk);
 
     u_axil.stall_percent = 30;
-    test_basic();
-    test_priority();
-    test_encoder_blocking();
-    test_full_ring();
-    test_queue_cap();
-    test_abort();
-    test_desc_error();
-    test_cpl_error();
-    test_cpl_error_enable();
-    test_cpl_error_ahead();
-    test_cpl_abort_failed();
-    test_abort_irq();
-    test_global_enable();
-    test_interrupts();
-    test_power();
-    test_next_jobs();
-    test_reset();
+    if (case_name == "wrap") begin
+      cycle_limit = 4000000;
+      test_wrap();
+    end else if (case_name == "") begin
+      test_basic();
+      test_priority();
+      test_encoder_blocking();
+      test_full_ring();
+      test_queue_cap();
+      test_abort();
+      test_desc_error();
+      test_cpl_error();
+      test_cpl_error_enable();
+      test_cpl_error_ahead();
+      test_cpl_abort_failed();
+      test_abort_irq();
+      test_global_enable();
+      test_interrupts();
+      test_power();
+      test_next_jobs();
+      test_reset();
+    end else begin
+      fail($sformatf("no case %s", case_name));
+    end
 
     errors += u_axil.errors;
     if (errors == 0) begin
@@ -2116,7 +2458,7 @@ module tb_ctrl_jobs;
   end
 
   initial begin
-    repeat (TIMEOUT_CYCLES) @(posedge clk);
+    while (cycle < cycle_limit) @(posedge clk);
     $fatal(1, "tb_ctrl_jobs: time-out at cycle %0d", cycle);
   end
 

@@ -4,10 +4,11 @@ CTRL_PROFILE_TB := -f dv/ctrl/tb_ctrl_profile.f
 CTRL_JOBS_TB := -f dv/ctrl/tb_ctrl_jobs.f
 
 # Both testbenches in Verilator and in the simulator; the profile store also
-# with the RAM macros' models, since its permutations go behind them
+# with the RAM macros' models, since its permutations go behind them. The ring
+# index wrap case passes over a million cycles, so it runs in the simulator alone.
 TESTS += ctrl
 ctrl_PARTS := ctrl_profile_verilator ctrl_jobs_verilator ctrl_profile_sim ctrl_profile_sim_macros \
-	ctrl_jobs_sim
+	ctrl_jobs_sim ctrl_jobs_wrap_sim
 VERILATOR_RUNS += ctrl_profile_verilator ctrl_jobs_verilator
 
 ctrl_profile_verilator_CMD = $(call verilator_run,ctrl_profile_verilator,\
@@ -17,6 +18,7 @@ ctrl_jobs_verilator_CMD = $(call verilator_run,ctrl_jobs_verilator,\
 ctrl_profile_sim_CMD = $(call sim_run,$(CTRL_PROFILE_TB),tb_ctrl_profile,23,+seed=23)
 ctrl_profile_sim_macros_CMD = $(call sim_run,$(MACRO_VIEW) $(CTRL_PROFILE_TB),tb_ctrl_profile,25,+seed=25)
 ctrl_jobs_sim_CMD = $(call sim_run,$(CTRL_JOBS_TB),tb_ctrl_jobs,24,+seed=24)
+ctrl_jobs_wrap_sim_CMD = $(call sim_run,$(CTRL_JOBS_TB),tb_ctrl_jobs,26,+seed=26 +case=wrap)
 
 $(call test_parts,ctrl)
 
