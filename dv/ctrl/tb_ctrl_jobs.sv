@@ -218,6 +218,7 @@ module tb_ctrl_jobs;
   int unsigned q_pos_offset[NUM_QUEUES];
   bit q_fail_valid[NUM_QUEUES];
   int unsigned q_fail_pos[NUM_QUEUES];
+  longint q_fail_cycle[NUM_QUEUES];
   bit written_at[int unsigned];
   bit ok_at[int unsigned];
   int unsigned q_ack[NUM_QUEUES];
@@ -362,6 +363,14 @@ module tb_ctrl_jobs;
 
   write_t write_queue[$];
   response_t response_queue[$];
+
+  // Held slots read as not free. One can be let go a set number of cycles
+  // after the next failed record write response (0 is the response's own cycle).
+  logic [SLOT_UNITS-1:0] slot_hold = '0;
+  bit release_armed = 1'b0;
+  int release_delay = 0;
+  int release_slot = 0;
+  longint release_at = -1;
   logic cpl_wreq_ready_q = 1'b0;
   logic cpl_wdata_ready_q = 1'b0;
   logic cpl_wresp_valid_q = 1'b0;
@@ -481,6 +490,7 @@ module tb_ctrl_jobs;
     if (q_fail_valid[q] && at_or_above(pos, q_fail_pos[q])) return;
     q_fail_valid[q] = 1'b1;
     q_fail_pos[q] = pos;
+    q_fail_cycle[q] = cycle;
     foreach (ok_at[k]) begin
       if ((k >> 16) == q && at_or_above(k & 16'hFFFF, pos)) begin
         ok_at.delete(k);
@@ -565,6 +575,10 @@ module tb_ctrl_jobs;
         if (r.error) begin
           q_failed[q]++;
           record_failed(q, r.pos);
+          if (release_armed) begin
+            release_at = cycle + release_delay;
+            release_armed = 1'b0;
+          end
         end else if (q_fail_valid[q] && at_or_above(r.pos, q_fail_pos[q])) begin
           q_late_drops[q]++;
         end else begin
@@ -572,6 +586,11 @@ module tb_ctrl_jobs;
           ok_at[key(q, r.pos)] = 1'b1;
           q_last_write_cycle[q] = cycle;
         end
+      end
+
+      if (release_at >= 0 && cycle >= release_at) begin
+        slot_hold[release_slot] <= 1'b0;
+        release_at = -1;
       end
     end
   end
@@ -612,7 +631,7 @@ module tb_ctrl_jobs;
         && cycle >= unit_start[u] + (unit_end[u] - unit_start[u]) / 2));
   endfunction
 
-  assign slot_free = unit_free_q[SLOT_UNITS-1:0];
+  assign slot_free = unit_free_q[SLOT_UNITS-1:0] & ~slot_hold;
   assign slot_retiring = unit_retiring_q[SLOT_UNITS-1:0];
   assign enc_free = unit_free_q[ENC_UNIT];
   assign done_valid = unit_done_q[SLOT_UNITS-1:0];
@@ -630,6 +649,7 @@ module tb_ctrl_jobs;
   function automatic void check_dispatch(int unit, hnl_job_t job);
     desc_t d;
     int q;
+    int unsigned pos;
     q = int'(job.queue);
     if ($isunknown({job.queue, job.ring_idx, job.job_id})) begin
       fail($sformatf("unit %0d got a job for queue %b descriptor %b as job id %b", unit, job.queue,
@@ -677,6 +697,20 @@ module tb_ctrl_jobs;
       fail($sformatf(
            "queue %0d dispatched descriptor %0d after %0d", q, job.ring_idx, q_last_dispatch[q]));
     end
+
+    // Nothing at or above a failed record position starts after the response's own cycle
+    pos = (job.ring_idx - q_pos_offset[q]) & 16'hFFFF;
+    if (q_fail_valid[q] && at_or_above(pos, q_fail_pos[q]) && cycle > q_fail_cycle[q] + 1) begin
+      fail($sformatf(
+           "queue %0d descriptor %0d (position %0d) dispatched %0d cycles after the failed write at %0d",
+           q,
+           job.ring_idx,
+           pos,
+           cycle - 1 - q_fail_cycle[q],
+           q_fail_pos[q]
+           ));
+    end
+
     q_any_dispatch[q]  = 1'b1;
     q_last_dispatch[q] = job.ring_idx;
     q_dispatches[q]++;
@@ -725,6 +759,9 @@ module tb_ctrl_jobs;
           unit_next_stop[u] = 1'b0;
           next_dispatches++;
           dispatch_here = 1'b0;
+        end
+        if (u < SLOT_UNITS && dispatch_here && slot_hold[u]) begin
+          fail($sformatf("dispatch to slot %0d, which is held not free", u));
         end
         case (unit_state[u])
           0: begin
@@ -2404,10 +2441,97 @@ module tb_ctrl_jobs;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Drop mark
+  // ---------------------------------------------------------------------------
+
+  // An encode job's record write fails while a decode job waits behind it for a
+  // slot, and slot 0 is let go delay cycles after the failed response
+  task automatic drop_mark_once(input int delay);
+    logic [AXI_ADDR_W-1:0] bad_addr;
+    logic [AXI_ADDR_W-1:0] staged_addr;
+    logic [31:0] start_head;
+    int unsigned keeper_tag;
+    int unsigned staged_tag;
+    int unsigned staged_index;
+    int unsigned failed_before;
+    longint start;
+    string what;
+    what = $sformatf("drop mark, slot freed %0d cycles after the failure", delay);
+    $display("  slot freed %0d cycles after the failed response (cycle %0d)", delay, cycle);
+    setup_queue(0, 4, 4, 1'b1, 1'b0);
+    setup_queue(2, 4, 4, 1'b0, 1'b1);
+
+    // Keep core 0 awake with a long job in slot 1, and hold every slot
+    slot_hold <= ~SLOT_UNITS'(2);
+    post(0, OP_DECODE, 1500);
+    keeper_tag = descs[key(0, (q_tail[0] - 1) & 16'hFFFF)].tag;
+    doorbell(0);
+    start = cycle;
+    while (!dispatched.exists(keeper_tag) && cycle - start < 2000) @(posedge clk);
+    if (!dispatched.exists(keeper_tag) || dispatch_unit[keeper_tag] != 1) begin
+      fail($sformatf("%s: the long job did not start in slot 1", what));
+    end
+    slot_hold <= '1;
+
+    // Stage the decode job behind the failing encode job
+    read_q(2, Q_CPL_HEAD, start_head);
+    bad_addr = q_cpl_base[2] + AXI_ADDR_W'(32 * (start_head % 16));
+    cpl_error_at[bad_addr] = 1'b1;
+    failed_before = q_failed[2];
+    post(2, OP_ENCODE, 150);
+    staged_index = q_tail[2];
+    post(2, OP_DECODE, 20);
+    staged_tag = descs[key(2, staged_index)].tag;
+    staged_addr = q_desc_base[2] + AXI_ADDR_W'(DESC_BYTES * (staged_index % 16));
+    release_slot = 0;
+    release_delay = delay;
+    release_armed = 1'b1;
+    doorbell(2);
+
+    // The staged job stays put once slot 0 frees
+    wait_failed(2, failed_before + 1, what);
+    if (!fetched_at.exists(staged_addr) || fetched_at[staged_addr] >= q_fail_cycle[2]) begin
+      fail($sformatf("%s: the decode job was not fetched before the failure", what));
+    end
+    repeat (delay + 40) @(posedge clk);
+    if (slot_hold[0] !== 1'b0) fail($sformatf("%s: slot 0 still held", what));
+    if (dispatched.exists(staged_tag)) begin
+      if (dispatch_cycle[staged_tag] <= q_fail_cycle[2] + 1) begin
+        $display("  the staged job started in the failed response's own cycle");
+      end else begin
+        fail($sformatf("%s: the staged job started", what));
+      end
+    end
+
+    // Halt at the failed position with both positions dropped
+    wait_status(2, Q_STATUS_HALTED_BIT, 1'b1, what);
+    check_q(2, Q_STATUS, 32'h0000_0212, 32'h0000_0F1F);
+    check_q(2, Q_CPL_HEAD, start_head);
+    check_q(2, Q_DESC_HEAD, q_tail[2]);
+    check_q(2, Q_DROPPED, 32'd2);
+    if (irq[2] !== 1'b1) fail($sformatf("%s: interrupt low at the halt", what));
+
+    // Let the slots go and enable the queue again
+    slot_hold <= '0;
+    wait_queue_quiet(2, what);
+    enable_after_failure(2, bad_addr, 2, what);
+    acknowledge(0);
+    check_accounts(0, what);
+    write_q(2, Q_CTRL, 32'h1);
+  endtask
+
+  // A slot frees in the failed response's cycle, one later and two later
+  task automatic test_drop_mark();
+    $display("test: staged job above a failed record write (cycle %0d)", cycle);
+    u_axil.write_check(REG_CTRL, 32'h1);
+    for (int delay = 0; delay < 3; delay++) drop_mark_once(delay);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
-  // +case=wrap runs that case alone, and no case runs the rest
+  // +case=wrap or +case=drop_mark runs that case alone, and no case runs the rest
   initial begin
     int seed;
     string case_name;
@@ -2425,6 +2549,8 @@ module tb_ctrl_jobs;
     if (case_name == "wrap") begin
       cycle_limit = 4000000;
       test_wrap();
+    end else if (case_name == "drop_mark") begin
+      test_drop_mark();
     end else if (case_name == "") begin
       test_basic();
       test_priority();

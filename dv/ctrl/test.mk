@@ -22,6 +22,11 @@ ctrl_jobs_wrap_sim_CMD = $(call sim_run,$(CTRL_JOBS_TB),tb_ctrl_jobs,26,+seed=26
 
 $(call test_parts,ctrl)
 
+# A job staged above a failed record write while a slot frees, as a test of its
+# own so that it can be listed as a known issue apart from the rest
+TESTS += ctrl_drop_mark
+ctrl_drop_mark_CMD = $(call sim_run,$(CTRL_JOBS_TB),tb_ctrl_jobs,27,+seed=27 +case=drop_mark)
+
 .PHONY: test-ctrl
 test-ctrl:
 	@$(call test_shown,ctrl)
