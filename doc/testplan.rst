@@ -813,3 +813,42 @@ with the rule of :doc:`fixed_point` that the condition tests.
      - Aborts written 0 to 56 cycles after a sweep ends. A bus error during a
        verdict is tested only in the ``core`` test.
      - ``check aborts in a verdict, ...``.
+   * - Ring indices across their 16-bit wrap
+     - ``ctrl_jobs_wrap_sim``, a part of ``ctrl``
+     - The job testbench runs short jobs on all four queues at once, with rings
+       of 16 descriptors and 8 records, until more than 65,536 descriptors have
+       passed through each. Near its wrap each queue then takes a doorbell of 17
+       descriptors, which must be refused, and four records against an
+       interrupt count of 4, which must raise the line at the fourth and not
+       before. An acknowledgement of two records must lower it, one past the
+       head must be refused, and the rest follow. A failed record write two
+       above a running job, with the record between them written ahead, must
+       halt the queue at the failed position with ``Q_DROPPED`` at 3, and after
+       the enable the next records must take that position. An abort with two
+       jobs running and two descriptors left unfetched for want of ring room
+       must give ``ABORTED`` records for the two, ``Q_ABORT_COUNT`` of 2 and
+       ``Q_ABORT_FIRST`` at the first unfetched descriptor. The queues start
+       these events 2, 6, 18 and 7 positions below the wrap, so every event
+       crosses the wrap on at least one queue and lies within 20 positions of
+       it on all. Every record's tag, status, ring index and address is
+       compared with the testbench's reference, and ``Q_CPL_HEAD``,
+       ``Q_DROPPED``, the interrupt line and the abort registers are read
+       around each event. On the RTL from before ring distances were taken
+       modulo 2^16, the case fails at the first doorbell across the wrap.
+     - ``queue N: events from descriptor ...`` for each queue, and
+       ``queue N: R records written, descriptor tail ...`` with R above
+       65,536.
+   * - No job at or above a failed record position starts after the failed
+       response's cycle
+     - ``ctrl_drop_mark``
+     - An encode job's record write fails while a decode job one position
+       above it waits at the head of its queue for a slot. Every slot is held
+       not free, and core 0 is kept awake by a long job in slot 1. Slot 0 is
+       let go in the failed response's own cycle, one cycle later and two
+       cycles later, in three rounds. The decode job must not be dispatched,
+       and the queue must halt at the failed position with ``Q_DROPPED`` at 2.
+       Every dispatch of the job testbench, in ``ctrl`` as well, is checked
+       against the same rule. The case is a known issue: a job picked in the
+       failed response's own cycle writes its bounds in the next three cycles
+       and is dispatched in the fourth.
+     - ``slot freed N cycles after the failed response`` for N = 0, 1 and 2.
