@@ -1,7 +1,9 @@
 rtl/hnl_pkg.sv
 rtl/fe/hnl_fe_pkg.sv
+rtl/fe/hnl_stream_pkg.sv
 rtl/common/hnl_ram_pkg.sv
 rtl/common/hnl_ram_1r1w.sv
+rtl/common/hnl_ram_1rw.sv
 rtl/common/hnl_sync_fifo.sv
 rtl/dma/hnl_dma_arbiter.sv
 rtl/fe/hnl_fe_context.sv
@@ -11,4 +13,8 @@ rtl/fe/hnl_fe_groups.sv
 rtl/fe/hnl_fe_datapath.sv
 rtl/fe/hnl_fe_packer.sv
 rtl/fe/hnl_fe_done.sv
+rtl/fe/hnl_stream_table.sv
+rtl/fe/hnl_stream_rx.sv
+rtl/fe/hnl_stream_buffer.sv
+rtl/fe/hnl_stream_in.sv
 rtl/fe/hnl_front_end.sv

@@ -26,7 +26,11 @@ module hnl_fe_context
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic         [SLOT_ID_W-1:0] i_rd_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output hnl_fe_slot_t                 o_rd_data
+    output hnl_fe_slot_t                 o_rd_data,
+
+    // Stream flag and channel of every slot, for the load arbiter
+    output logic [NUM_CORES_P*NUM_SLOTS-1:0]                o_slot_stream,
+    output logic [NUM_CORES_P*NUM_SLOTS-1:0][CHANNEL_W-1:0] o_slot_channel
 );
 
   localparam int SLOT_W = $bits(hnl_fe_slot_t);
@@ -59,6 +63,8 @@ module hnl_fe_context
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SPAN_W-1:0] span_r;
   logic extended;
+  logic [SLOTS-1:0] slot_stream_r;
+  logic [SLOTS-1:0][CHANNEL_W-1:0] slot_channel_r;
 
   // Pick a core round robin, then take its context in the next cycle through a registered select
   for (genvar core = 0; core < NUM_CORES_P; core++) begin : g_request
@@ -133,6 +139,9 @@ module hnl_fe_context
     if (accept) begin
       slot_id_r <= i_ctx_slot[pick_r];
       slot_r.job_id <= selected.job.job_id;
+      slot_r.stream <= selected.job.flag_stream;
+      slot_r.channel <= selected.job.channel;
+      slot_r.msc <= selected.profile.fields.msc;
       slot_r.in_addr <= selected.job.in_addr;
       slot_r.harq_in_addr <= selected.job.harq_in_addr;
       slot_r.harq_out_addr <= selected.job.harq_out_addr;
@@ -175,6 +184,24 @@ module hnl_fe_context
   );
 
   assign o_busy = (state_r != CTX_IDLE);
+
+  // Keep a copy of each slot's stream flag and channel in flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_stream_r <= '0;
+    end else if (state_r == CTX_WRITE) begin
+      slot_stream_r[SLOT_IDX_W'(slot_id_r)] <= slot_r.stream;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == CTX_WRITE) begin
+      slot_channel_r[SLOT_IDX_W'(slot_id_r)] <= slot_r.channel;
+    end
+  end
+
+  assign o_slot_stream  = slot_stream_r;
+  assign o_slot_channel = slot_channel_r;
 
   // Assertions
   a_read_not_written :

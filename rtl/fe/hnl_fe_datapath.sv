@@ -12,10 +12,13 @@ module hnl_fe_datapath
     output logic          o_group_ready,
     input  hnl_fe_group_t i_group,
 
-    // Input and HARQ byte streams
+    // Input, stream and HARQ byte streams
     input logic [LANES-1:0][7:0] i_in_window,
     input logic [BEAT_BYTE_W-1:0] i_in_count,
     output logic [LANE_COUNT_W-1:0] o_in_consume,
+    input logic [LANES-1:0][7:0] i_stream_window,
+    input logic [LANE_COUNT_W-1:0] i_stream_count,
+    output logic [LANE_COUNT_W-1:0] o_stream_consume,
     input logic [LANES-1:0][7:0] i_harq_window,
     input logic [BEAT_BYTE_W-1:0] i_harq_count,
     output logic [LANE_COUNT_W-1:0] o_harq_consume,
@@ -61,6 +64,7 @@ module hnl_fe_datapath
   logic s1_move;
   logic s1_free;
   logic go;
+  logic [BEAT_BYTE_W-1:0] input_count;
   logic [LANE_COUNT_W-1:0] harq_needed;
 
   // Stage 2: combined bytes, with a spare entry
@@ -102,12 +106,14 @@ module hnl_fe_datapath
     return found;
   endfunction
 
-  // Take a group once both streams hold its bytes
+  // Take a group once its byte source and the HARQ stream hold its bytes
+  assign input_count = i_group.stream ? BEAT_BYTE_W'(i_stream_count) : i_in_count;
   assign harq_needed = i_group.harq_combine ? i_group.lanes : '0;
-  assign go = i_group_valid && s1_free && (i_in_count >= BEAT_BYTE_W'(i_group.input_bytes))
+  assign go = i_group_valid && s1_free && (input_count >= BEAT_BYTE_W'(i_group.input_bytes))
       && (i_harq_count >= BEAT_BYTE_W'(harq_needed));
   assign o_group_ready = go;
-  assign o_in_consume = go ? i_group.input_bytes : '0;
+  assign o_in_consume = (go && !i_group.stream) ? i_group.input_bytes : '0;
+  assign o_stream_consume = (go && i_group.stream) ? i_group.input_bytes : '0;
   assign o_harq_consume = go ? harq_needed : '0;
 
   always_ff @(posedge i_clk) begin
@@ -124,7 +130,7 @@ module hnl_fe_datapath
   always_ff @(posedge i_clk) begin
     if (s1_free) begin
       s1_group_r <= i_group;
-      s1_in_r <= i_in_window;
+      s1_in_r <= i_group.stream ? i_stream_window : i_in_window;
       s1_harq_r <= i_harq_window;
     end
   end
@@ -206,10 +212,11 @@ module hnl_fe_datapath
 
   // Stage 2 keeps the whole group, and synthesis drops the lane selects it no longer needs
   assign unused_fields = ^{s2_group_r.keep, s2_group_r.valid, s2_group_r.source, s2_group_r.input_bytes,
-                           s2_group_r.harq_combine, s2_group_r.has_input};
+                           s2_group_r.harq_combine};
 
-  // Retire into the stores, the HARQ output and the done queue together
-  assign need_par = (s2_group_r.section != SECTION_SYS) && s2_group_r.par_write;
+  // Retire into the stores, the HARQ output and the done queue together. A skipped load
+  // has one empty group and writes nothing.
+  assign need_par = (s2_group_r.section != SECTION_SYS) && s2_group_r.par_write && !s2_group_r.skip;
   assign need_append = s2_group_r.harq_store;
   assign par_free = !par_valid_r || i_par_ready;
   assign par_ok = !need_par || par_free;
@@ -225,13 +232,14 @@ module hnl_fe_datapath
 
   assign o_done_valid = s2_retire && s2_group_r.load_last;
   assign o_done.slot_id = s2_group_r.slot_id;
-  assign o_done.has_input = s2_group_r.has_input;
+  assign o_done.in_read = s2_group_r.has_input && !s2_group_r.stream;
   assign o_done.harq_combine = s2_group_r.harq_combine;
   assign o_done.harq_store = s2_group_r.harq_store;
+  assign o_done.stream_error = s2_group_r.stream_error;
 
   // Keep the first half of a parity word
   always_ff @(posedge i_clk) begin
-    if (s2_retire && (s2_group_r.section != SECTION_SYS) && !s2_group_r.par_high) begin
+    if (s2_retire && (s2_group_r.section != SECTION_SYS) && !s2_group_r.par_high && !s2_group_r.skip) begin
       par_low_r <= s2_llr_r;
     end
   end
@@ -284,6 +292,16 @@ module hnl_fe_datapath
   a_spare_behind_s2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> s2_valid_r)
   else $error("%m: spare entry held with stage 2 empty");
+
+  a_skip_writes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s2_valid_r && s2_group_r.skip) |-> (s2_group_r.load_last && (s2_group_r.section == SECTION_LOWER)
+      && !s2_group_r.harq_combine && !s2_group_r.harq_store))
+  else $error("%m: skipped load of slot %0d would write", s2_group_r.slot_id);
+
+  a_stream_consume :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_stream_consume) <= int'(i_stream_count))
+  else $error("%m: consumed %0d stream bytes with %0d in the window", o_stream_consume, i_stream_count);
 
   a_llr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> !has_minimum(s2_llr_r))

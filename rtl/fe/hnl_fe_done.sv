@@ -30,6 +30,7 @@ module hnl_fe_done
     output logic o_load_done_valid[NUM_CORES_P],
     output logic o_load_done_slot [NUM_CORES_P],
     output logic o_load_done_error[NUM_CORES_P],
+    output logic o_load_done_stream[NUM_CORES_P],
 
     output logic o_idle
 );
@@ -54,6 +55,7 @@ module hnl_fe_done
   logic done_valid_r;
   logic [SLOT_ID_W-1:0] done_slot_id_r;
   logic done_error_r;
+  logic done_stream_r;
 
   hnl_sync_fifo #(
       .DEPTH(FE_DONE_DEPTH),
@@ -95,10 +97,10 @@ module hnl_fe_done
   assign resp_empty = !responses_held;
 
   // Report the oldest load once every flag it waits for is in
-  assign head_ready = (!head.has_input || i_in_error_valid) && (!head.harq_combine || i_harq_error_valid)
+  assign head_ready = (!head.in_read || i_in_error_valid) && (!head.harq_combine || i_harq_error_valid)
       && (!head.harq_store || !resp_empty);
   assign retire = !queue_empty && head_ready;
-  assign o_in_error_pop = retire && head.has_input;
+  assign o_in_error_pop = retire && head.in_read;
   assign o_harq_error_pop = retire && head.harq_combine;
 
   always_ff @(posedge i_clk) begin
@@ -112,7 +114,8 @@ module hnl_fe_done
   always_ff @(posedge i_clk) begin
     if (retire) begin
       done_slot_id_r <= head.slot_id;
-      done_error_r <= (head.has_input && i_in_error) || (head.harq_combine && i_harq_error)
+      done_stream_r <= head.stream_error;
+      done_error_r <= (head.in_read && i_in_error) || (head.harq_combine && i_harq_error)
           || (head.harq_store && resp_error);
     end
   end
@@ -121,11 +124,17 @@ module hnl_fe_done
     assign o_load_done_valid[core] = done_valid_r && (done_slot_id_r[SLOT_ID_W-1:1] == (SLOT_ID_W - 1)'(core));
     assign o_load_done_slot[core] = done_slot_id_r[0];
     assign o_load_done_error[core] = done_error_r;
+    assign o_load_done_stream[core] = done_stream_r;
   end
 
   assign o_idle = queue_empty && resp_empty && !done_valid_r;
 
   // Assertions
+  a_stream_error_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (retire && head.stream_error) |-> !(head.in_read || head.harq_combine || head.harq_store))
+  else $error("%m: load of slot %0d with a stream error also waits for a transfer", head.slot_id);
+
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_resp_valid |-> !unused_resp_full)
   else $error("%m: HARQ write response with no load waiting");

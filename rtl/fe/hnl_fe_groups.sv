@@ -7,20 +7,54 @@ module hnl_fe_groups
     input logic i_clk,
     input logic i_rst_n,
 
-    // Loads in order
-    input  logic         i_rec_valid,
-    output logic         o_rec_ready,
-    input  hnl_fe_load_t i_rec,
+    // Memory loads and admitted stream loads, each queue in order
+    input  logic         i_mem_valid,
+    output logic         o_mem_ready,
+    input  hnl_fe_load_t i_mem,
+    input  logic         i_stream_valid,
+    output logic         o_stream_ready,
+    input  hnl_fe_load_t i_stream,
+
+    // Queue of each issued HARQ read and HARQ write request, 1 for a stream load
+    input  logic i_read_order_valid,
+    input  logic i_read_order_stream,
+    output logic o_read_order_pop,
+    input  logic i_write_order_valid,
+    input  logic i_write_order_stream,
+    output logic o_write_order_pop,
+
+    // Bytes held for the loads, and the bytes the datapath takes
+    input logic [ BEAT_BYTE_W-1:0] i_in_count,
+    input logic [LANE_COUNT_W-1:0] i_in_consume,
+    input logic [ BEAT_BYTE_W-1:0] i_harq_count,
+    input logic [LANE_COUNT_W-1:0] i_harq_consume,
 
     // Sixteen lanes a cycle
     output logic          o_group_valid,
     input  logic          i_group_ready,
     output hnl_fe_group_t o_group,
 
+    // A memory load at the head waits for its first bytes
+    output logic o_mem_waits,
+
     output logic o_idle
 );
 
   localparam int PREFIX_W = LANE_COUNT_W;
+
+  // Load selection
+  logic rec_ready;
+  logic in_ahead;
+  logic harq_ahead;
+  logic mem_ok;
+  logic stream_ok;
+  logic pick_stream;
+  logic take_rec;
+  logic prefer_stream_r;
+  logic [FE_BYTES_W-1:0] in_owed_r;
+  logic [FE_BYTES_W-1:0] harq_owed_r;
+  hnl_fe_load_t next_rec;
+  logic [FE_BYTES_W-1:0] consumed_r;
 
   logic active_r;
   hnl_fe_load_t rec_r;
@@ -52,8 +86,51 @@ module hnl_fe_groups
   logic take;
   logic unused_fields;
 
-  // The systematic flag and T are taken from the record as it is loaded
-  assign unused_fields = rec_r.has_systematic ^ (^rec_r.t_len);
+  // The systematic flag, T and the byte counts are taken from the record as it is loaded
+  assign unused_fields = rec_r.has_systematic ^ (^rec_r.t_len) ^ (^rec_r.harq_bytes);
+
+  // Follow the bytes that started loads still owe to the input and HARQ streams
+  assign in_ahead = (FE_BYTES_W'(i_in_count) > in_owed_r);
+  assign harq_ahead = (FE_BYTES_W'(i_harq_count) > harq_owed_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_owed_r   <= '0;
+      harq_owed_r <= '0;
+    end else begin
+      in_owed_r <= in_owed_r - FE_BYTES_W'(i_in_consume)
+          + ((take_rec && !next_rec.stream && next_rec.has_input) ? next_rec.in_bytes : '0);
+      harq_owed_r <= harq_owed_r - FE_BYTES_W'(i_harq_consume)
+          + ((take_rec && next_rec.harq_combine) ? next_rec.harq_bytes : '0);
+    end
+  end
+
+  // A load starts only with its first input and HARQ bytes at hand, so a started
+  // load never holds the loads behind it until a read returns. A combining or storing
+  // load also waits for its turn in the order its HARQ requests were issued.
+  assign mem_ok = i_mem_valid && (!i_mem.has_input || in_ahead) && (!i_mem.harq_combine || (harq_ahead
+      && i_read_order_valid && !i_read_order_stream)) && (!i_mem.harq_store || (i_write_order_valid
+      && !i_write_order_stream));
+  assign stream_ok = i_stream_valid && (!i_stream.harq_combine || (harq_ahead && i_read_order_valid
+      && i_read_order_stream)) && (!i_stream.harq_store || (i_write_order_valid && i_write_order_stream));
+
+  // Alternate between the queues when both can go
+  assign pick_stream = stream_ok && (!mem_ok || prefer_stream_r);
+  assign take_rec = rec_ready && (mem_ok || stream_ok);
+  assign next_rec = pick_stream ? i_stream : i_mem;
+  assign o_mem_ready = rec_ready && mem_ok && !pick_stream;
+  assign o_stream_ready = rec_ready && pick_stream;
+  assign o_read_order_pop = take_rec && next_rec.harq_combine;
+  assign o_write_order_pop = take_rec && next_rec.harq_store;
+  assign o_mem_waits = i_mem_valid && i_mem.has_input && !in_ahead;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prefer_stream_r <= 1'b0;
+    end else if (take_rec) begin
+      prefer_stream_r <= !pick_stream;
+    end
+  end
 
   // Build the current group
   assign section_last = (left_r <= STEP_W'(LANES));
@@ -93,6 +170,9 @@ module hnl_fe_groups
   always_comb begin
     group = '0;
     group.slot_id = rec_r.slot_id;
+    group.stream = rec_r.stream;
+    group.skip = rec_r.skip;
+    group.stream_error = rec_r.stream_error;
     group.section = section_r;
     group.keep = keep;
     group.valid = valid;
@@ -117,13 +197,13 @@ module hnl_fe_groups
   // so that the datapath's take reaches neither the record FIFO nor the wide load registers.
   assign out_free = held_room_r;
   assign emit = active_r && out_free;
-  assign o_rec_ready = !active_r || (emit && load_last);
+  assign rec_ready = !active_r || (emit && load_last);
   assign phase_sum = {1'b0, phase_r} + {1'b0, rec_r.phase_step};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
-    end else if (i_rec_valid && o_rec_ready) begin
+    end else if (take_rec) begin
       active_r <= 1'b1;
     end else if (emit && load_last) begin
       active_r <= 1'b0;
@@ -131,12 +211,20 @@ module hnl_fe_groups
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rec_valid && o_rec_ready) begin
-      rec_r <= i_rec;
-      section_r <= i_rec.has_systematic ? SECTION_SYS : SECTION_UPPER;
+    if (take_rec) begin
+      rec_r   <= next_rec;
       group_r <= '0;
-      left_r <= i_rec.has_systematic ? STEP_W'(i_rec.t_len) : i_rec.n_par;
       phase_r <= '0;
+      if (next_rec.skip) begin
+        section_r <= SECTION_LOWER;
+        left_r <= STEP_W'(1);
+      end else if (next_rec.has_systematic) begin
+        section_r <= SECTION_SYS;
+        left_r <= STEP_W'(next_rec.t_len);
+      end else begin
+        section_r <= SECTION_UPPER;
+        left_r <= next_rec.n_par;
+      end
     end else if (emit) begin
       if (section_last) begin
         section_r <= (section_r == SECTION_SYS) ? SECTION_UPPER : SECTION_LOWER;
@@ -172,6 +260,15 @@ module hnl_fe_groups
     end
   end
 
+  // Count the input bytes of the current load
+  always_ff @(posedge i_clk) begin
+    if (take_rec) begin
+      consumed_r <= '0;
+    end else if (emit) begin
+      consumed_r <= consumed_r + FE_BYTES_W'(group.input_bytes);
+    end
+  end
+
   for (genvar entry = 0; entry < 2; entry++) begin : g_held
     always_ff @(posedge i_clk) begin
       if (emit && (held_wr_r == 1'(entry))) begin
@@ -196,6 +293,38 @@ module hnl_fe_groups
       && held_valid_r == (held_count_r != '0)
       && (held_wr_r == held_rd_r) == (held_count_r != 2'd1))
   else $error("%m: held group count %0d disagrees with its flags", held_count_r);
+
+  a_load_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (emit && load_last) |-> ((consumed_r + FE_BYTES_W'(group.input_bytes))
+      == (rec_r.has_input ? rec_r.in_bytes : '0)))
+  else
+    $error(
+        "%m: load of slot %0d took %0d input bytes, not %0d",
+        rec_r.slot_id,
+        consumed_r + FE_BYTES_W'(group.input_bytes),
+        rec_r.in_bytes
+    );
+
+  a_read_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take_rec && next_rec.harq_combine) |-> (i_read_order_valid && (i_read_order_stream == pick_stream)))
+  else $error("%m: combining load taken out of its HARQ read order");
+
+  a_write_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take_rec && next_rec.harq_store) |-> (i_write_order_valid && (i_write_order_stream == pick_stream)))
+  else $error("%m: storing load taken out of its HARQ write order");
+
+  a_owed_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(i_in_consume) <= int'(in_owed_r)) && (int'(i_harq_consume) <= int'(harq_owed_r)))
+  else $error("%m: datapath took bytes that no started load owes");
+
+  a_skip_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take_rec && next_rec.skip) |-> !(next_rec.has_input || next_rec.harq_combine || next_rec.harq_store))
+  else $error("%m: skipped load with input or HARQ bytes");
 
   a_section_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> (left_r != '0))

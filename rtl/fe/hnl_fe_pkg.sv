@@ -15,11 +15,18 @@ package hnl_fe_pkg;
   localparam int FE_LOAD_DEPTH = 8;
   localparam int FE_DONE_DEPTH = 4;
   localparam int FE_ERROR_DEPTH = 16;
+  localparam int FE_STREAM_DEPTH = 2;
+  localparam int FE_ORDER_DEPTH = 16;
+  localparam int FE_BYTES_W = 12;
+  localparam int CHANNEL_W = $clog2(NUM_STREAM_CHANNELS);
 
   // What the front end keeps of a slot's job and profile. The keep masks are
   // repeated over 32 positions only, which keeps the 16 slots within 4,096 bits.
   typedef struct packed {
     logic [JOB_ID_W-1:0] job_id;
+    logic stream;
+    logic [CHANNEL_W-1:0] channel;
+    logic [MSC_W-1:0] msc;
     logic [AXI_ADDR_W-1:0] in_addr;
     logic [AXI_ADDR_W-1:0] harq_in_addr;
     logic [AXI_ADDR_W-1:0] harq_out_addr;
@@ -66,10 +73,15 @@ package hnl_fe_pkg;
   // One load, from address setup to the datapath
   typedef struct packed {
     logic [SLOT_ID_W-1:0] slot_id;
+    logic stream;
+    logic skip;
+    logic stream_error;
     logic has_systematic;
     logic has_input;
     logic harq_combine;
     logic harq_store;
+    logic [FE_BYTES_W-1:0] in_bytes;
+    logic [FE_BYTES_W-1:0] harq_bytes;
     logic [STORE_ROW_W-1:0] sys_row_base;
     logic [XHAT_ROW_W-1:0] xhat_row_base;
     logic [PAR_ADDR_W-1:0] par_upper_base;
@@ -81,6 +93,13 @@ package hnl_fe_pkg;
     logic [1:0][KEEP_EXT_W-1:0] keep;
   } hnl_fe_load_t;
 
+  // A stream load as the stream unit holds it until admission
+  typedef struct packed {
+    hnl_fe_load_t load;
+    logic [AXI_ADDR_W-1:0] harq_rd_addr;
+    logic [AXI_ADDR_W-1:0] harq_wr_addr;
+  } hnl_fe_stream_rec_t;
+
   typedef enum logic [1:0] {
     SECTION_SYS   = 2'd0,
     SECTION_UPPER = 2'd1,
@@ -90,6 +109,9 @@ package hnl_fe_pkg;
   // Sixteen lanes of one load, as the datapath consumes them
   typedef struct packed {
     logic [SLOT_ID_W-1:0] slot_id;
+    logic stream;
+    logic skip;
+    logic stream_error;
     hnl_fe_section_e section;
     logic [LANES-1:0] keep;
     logic [LANES-1:0] valid;
@@ -110,9 +132,10 @@ package hnl_fe_pkg;
   // A finished load waiting for its error flags and HARQ write response
   typedef struct packed {
     logic [SLOT_ID_W-1:0] slot_id;
-    logic has_input;
+    logic in_read;
     logic harq_combine;
     logic harq_store;
+    logic stream_error;
   } hnl_fe_done_t;
 
 endpackage

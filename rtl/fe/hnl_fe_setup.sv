@@ -22,6 +22,11 @@ module hnl_fe_setup
     output logic         [SLOT_ID_W-1:0] o_ctx_rd_slot,
     input  hnl_fe_slot_t                 i_ctx_rd_data,
 
+    // Stream flag and channel of every slot, and the stream unit's outstanding requests
+    input logic [NUM_CORES_P*NUM_SLOTS-1:0]                i_slot_stream,
+    input logic [NUM_CORES_P*NUM_SLOTS-1:0][CHANNEL_W-1:0] i_slot_channel,
+    input logic [NUM_STREAM_CHANNELS-1:0]                  i_stream_pending,
+
     // DMA requests of the load
     output logic          o_in_req_valid,
     input  logic          i_in_req_ready,
@@ -36,7 +41,17 @@ module hnl_fe_setup
     // Load record for the datapath
     output logic         o_rec_valid,
     input  logic         i_rec_ready,
-    output hnl_fe_load_t o_rec
+    output hnl_fe_load_t o_rec,
+
+    // Transmission request of a stream load
+    output logic                                o_treq_valid,
+    input  logic                                i_treq_ready,
+    output logic               [ CHANNEL_W-1:0] o_treq_channel,
+    output logic               [  JOB_ID_W-1:0] o_treq_job,
+    output logic               [FE_BYTES_W-1:0] o_treq_bytes,
+    output logic                                o_treq_first,
+    output logic                                o_treq_last,
+    output hnl_fe_stream_rec_t                  o_treq_rec
 );
 
   localparam int TRANS_W = CHAIN_W + 1;
@@ -77,8 +92,14 @@ module hnl_fe_setup
     logic [BYTE_OFFSET_W:0] harq_out_low;
   } addr_low_t;
 
+  localparam int SLOTS = NUM_CORES_P * NUM_SLOTS;
+  localparam int SLOT_IDX_W = $clog2(SLOTS);
+
   // Arbitration and pipeline control
   logic [NUM_CORES_P-1:0] request;
+  logic [NUM_CORES_P-1:0] waits;
+  logic [NUM_STREAM_CHANNELS-1:0] channel_busy_r;
+  logic [SLOT_IDX_W-1:0] arb_slot;
   logic arb_valid;
   logic [CORE_IDX_W-1:0] arb_index;
   logic [NUM_CORES_P-1:0] arb_grant;
@@ -102,12 +123,17 @@ module hnl_fe_setup
   logic [XFER_LEN_W-1:0] in_bytes_r[4:5];
   logic [XFER_LEN_W-1:0] harq_bytes_r[4:5];
   addr_low_t addr_low_r;
+  logic [TRANS_W-1:0] last_trans_r;
+  logic [STAGES-2:2] first_r;
+  logic [STAGES-2:2] last_r;
 
   // Issue stage
   logic in_pending_r;
   logic harq_rd_pending_r;
   logic harq_wr_pending_r;
   logic rec_pending_r;
+  logic treq_pending_r;
+  logic treq_pending_nxt;
   logic in_pending_nxt;
   logic harq_rd_pending_nxt;
   logic harq_wr_pending_nxt;
@@ -116,11 +142,37 @@ module hnl_fe_setup
   hnl_dma_req_t harq_rd_req_r;
   hnl_dma_wreq_t harq_wr_req_r;
   hnl_fe_load_t rec_r;
+  logic [CHANNEL_W-1:0] treq_channel_r;
+  logic treq_first_r;
+  logic treq_last_r;
 
-  // Pick a core's load, and move the whole pipeline when the issue stage is free
+  // Pick a core's load, and move the whole pipeline when the issue stage is free. A stream
+  // load waits outside the pipeline while its channel has a request outstanding or in setup,
+  // because the stream source decides when that request is answered.
   for (genvar core = 0; core < NUM_CORES_P; core++) begin : g_request
-    assign request[core] = i_load_valid[core];
+    logic [SLOT_IDX_W-1:0] slot;
+    logic [CHANNEL_W-1:0] channel;
+    assign slot = SLOT_IDX_W'(core * NUM_SLOTS) + SLOT_IDX_W'(i_load[core].slot_id[0]);
+    assign channel = i_slot_channel[slot];
+    assign waits[core] = i_slot_stream[slot] && (i_stream_pending[channel] || channel_busy_r[channel]);
+    assign request[core] = i_load_valid[core] && !waits[core];
     assign o_load_ready[core] = accept && arb_grant[core];
+  end
+
+  assign arb_slot = SLOT_IDX_W'(int'(arb_index) * NUM_SLOTS) + SLOT_IDX_W'(i_load[arb_index].slot_id[0]);
+
+  // Mark a channel from the take of its load until the stream unit shows the request
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      channel_busy_r <= '0;
+    end else begin
+      if (o_treq_valid && i_treq_ready) begin
+        channel_busy_r[treq_channel_r] <= 1'b0;
+      end
+      if (accept && i_slot_stream[arb_slot]) begin
+        channel_busy_r[i_slot_channel[arb_slot]] <= 1'b1;
+      end
+    end
   end
 
   hnl_dma_arbiter #(
@@ -139,7 +191,9 @@ module hnl_fe_setup
   assign harq_rd_pending_nxt = harq_rd_pending_r && !(o_harq_rd_req_valid && i_harq_rd_req_ready);
   assign harq_wr_pending_nxt = harq_wr_pending_r && !(o_harq_wr_req_valid && i_harq_wr_req_ready);
   assign rec_pending_nxt = rec_pending_r && !(o_rec_valid && i_rec_ready);
-  assign advance = !(in_pending_nxt || harq_rd_pending_nxt || harq_wr_pending_nxt || rec_pending_nxt);
+  assign treq_pending_nxt = treq_pending_r && !(o_treq_valid && i_treq_ready);
+  assign advance = !(in_pending_nxt || harq_rd_pending_nxt || harq_wr_pending_nxt || rec_pending_nxt
+      || treq_pending_nxt);
   assign accept = i_enable && !i_ctx_busy && arb_valid && advance;
 
   // Read the context of a load as it is taken, and again in every cycle that
@@ -170,6 +224,17 @@ module hnl_fe_setup
           ? req_r[0].transmission : TRANS_W'(i_ctx_rd_data.chain_len);
       kept_sum_r[1] <= i_ctx_rd_data.kept_sum;
       parity_sum_r[1] <= KEPT_W'(i_ctx_rd_data.n_par) << 1;
+      last_trans_r <= TRANS_W'(i_ctx_rd_data.chain_len) + TRANS_W'(i_ctx_rd_data.msc) - 1'b1;
+    end
+    if (load[2]) begin
+      first_r[2] <= (req_r[1].transmission == '0);
+      last_r[2]  <= (req_r[1].transmission == last_trans_r);
+    end
+    for (int stage = 3; stage < STAGES - 1; stage++) begin
+      if (load[stage]) begin
+        first_r[stage] <= first_r[stage-1];
+        last_r[stage]  <= last_r[stage-1];
+      end
     end
     for (int stage = 2; stage < STAGES - 1; stage++) begin
       if (load[stage]) begin
@@ -244,16 +309,19 @@ module hnl_fe_setup
       harq_rd_pending_r <= 1'b0;
       harq_wr_pending_r <= 1'b0;
       rec_pending_r <= 1'b0;
+      treq_pending_r <= 1'b0;
     end else if (advance) begin
-      in_pending_r <= valid_r[STAGES-2] && (in_bytes_r[5] != '0);
-      harq_rd_pending_r <= valid_r[STAGES-2] && ctx_r[5].harq_combine;
-      harq_wr_pending_r <= valid_r[STAGES-2] && ctx_r[5].harq_store;
-      rec_pending_r <= valid_r[STAGES-2];
+      in_pending_r <= valid_r[STAGES-2] && !ctx_r[5].stream && (in_bytes_r[5] != '0);
+      harq_rd_pending_r <= valid_r[STAGES-2] && !ctx_r[5].stream && ctx_r[5].harq_combine;
+      harq_wr_pending_r <= valid_r[STAGES-2] && !ctx_r[5].stream && ctx_r[5].harq_store;
+      rec_pending_r <= valid_r[STAGES-2] && !ctx_r[5].stream;
+      treq_pending_r <= valid_r[STAGES-2] && ctx_r[5].stream;
     end else begin
       in_pending_r <= in_pending_nxt;
       harq_rd_pending_r <= harq_rd_pending_nxt;
       harq_wr_pending_r <= harq_wr_pending_nxt;
       rec_pending_r <= rec_pending_nxt;
+      treq_pending_r <= treq_pending_nxt;
     end
   end
 
@@ -279,8 +347,13 @@ module hnl_fe_setup
       harq_wr_req_r.job_id <= ctx_r[5].job_id;
       harq_wr_req_r.buffer <= WBUF_HARQ;
       rec_r.slot_id <= req_r[5].slot_id;
+      rec_r.stream <= ctx_r[5].stream;
+      rec_r.skip <= 1'b0;
+      rec_r.stream_error <= 1'b0;
       rec_r.has_systematic <= req_r[5].has_systematic;
       rec_r.has_input <= (in_bytes_r[5] != '0);
+      rec_r.in_bytes <= FE_BYTES_W'(in_bytes_r[5]);
+      rec_r.harq_bytes <= FE_BYTES_W'(harq_bytes_r[5]);
       rec_r.harq_combine <= ctx_r[5].harq_combine;
       rec_r.harq_store <= ctx_r[5].harq_store;
       rec_r.sys_row_base <= req_r[5].sys_row_base;
@@ -294,6 +367,9 @@ module hnl_fe_setup
       for (int comp = 0; comp < 2; comp++) begin
         rec_r.keep[comp] <= extend_keep(ctx_r[5].keep[comp], ctx_r[5].period);
       end
+      treq_channel_r <= ctx_r[5].channel;
+      treq_first_r <= first_r[5];
+      treq_last_r <= last_r[5];
     end
   end
 
@@ -306,6 +382,17 @@ module hnl_fe_setup
   assign o_harq_wr_req = harq_wr_req_r;
   assign o_rec_valid = rec_pending_r;
   assign o_rec = rec_r;
+
+  // A stream load hands its record and HARQ addresses to the stream unit
+  assign o_treq_valid = treq_pending_r;
+  assign o_treq_channel = treq_channel_r;
+  assign o_treq_job = in_req_r.job_id;
+  assign o_treq_bytes = rec_r.in_bytes;
+  assign o_treq_first = treq_first_r;
+  assign o_treq_last = treq_last_r;
+  assign o_treq_rec.load = rec_r;
+  assign o_treq_rec.harq_rd_addr = harq_rd_req_r.addr;
+  assign o_treq_rec.harq_wr_addr = harq_wr_req_r.addr;
 
   // Assertions
   a_context_read :
@@ -320,6 +407,24 @@ module hnl_fe_setup
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept |-> ((int'(i_load[arb_index].slot_id) >> 1) == int'(arb_index)))
   else $error("%m: core %0d asked to load slot %0d", arb_index, i_load[arb_index].slot_id);
+
+  a_stream_issue_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_treq_valid |-> !(o_in_req_valid || o_harq_rd_req_valid || o_harq_wr_req_valid || o_rec_valid))
+  else $error("%m: stream load issued a DMA request or a memory record");
+
+  a_channel_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (accept && i_slot_stream[arb_slot]) |-> !channel_busy_r[i_slot_channel[arb_slot]]
+      && !i_stream_pending[i_slot_channel[arb_slot]])
+  else $error("%m: stream load taken while its channel waits");
+
+  a_treq_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_treq_valid && !i_treq_ready) |=> (o_treq_valid && $stable(
+      {o_treq_channel, o_treq_job, o_treq_bytes, o_treq_first, o_treq_last, o_treq_rec}
+  )))
+  else $error("%m: stream request changed before it was taken");
 
   a_in_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
