@@ -65,6 +65,13 @@ module tb_fe;
   logic done_error[CORES];
   logic fe_idle;
 
+  // Stream port, held idle
+  logic done_stream[CORES];
+  logic llr_tready;
+  logic [NUM_STREAM_CHANNELS-1:0] llr_request;
+  logic [NUM_STREAM_CHANNELS-1:0] stream_bound;
+  logic [NUM_STREAM_CHANNELS-1:0][31:0] stream_dropped;
+
   // DMA clients
   `include "hnl_tb_dma_nets.svh"
   logic wr_req_valid[NUM_WR_DIRECT];
@@ -127,6 +134,23 @@ module tb_fe;
       .o_load_done_valid(done_valid),
       .o_load_done_slot(done_slot),
       .o_load_done_error(done_error),
+      .o_load_done_stream(done_stream),
+      .i_llr_tvalid(1'b0),
+      .o_llr_tready(llr_tready),
+      .i_llr_tdata('0),
+      .i_llr_tkeep('0),
+      .i_llr_tlast(1'b0),
+      .i_llr_tdest('0),
+      .i_llr_tuser(1'b0),
+      .o_llr_request(llr_request),
+      .i_bind_valid(1'b0),
+      .i_bind_channel('0),
+      .i_bind_job('0),
+      .o_bound(stream_bound),
+      .i_release_valid(1'b0),
+      .i_release_job('0),
+      .i_job_stop('0),
+      .o_stream_dropped(stream_dropped),
       .o_in_req_valid(rd_req_valid[RD_CLIENT_FE_INPUT]),
       .i_in_req_ready(rd_req_ready[RD_CLIENT_FE_INPUT]),
       .o_in_req(rd_req[RD_CLIENT_FE_INPUT]),
