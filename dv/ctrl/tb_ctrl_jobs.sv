@@ -386,7 +386,7 @@ module tb_ctrl_jobs;
     return ((a - b) & 16'hFFFF) < 16'h8000;
   endfunction
 
-  // Long runs forget each job once its record is checked
+  // Forget checked jobs in long runs
   bit forget_jobs = 1'b0;
 
   // Check one record against the descriptor and what its unit reported, and
@@ -698,7 +698,7 @@ module tb_ctrl_jobs;
            "queue %0d dispatched descriptor %0d after %0d", q, job.ring_idx, q_last_dispatch[q]));
     end
 
-    // Nothing at or above a failed record position starts after the response's own cycle
+    // Refuse a start at or above a failed position after the failure's own cycle
     pos = (job.ring_idx - q_pos_offset[q]) & 16'hFFFF;
     if (q_fail_valid[q] && at_or_above(pos, q_fail_pos[q]) && cycle > q_fail_cycle[q] + 1) begin
       fail($sformatf(
@@ -2322,7 +2322,7 @@ module tb_ctrl_jobs;
     check_q(q, Q_DROPPED, 32'd3);
     check_accounts(q, what);
 
-    // Enable again: the next two records take the failed position and the one above
+    // Enable again and refill from the failed position
     cpl_error_at.delete(bad_addr);
     acknowledge(q);
     read_q(q, Q_DESC_HEAD, head);
@@ -2488,7 +2488,7 @@ module tb_ctrl_jobs;
     release_armed = 1'b1;
     doorbell(2);
 
-    // The staged job stays put once slot 0 frees
+    // Free slot 0 and check the staged job stays
     wait_failed(2, failed_before + 1, what);
     if (!fetched_at.exists(staged_addr) || fetched_at[staged_addr] >= q_fail_cycle[2]) begin
       fail($sformatf("%s: the decode job was not fetched before the failure", what));
