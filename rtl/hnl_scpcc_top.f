@@ -26,6 +26,7 @@ rtl/dma/hnl_dma_wr.sv
 rtl/dma/hnl_dma_wr_mux.sv
 rtl/dma/hnl_dma.sv
 rtl/fe/hnl_fe_pkg.sv
+rtl/fe/hnl_stream_pkg.sv
 rtl/fe/hnl_fe_context.sv
 rtl/fe/hnl_fe_setup.sv
 rtl/fe/hnl_fe_reader.sv
@@ -33,6 +34,10 @@ rtl/fe/hnl_fe_groups.sv
 rtl/fe/hnl_fe_datapath.sv
 rtl/fe/hnl_fe_packer.sv
 rtl/fe/hnl_fe_done.sv
+rtl/fe/hnl_stream_table.sv
+rtl/fe/hnl_stream_rx.sv
+rtl/fe/hnl_stream_buffer.sv
+rtl/fe/hnl_stream_in.sv
 rtl/fe/hnl_front_end.sv
 rtl/enc/hnl_enc_pkg.sv
 rtl/enc/hnl_enc_setup.sv

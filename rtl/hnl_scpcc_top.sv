@@ -192,6 +192,15 @@ module hnl_scpcc_top
   logic            load_done_slot   [NUM_CORES_P];
   logic            load_done_error  [NUM_CORES_P];
 
+  // The stream port is not connected yet, so the front end's stream outputs go nowhere
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                         load_done_stream[NUM_CORES_P];
+  logic                                         llr_tready;
+  logic [NUM_STREAM_CHANNELS-1:0]               llr_request;
+  logic [NUM_STREAM_CHANNELS-1:0]               stream_bound;
+  logic [NUM_STREAM_CHANNELS-1:0][hnl_stream_pkg::STREAM_DROPPED_W-1:0] stream_dropped;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Registers
   hnl_regs #(
       .NUM_CORES_P(NUM_CORES_P)
@@ -400,6 +409,23 @@ module hnl_scpcc_top
       .o_load_done_valid   (load_done_valid),
       .o_load_done_slot    (load_done_slot),
       .o_load_done_error   (load_done_error),
+      .o_load_done_stream  (load_done_stream),
+      .i_llr_tvalid        (1'b0),
+      .o_llr_tready        (llr_tready),
+      .i_llr_tdata         ('0),
+      .i_llr_tkeep         ('0),
+      .i_llr_tlast         (1'b0),
+      .i_llr_tdest         ('0),
+      .i_llr_tuser         (1'b0),
+      .o_llr_request       (llr_request),
+      .i_bind_valid        (1'b0),
+      .i_bind_channel      ('0),
+      .i_bind_job          ('0),
+      .o_bound             (stream_bound),
+      .i_release_valid     (1'b0),
+      .i_release_job       ('0),
+      .i_job_stop          ('0),
+      .o_stream_dropped    (stream_dropped),
       .o_in_req_valid      (rd_req_valid[RD_FE_INPUT]),
       .i_in_req_ready      (rd_req_ready[RD_FE_INPUT]),
       .o_in_req            (rd_req[RD_FE_INPUT]),
