@@ -25,6 +25,9 @@ module hnl_stream_buffer
     // Loads of stored packets, oldest first
     output logic                                   o_offer_valid,
     input  logic                                   i_offer_take,
+    output logic             [STREAM_BUFFER_W-1:0] o_offer_buffer,
+    input  logic                                   i_admit_valid,
+    input  logic             [STREAM_BUFFER_W-1:0] i_admit_buffer,
     output hnl_stream_load_e                       o_offer_status,
     output logic             [       JOB_ID_W-1:0] o_offer_job,
     output logic             [ STREAM_BYTES_W-1:0] o_offer_bytes,
@@ -38,11 +41,12 @@ module hnl_stream_buffer
     output logic                              o_empty
 );
 
-  localparam int RING_SLOTS = 4;
-  localparam int RING_W = $clog2(RING_SLOTS);
+  localparam int QUEUE_ENTRIES = 4;
+  localparam int QUEUE_INDEX_W = $clog2(QUEUE_ENTRIES);
   localparam int WORD_COUNT_W = $clog2(STREAM_WORD_BYTES + 1);
   localparam int WORD_OFFSET_W = $clog2(STREAM_WORD_BYTES);
   localparam int OFFSET_SUM_W = WORD_OFFSET_W + 1;
+  localparam int AHEAD_W = $clog2(3 * STREAM_WORD_BYTES + 1);
 
   hnl_stream_buffer_e [     STREAM_BUFFERS-1:0]                             state_r;
   hnl_stream_buffer_e [     STREAM_BUFFERS-1:0]                             state_nxt;
@@ -54,6 +58,7 @@ module hnl_stream_buffer
   logic                                                                     second_older_r;
   logic               [     STREAM_BUFFERS-1:0]                             read_done_r;
   logic               [     STREAM_BUFFERS-1:0]                             ready;
+  logic               [     STREAM_BUFFERS-1:0]                             free_next;
   logic               [     STREAM_BUFFERS-1:0]                             unread;
   logic               [     STREAM_BUFFERS-1:0]                             draining;
   logic               [    STREAM_BUFFER_W-1:0]                             alloc_buffer;
@@ -73,22 +78,31 @@ module hnl_stream_buffer
   logic               [  STREAM_RAM_ADDR_W-1:0]                             ram_addr;
   logic               [      STREAM_WORD_W-1:0]                             ram_rd_data;
   logic                                                                     capture_r;
-  logic               [             RING_W-1:0]                             capture_slot_r;
+  logic               [      QUEUE_ENTRIES-1:0]                             capture_at_r;
+  logic               [       WORD_COUNT_W-1:0]                             capture_bytes_r;
+  logic                                                                     capture_last_r;
 
-  logic               [         RING_SLOTS-1:0][STREAM_WORD_BYTES-1:0][7:0] ring_data_r;
-  logic               [         RING_SLOTS-1:0][     WORD_COUNT_W-1:0]      ring_bytes_r;
-  logic               [         RING_SLOTS-1:0]                             ring_last_r;
-  logic               [         RING_SLOTS-1:0]                             ring_valid_r;
-  logic               [             RING_W-1:0]                             head_r;
-  logic               [             RING_W-1:0]                             next_slot;
-  logic               [             RING_W-1:0]                             tail_r;
-  logic               [               RING_W:0]                             used_r;
+  logic               [      QUEUE_ENTRIES-1:0][STREAM_WORD_BYTES-1:0][7:0] queue_data_r;
+  logic               [      QUEUE_ENTRIES-1:0][     WORD_COUNT_W-1:0]      queue_bytes_r;
+  logic               [      QUEUE_ENTRIES-1:0]                             queue_last_r;
+  logic               [        QUEUE_INDEX_W:0]                             held_r;
   logic               [      WORD_OFFSET_W-1:0]                             offset_r;
-  logic               [         OFFSET_SUM_W:0]                             avail;
+  logic               [      QUEUE_ENTRIES-1:0][STREAM_WORD_BYTES-1:0][7:0] landed_data;
+  logic               [      QUEUE_ENTRIES-1:0][     WORD_COUNT_W-1:0]      landed_bytes;
+  logic               [      QUEUE_ENTRIES-1:0]                             landed_last;
+  logic               [        QUEUE_INDEX_W:0]                             landed_held;
+  logic               [            AHEAD_W-1:0]                             ahead;
+  logic               [            AHEAD_W-1:0]                             left;
+  logic               [      WORD_OFFSET_W-1:0]                             offset_nxt;
+  logic               [        QUEUE_INDEX_W:0]                             held_nxt;
+  logic               [     STREAM_COUNT_W-1:0]                             count_nxt;
+  logic               [     STREAM_COUNT_W-1:0]                             count_r;
+  logic               [  STREAM_BEAT_BYTES-1:0][                  7:0]      window_nxt;
+  logic               [  STREAM_BEAT_BYTES-1:0][                  7:0]      window_r;
   logic               [         OFFSET_SUM_W:0]                             consumed;
   logic                                                                     pop;
   logic                                                                     pop_last;
-  logic               [2*STREAM_WORD_BYTES-1:0][                  7:0]      pair;
+  logic               [2*STREAM_WORD_BYTES-1:0][                  7:0]      pair_nxt;
 
   // Pick the oldest buffer among candidates
   function automatic logic [STREAM_BUFFER_W-1:0] oldest(logic [STREAM_BUFFERS-1:0] candidates,
@@ -113,6 +127,7 @@ module hnl_stream_buffer
 
   // Offer the oldest resolved packet
   assign o_offer_valid = |ready;
+  assign o_offer_buffer = offer_buffer;
   assign o_offer_status = status_r[offer_buffer];
   assign o_offer_job = job_r[offer_buffer];
   assign o_offer_bytes = status_r[offer_buffer] == STREAM_LOAD_DATA ? bytes_r[offer_buffer] : '0;
@@ -138,7 +153,10 @@ module hnl_stream_buffer
       state_nxt[resolve_buffer] = STREAM_BUFFER_READY;
     end
     if (i_offer_take) begin
-      state_nxt[offer_buffer] = status_r[offer_buffer] == STREAM_LOAD_DATA ?
+      state_nxt[offer_buffer] = STREAM_BUFFER_OFFERED;
+    end
+    if (i_admit_valid) begin
+      state_nxt[i_admit_buffer] = status_r[i_admit_buffer] == STREAM_LOAD_DATA ?
           STREAM_BUFFER_DRAIN : STREAM_BUFFER_FREE;
     end
     if (pop_last) begin
@@ -146,7 +164,19 @@ module hnl_stream_buffer
     end
   end
 
-  assign o_free_next = state_nxt[0] == STREAM_BUFFER_FREE || state_nxt[1] == STREAM_BUFFER_FREE;
+  // Find a free buffer for the next packet from the transitions that free or take one only,
+  // which keeps a cut on a job stop off the path to tready
+  always_comb begin
+    for (int buffer = 0; buffer < STREAM_BUFFERS; buffer++) begin
+      free_next[buffer] = (state_r[buffer] == STREAM_BUFFER_FREE &&
+          !(i_alloc_valid && alloc_buffer == STREAM_BUFFER_W'(buffer))) ||
+          (i_admit_valid && i_admit_buffer == STREAM_BUFFER_W'(buffer) &&
+          status_r[buffer] != STREAM_LOAD_DATA) ||
+          (pop_last && drain_buffer == STREAM_BUFFER_W'(buffer));
+    end
+  end
+
+  assign o_free_next = |free_next;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -166,8 +196,8 @@ module hnl_stream_buffer
       if (i_resolve_valid) begin
         status_r[resolve_buffer] <= i_resolve_status;
       end
-      if (i_offer_take) begin
-        read_done_r[offer_buffer] <= 1'b0;
+      if (i_admit_valid) begin
+        read_done_r[i_admit_buffer] <= 1'b0;
       end
       if (read_issue && read_last) begin
         read_done_r[read_buffer] <= 1'b1;
@@ -185,7 +215,7 @@ module hnl_stream_buffer
 
   // Read the next word of the oldest packet still unread, after the port's writes
   assign read_valid = |unread;
-  assign read_issue = read_valid && !i_write_valid && int'(used_r) < RING_SLOTS;
+  assign read_issue = read_valid && !i_write_valid && int'(held_r) + int'(capture_r) < QUEUE_ENTRIES;
   assign read_bytes_less = bytes_r[read_buffer] - 1'b1;
   assign read_last_word = STREAM_WORD_INDEX_W'(read_bytes_less >> WORD_OFFSET_W);
   assign read_last = read_word_r == read_last_word;
@@ -213,88 +243,128 @@ module hnl_stream_buffer
       .o_rd_data(ram_rd_data)
   );
 
-  // Reserve a ring slot at the read and fill it a cycle later
+  // Fill the first free queue entry a cycle after the read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       capture_r <= 1'b0;
-      capture_slot_r <= '0;
-      tail_r <= '0;
+      capture_at_r <= '0;
     end else begin
       capture_r <= read_issue;
-      capture_slot_r <= tail_r;
-      if (read_issue) begin
-        tail_r <= tail_r + 1'b1;
+      for (int entry = 0; entry < QUEUE_ENTRIES; entry++) begin
+        capture_at_r[entry] <= read_issue && int'(held_nxt) == entry;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (read_issue) begin
-      ring_bytes_r[tail_r] <= read_last ? WORD_COUNT_W'(read_bytes_less[WORD_OFFSET_W-1:0]) + 1'b1 :
-          WORD_COUNT_W'(STREAM_WORD_BYTES);
-      ring_last_r[tail_r] <= read_last;
-    end
-    if (capture_r) begin
-      ring_data_r[capture_slot_r] <= ram_rd_data;
+      capture_bytes_r <= read_last ?
+          WORD_COUNT_W'(read_bytes_less[WORD_OFFSET_W-1:0]) + 1'b1 : WORD_COUNT_W'(STREAM_WORD_BYTES);
+      capture_last_r <= read_last;
     end
   end
 
-  // Show the bytes of the head word and the next word of the same packet
-  assign next_slot = head_r + 1'b1;
-  assign pair = {ring_data_r[next_slot], ring_data_r[head_r]};
-
   always_comb begin
-    avail = '0;
-    if (ring_valid_r[head_r]) begin
-      avail = (OFFSET_SUM_W + 1)'(ring_bytes_r[head_r]) - (OFFSET_SUM_W + 1)'(offset_r);
-      if (!ring_last_r[head_r] && ring_valid_r[next_slot]) begin
-        avail = avail + (OFFSET_SUM_W + 1)'(ring_bytes_r[next_slot]);
+    for (int entry = 0; entry < QUEUE_ENTRIES; entry++) begin
+      landed_data[entry]  = capture_at_r[entry] ? ram_rd_data : queue_data_r[entry];
+      landed_bytes[entry] = capture_at_r[entry] ? capture_bytes_r : queue_bytes_r[entry];
+      landed_last[entry]  = capture_at_r[entry] ? capture_last_r : queue_last_r[entry];
+    end
+  end
+
+  assign landed_held = held_r + (QUEUE_INDEX_W + 1)'(capture_r);
+
+  // Drop the head word once its bytes are consumed, and shift the queue down
+  assign consumed = (OFFSET_SUM_W + 1)'(offset_r) + (OFFSET_SUM_W + 1)'(i_byte_consume);
+  assign pop = held_r != '0 && consumed >= (OFFSET_SUM_W + 1)'(queue_bytes_r[0]);
+  assign pop_last = pop && queue_last_r[0];
+  assign held_nxt = landed_held - (QUEUE_INDEX_W + 1)'(pop);
+  assign offset_nxt = WORD_OFFSET_W'(pop ? consumed - (OFFSET_SUM_W + 1)'(queue_bytes_r[0]) : consumed);
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < QUEUE_ENTRIES; entry++) begin
+      if (pop && entry < QUEUE_ENTRIES - 1) begin
+        queue_data_r[entry]  <= landed_data[entry+1];
+        queue_bytes_r[entry] <= landed_bytes[entry+1];
+        queue_last_r[entry]  <= landed_last[entry+1];
+      end else begin
+        queue_data_r[entry]  <= landed_data[entry];
+        queue_bytes_r[entry] <= landed_bytes[entry];
+        queue_last_r[entry]  <= landed_last[entry];
       end
     end
   end
-
-  assign o_byte_count = int'(avail) > STREAM_BEAT_BYTES ? STREAM_COUNT_W'(STREAM_BEAT_BYTES) :
-      STREAM_COUNT_W'(avail);
-
-  always_comb begin
-    for (int lane = 0; lane < STREAM_BEAT_BYTES; lane++) begin
-      o_byte_window[lane] = lane < int'(o_byte_count) ? pair[int'(offset_r)+lane] : 8'h00;
-    end
-  end
-
-  // Drop the head word once its bytes are consumed
-  assign consumed = (OFFSET_SUM_W + 1)'(offset_r) + (OFFSET_SUM_W + 1)'(i_byte_consume);
-  assign pop = ring_valid_r[head_r] && consumed >= (OFFSET_SUM_W + 1)'(ring_bytes_r[head_r]);
-  assign pop_last = pop && ring_last_r[head_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ring_valid_r <= '0;
-      head_r <= '0;
-      used_r <= '0;
+      held_r   <= '0;
       offset_r <= '0;
     end else begin
-      if (capture_r) begin
-        ring_valid_r[capture_slot_r] <= 1'b1;
-      end
-      if (pop) begin
-        ring_valid_r[head_r] <= 1'b0;
-        head_r <= next_slot;
-        offset_r <= WORD_OFFSET_W'(consumed - (OFFSET_SUM_W + 1)'(ring_bytes_r[head_r]));
-      end else begin
-        offset_r <= WORD_OFFSET_W'(consumed);
-      end
-      used_r <= used_r + (RING_W + 1)'(read_issue) - (RING_W + 1)'(pop);
+      held_r   <= held_nxt;
+      offset_r <= offset_nxt;
     end
   end
+
+  // Count the bytes of the head packet held from the head word on
+  always_comb begin
+    ahead = '0;
+    if (landed_held != '0) begin
+      ahead = AHEAD_W'(landed_bytes[0]);
+      if (!landed_last[0] && int'(landed_held) > 1) begin
+        ahead = ahead + AHEAD_W'(landed_bytes[1]);
+        if (!landed_last[1] && int'(landed_held) > 2) begin
+          ahead = ahead + AHEAD_W'(landed_bytes[2]);
+        end
+      end
+    end
+  end
+
+  // Start the next window at the bytes consumed, or at the next packet's first word
+  assign left = ahead - AHEAD_W'(consumed);
+  assign pair_nxt = {landed_data[1], landed_data[0]};
+
+  always_comb begin
+    if (pop_last) begin
+      count_nxt = '0;
+      if (int'(landed_held) > 1) begin
+        count_nxt = int'(landed_bytes[1]) > STREAM_BEAT_BYTES ? STREAM_COUNT_W'(STREAM_BEAT_BYTES) :
+            STREAM_COUNT_W'(landed_bytes[1]);
+      end
+    end else begin
+      count_nxt = int'(left) > STREAM_BEAT_BYTES ? STREAM_COUNT_W'(STREAM_BEAT_BYTES) :
+          STREAM_COUNT_W'(left);
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < STREAM_BEAT_BYTES; lane++) begin
+      window_nxt[lane] = 8'h00;
+      if (lane < int'(count_nxt)) begin
+        window_nxt[lane] = pop_last ? landed_data[1][lane] : pair_nxt[int'(consumed)+lane];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_r <= '0;
+      count_r  <= '0;
+    end else begin
+      window_r <= window_nxt;
+      count_r  <= count_nxt;
+    end
+  end
+
+  assign o_byte_window = window_r;
+  assign o_byte_count = count_r;
 
   assign o_empty = state_r[0] == STREAM_BUFFER_FREE && state_r[1] == STREAM_BUFFER_FREE;
 
   // Assertions
 `ifndef SYNTHESIS
-  a_ring_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(used_r) <= RING_SLOTS)
-  else $error("%m: ring holds %0d words", used_r);
+  a_queue_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(held_r) + int'(capture_r) <= QUEUE_ENTRIES)
+  else $error("%m: queue holds %0d words and one in flight", held_r);
 
   a_read_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid |-> int'(read_word_r) < STREAM_WORDS_MAX)
@@ -307,8 +377,8 @@ module hnl_stream_buffer
   // The window never reaches past the end of the head packet
   a_window_packet_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ring_valid_r[head_r] && ring_last_r[head_r] |->
-      int'(o_byte_count) + int'(offset_r) <= int'(ring_bytes_r[head_r]))
+      held_r != '0 && queue_last_r[0] |->
+      int'(o_byte_count) + int'(offset_r) <= int'(queue_bytes_r[0]))
   else $error("%m: window crosses a packet end");
 
   a_window_when_draining :
@@ -327,13 +397,19 @@ module hnl_stream_buffer
 
   a_write_filling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_write_valid |-> state_r[fill_buffer_r] inside {STREAM_BUFFER_FILL, STREAM_BUFFER_READY})
+      i_write_valid |->
+      state_r[fill_buffer_r] inside {STREAM_BUFFER_FILL, STREAM_BUFFER_READY, STREAM_BUFFER_OFFERED})
   else $error("%m: write to a buffer that is not filling");
 
   a_one_filling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(state_r[0] == STREAM_BUFFER_FILL && state_r[1] == STREAM_BUFFER_FILL))
   else $error("%m: both buffers filling");
+
+  a_admit_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_admit_valid |-> state_r[i_admit_buffer] == STREAM_BUFFER_OFFERED)
+  else $error("%m: load admitted from a buffer that was not offered");
 
   a_pop_drains :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> |draining)

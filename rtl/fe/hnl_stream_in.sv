@@ -99,6 +99,10 @@ module hnl_stream_in
   logic              [           JOB_ID_W-1:0] load_job_r;
   logic              [     STREAM_BYTES_W-1:0] load_bytes_r;
   logic                                        load_free;
+  logic                                        load_stored_r;
+  logic              [    STREAM_BUFFER_W-1:0] load_buffer_r;
+  logic              [    STREAM_BUFFER_W-1:0] offer_buffer;
+  logic                                        admit_valid;
 
   hnl_stream_table #(
       .REC_W(REC_W)
@@ -195,6 +199,9 @@ module hnl_stream_in
       .i_resolve_status(resolve_status),
       .o_offer_valid   (offer_valid),
       .i_offer_take    (offer_take),
+      .o_offer_buffer  (offer_buffer),
+      .i_admit_valid   (admit_valid),
+      .i_admit_buffer  (load_buffer_r),
       .o_offer_status  (offer_status),
       .o_offer_job     (offer_job),
       .o_offer_bytes   (offer_bytes),
@@ -213,11 +220,18 @@ module hnl_stream_in
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      load_valid_r <= 1'b0;
+      load_valid_r  <= 1'b0;
+      load_stored_r <= 1'b0;
+      load_buffer_r <= '0;
     end else if (load_free) begin
-      load_valid_r <= offer_valid || slot_valid;
+      load_valid_r  <= offer_valid || slot_valid;
+      load_stored_r <= offer_valid;
+      load_buffer_r <= offer_buffer;
     end
   end
+
+  // Start the drain of a stored packet only once the front end has taken its load
+  assign admit_valid = load_valid_r && i_load_ready && load_stored_r;
 
   always_ff @(posedge i_clk) begin
     if (offer_take) begin

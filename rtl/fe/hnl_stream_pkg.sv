@@ -52,11 +52,12 @@ package hnl_stream_pkg;
   } hnl_stream_start_e;
 
   // Packet buffer states
-  typedef enum logic [1:0] {
-    STREAM_BUFFER_FREE  = 2'd0,
-    STREAM_BUFFER_FILL  = 2'd1,
-    STREAM_BUFFER_READY = 2'd2,
-    STREAM_BUFFER_DRAIN = 2'd3
+  typedef enum logic [2:0] {
+    STREAM_BUFFER_FREE = 3'd0,
+    STREAM_BUFFER_FILL = 3'd1,
+    STREAM_BUFFER_READY = 3'd2,
+    STREAM_BUFFER_OFFERED = 3'd3,
+    STREAM_BUFFER_DRAIN = 3'd4
   } hnl_stream_buffer_e;
 
 endpackage
