@@ -78,6 +78,7 @@ module hnl_stream_rx
   logic                                          oversize;
   logic                                          storing;
   logic                                          cut;
+  logic                                          stopping_r;
   logic                                          long_packet;
   logic                                          short_packet;
   logic                                          framing;
@@ -123,11 +124,21 @@ module hnl_stream_rx
 
   assign beat_index = mid_r ? beat_r : '0;
   assign last_index = mid_r ? last_index_r : start_last_index;
-  assign last_keep = mid_r ? last_keep_r : start_last_keep;
+  assign last_keep  = mid_r ? last_keep_r : start_last_keep;
 
-  // Stop filling when the packet's job stops or ends
-  assign cut = mid_r && store_r &&
-      (i_job_stop[job_r] || (i_release_valid && i_release_job == job_r));
+  // Stop filling a cycle after the packet's job stops or ends. The register keeps the job
+  // stop inputs off the buffer states and tready, and the table already refuses a packet
+  // start for a job that is stopping.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stopping_r <= 1'b0;
+    end else begin
+      stopping_r <= mid_r && store_r &&
+          (i_job_stop[job_r] || (i_release_valid && i_release_job == job_r));
+    end
+  end
+
+  assign cut = mid_r && store_r && stopping_r;
   assign storing = mid_r ? store_r && !cut : o_alloc_valid;
 
   // Check the framing of every stored beat
