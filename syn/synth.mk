@@ -16,6 +16,7 @@ SYNTH_LIST_hnl_engine := rtl/engine/hnl_engine.f
 SYNTH_LIST_hnl_dma := rtl/dma/hnl_dma.f
 SYNTH_LIST_hnl_front_end := rtl/fe/hnl_fe.f
 SYNTH_LIST_hnl_encoder := rtl/enc/hnl_enc.f
+SYNTH_LIST_hnl_stream_in := rtl/fe/hnl_stream.f
 $(foreach unit,$(SYNTH_CONTROL_UNITS),$(eval SYNTH_LIST_$(unit) := rtl/hnl_scpcc_top.f))
 
 # Builds to run: top names, or "units" for every unit
