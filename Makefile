@@ -56,6 +56,27 @@ verilator_run = mkdir -p $(VERILATOR_DIR)/$(1) $(COVERAGE_DIR) && rm -f $(COVERA
 	$(VERILATOR_DIR)/$(1)/V$(3) +verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat $(4)
 VERILATOR_RUNS :=
 
+# A testbench that several runs share is built once, by the rule of its
+# $(VERILATOR_DIR)/BUILD/build.result, and each run waits for that result.
+# $(call verilator_build,BUILD,SOURCES,TOP[,OPTIONS]) builds it and writes the result.
+verilator_build = mkdir -p $(VERILATOR_DIR)/$(1) && rm -f $(VERILATOR_DIR)/$(1)/build.result && \
+	echo "$(1): Verilator build" && start=$$(date +%s) && \
+	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) $(VERILATOR_UNIT_CXX) $(4) $(2) --top-module $(3) \
+		-Mdir $(VERILATOR_DIR)/$(1) > $(VERILATOR_DIR)/$(1)/build.log 2>&1; then \
+	  echo pass > $(VERILATOR_DIR)/$(1)/build.result; \
+	else \
+	  echo "exit $$?" > $(VERILATOR_DIR)/$(1)/build.result; tail -n 30 $(VERILATOR_DIR)/$(1)/build.log; \
+	fi; \
+	echo "$(1): Verilator build $$(cat $(VERILATOR_DIR)/$(1)/build.result), $$(( $$(date +%s) - start )) s"
+
+# $(call verilator_shared_run,BUILD,NAME,TOP,ARGUMENTS) runs the shared build as run NAME,
+# which writes the coverage data $(COVERAGE_DIR)/NAME.dat
+verilator_shared_run = build=$$(cat $(VERILATOR_DIR)/$(1)/build.result 2>/dev/null || echo missing); \
+	if [ "$$build" != pass ]; then echo "$(2): no Verilator build of $(1) ($$build)"; exit 1; fi; \
+	mkdir -p $(COVERAGE_DIR) && rm -f $(COVERAGE_DIR)/$(2).dat && \
+	echo "$(2): Verilator run of $(1)" && \
+	$(VERILATOR_DIR)/$(1)/V$(3) +verilator+coverage+file+$(COVERAGE_DIR)/$(2).dat $(4)
+
 # Tests. Each dv/<unit>/test.mk adds names to TESTS and gives each name a
 # command in <name>_CMD. A test passes when its command exits with 0. A test
 # can instead name parts in <name>_PARTS: tests of their own, not in TESTS,

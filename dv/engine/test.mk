@@ -11,8 +11,15 @@ engine_fb_cases = +cases=$(ENGINE_BUILD)/$(1)/cases_feedback.txt
 TESTS += engine engine_sim engine_fb engine_fb_sim
 VERILATOR_RUNS += engine engine_fb
 
+# Both Verilator runs share one build of the testbench
+ENGINE_VERILATOR_RESULT := $(VERILATOR_DIR)/engine_tb/build.result
+$(TEST_DIR)/engine.result $(TEST_DIR)/engine_fb.result: $(ENGINE_VERILATOR_RESULT)
+
+$(ENGINE_VERILATOR_RESULT): FORCE
+	@$(call verilator_build,engine_tb,$(ENGINE_TB),tb)
+
 engine_CMD = $(call engine_vectors,vectors_verilator) && \
-	$(call verilator_run,engine,$(ENGINE_TB),tb,+verilator+seed+11 +verilator+error+limit+1000 \
+	$(call verilator_shared_run,engine_tb,engine,tb,+verilator+seed+11 +verilator+error+limit+1000 \
 		$(call engine_cases,vectors_verilator))
 
 engine_sim_CMD = $(call engine_vectors,vectors_sim) && \
@@ -22,7 +29,7 @@ engine_sim_CMD = $(call engine_vectors,vectors_sim) && \
 	$(call sim_run,$(ENGINE_TB),tb,13,$(call engine_cases,vectors_sim))
 
 engine_fb_CMD = $(call engine_vectors,vectors_fb_verilator) && \
-	$(call verilator_run,engine_fb,$(ENGINE_TB),tb,+verilator+seed+17 +verilator+error+limit+1000 \
+	$(call verilator_shared_run,engine_tb,engine_fb,tb,+verilator+seed+17 +verilator+error+limit+1000 \
 		$(call engine_fb_cases,vectors_fb_verilator))
 
 engine_fb_sim_CMD = $(call engine_vectors,vectors_fb_sim) && \
