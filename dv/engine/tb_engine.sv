@@ -17,6 +17,13 @@ module tb;
   localparam int NUM_CALL_FIELDS = 13;
   localparam int PERCENT = 100;
 
+  // Definite-mode timing of a default call: latency from the last input beat to the
+  // last output beat, and the cycles a call back to back
+  localparam string LATENCY_CASE = "default_single";
+  localparam int LATENCY_CYCLES = 11;
+  localparam string RATE_CASE = "b2b_default";
+  localparam int RATE_CYCLES = 27;
+
   typedef logic [LANES*LANE_IN_BITS-1:0] in_bits_t;
   typedef logic [PAR_STEPS_PER_WORD*LLR_W-1:0] par_bits_t;
   typedef logic [LANES*LANE_OUT_BITS-1:0] out_bits_t;
@@ -116,6 +123,9 @@ module tb;
   longint cycle;
   int cases_passed;
   int cases_failed;
+  bit check_timing;
+  bit latency_checked;
+  bit rate_checked;
 
   // Feedback events seen at the ports, for the cover points
   logic feedback_decision_beat;
@@ -434,7 +444,9 @@ module tb;
       end
     end
     $fclose(fd);
-  endtask  // Print the latency range of a case's calls
+  endtask
+
+  // Print the latency range of a case's calls, and check it against the specified figure
   task automatic report_latency();
     longint shortest;
     longint longest;
@@ -448,6 +460,15 @@ module tb;
     end
     $display("engine: case %s last input beat to last output beat %0d to %0d cycles", case_name,
              shortest, longest);
+    if (check_timing && case_name == LATENCY_CASE) begin
+      latency_checked = 1'b1;
+      if (shortest != LATENCY_CYCLES || longest != LATENCY_CYCLES || feedback_calls() != 0) begin
+        report_failure(
+            $sformatf(
+            "definite latency %0d to %0d cycles, specified %0d", shortest, longest, LATENCY_CYCLES
+            ));
+      end
+    end
   endtask
 
   // Compare the cycles between the first and last call ends with the ideal
@@ -467,6 +488,16 @@ module tb;
         case_name, real'(row_total) / real'(span), real'(rate_total) / real'(span));
     $display("engine: case %s %0d cycles for %0d calls, ceil(N/8) sum %0d, %0.1f cycles a call",
              case_name, span, calls.size() - 1, row_total, real'(span) / real'(calls.size() - 1));
+    if (check_timing && case_name == RATE_CASE) begin
+      rate_checked = 1'b1;
+      if (span != longint'(RATE_CYCLES) * longint'(calls.size() - 1) || feedback_calls() != 0) begin
+        report_failure($sformatf(
+                       "definite calls back to back %0.1f cycles a call, specified %0d",
+                       real'(span) / real'(calls.size() - 1),
+                       RATE_CYCLES
+                       ));
+      end
+    end
   endtask
 
   // Print the code memory bits that changed per row
@@ -571,7 +602,9 @@ module tb;
     end
     if (idle !== 1'b1) begin
       report_failure("engine not idle after its last call");
-    end  // Report the latency of single calls from the last input beat to the last output beat
+    end
+
+    // Report the latency of single calls from the last input beat to the last output beat
     if (case_mode == "single" && last_out_cycle.size() == calls.size()) begin
       report_latency();
     end
@@ -607,6 +640,9 @@ module tb;
     code_memory_rows = 0;
     cases_passed = 0;
     cases_failed = 0;
+    check_timing = $test$plusargs("check_timing");
+    latency_checked = 1'b0;
+    rate_checked = 1'b0;
     if (!$value$plusargs("cases=%s", list)) begin
       list = "build/engine/cases.txt";
     end
@@ -632,6 +668,18 @@ module tb;
     $display("engine: code memory %0.1f bit changes a row over %0d rows of every case",
              real'(code_memory_toggles) / real'(code_memory_rows), code_memory_rows);
     $display("engine: %0d passed, %0d failed", cases_passed, cases_failed);
+
+    // Fail a run that was to check the timing but never reached the two cases
+    if (check_timing && !(latency_checked && rate_checked)) begin
+      $fatal(1, "definite timing not checked: %s %s, %s %s", LATENCY_CASE,
+             latency_checked ? "checked" : "missing", RATE_CASE,
+             rate_checked ? "checked" : "missing");
+    end
+    if (check_timing) begin
+      $display(
+          "engine: definite timing checked, %0d cycles of latency (%s), %0d cycles a call back to back (%s)",
+          LATENCY_CYCLES, LATENCY_CASE, RATE_CYCLES, RATE_CASE);
+    end
     if (cases_failed != 0) begin
       $fatal(1, "engine test failed");
     end

@@ -8,6 +8,9 @@ engine_vectors = python3 dv/engine/gen_vectors.py --out $(ENGINE_BUILD)/$(1)
 engine_cases = +cases=$(ENGINE_BUILD)/$(1)/cases.txt
 engine_fb_cases = +cases=$(ENGINE_BUILD)/$(1)/cases_feedback.txt
 
+# The definite runs check the latency and the back-to-back rate of a default call
+engine_timing := +check_timing
+
 TESTS += engine engine_sim engine_fb engine_fb_sim
 VERILATOR_RUNS += engine engine_fb
 
@@ -20,13 +23,14 @@ $(ENGINE_VERILATOR_RESULT): FORCE
 
 engine_CMD = $(call engine_vectors,vectors_verilator) && \
 	$(call verilator_shared_run,engine_tb,engine,tb,+verilator+seed+11 +verilator+error+limit+1000 \
-		$(call engine_cases,vectors_verilator))
+		$(engine_timing) $(call engine_cases,vectors_verilator))
 
 engine_sim_CMD = $(call engine_vectors,vectors_sim) && \
 	echo "engine: simulator run from a random initial state" && \
-	$(call sim_run,$(ENGINE_TB) $(call sim_random_state,3,hnl_engine),tb,12,$(call engine_cases,vectors_sim)) && \
+	$(call sim_run,$(ENGINE_TB) $(call sim_random_state,3,hnl_engine),tb,12,$(engine_timing) \
+		$(call engine_cases,vectors_sim)) && \
 	echo "engine: simulator run from X" && \
-	$(call sim_run,$(ENGINE_TB),tb,13,$(call engine_cases,vectors_sim))
+	$(call sim_run,$(ENGINE_TB),tb,13,$(engine_timing) $(call engine_cases,vectors_sim))
 
 engine_fb_CMD = $(call engine_vectors,vectors_fb_verilator) && \
 	$(call verilator_shared_run,engine_tb,engine_fb,tb,+verilator+seed+17 +verilator+error+limit+1000 \
