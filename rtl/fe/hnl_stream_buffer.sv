@@ -100,6 +100,9 @@ module hnl_stream_buffer
   logic               [  STREAM_BEAT_BYTES-1:0][                  7:0]      window_nxt;
   logic               [  STREAM_BEAT_BYTES-1:0][                  7:0]      window_r;
   logic               [         OFFSET_SUM_W:0]                             consumed;
+  logic               [       WORD_COUNT_W-1:0]                             head_left;
+  logic               [            AHEAD_W-1:0]                             ahead_left;
+  logic               [  STREAM_WORD_BYTES-1:0][                  7:0]      shifted;
   logic                                                                     pop;
   logic                                                                     pop_last;
   logic               [2*STREAM_WORD_BYTES-1:0][                  7:0]      pair_nxt;
@@ -274,9 +277,11 @@ module hnl_stream_buffer
 
   assign landed_held = held_r + (QUEUE_INDEX_W + 1)'(capture_r);
 
-  // Drop the head word once its bytes are consumed, and shift the queue down
+  // Drop the head word once its bytes are consumed, and shift the queue down. The bytes
+  // consumed arrive late, so they are compared and added against values held beforehand.
   assign consumed = (OFFSET_SUM_W + 1)'(offset_r) + (OFFSET_SUM_W + 1)'(i_byte_consume);
-  assign pop = held_r != '0 && consumed >= (OFFSET_SUM_W + 1)'(queue_bytes_r[0]);
+  assign head_left = WORD_COUNT_W'(queue_bytes_r[0] - WORD_COUNT_W'(offset_r));
+  assign pop = held_r != '0 && WORD_COUNT_W'(i_byte_consume) >= head_left;
   assign pop_last = pop && queue_last_r[0];
   assign held_nxt = landed_held - (QUEUE_INDEX_W + 1)'(pop);
   assign offset_nxt = WORD_OFFSET_W'(pop ? consumed - (OFFSET_SUM_W + 1)'(queue_bytes_r[0]) : consumed);
@@ -320,8 +325,15 @@ module hnl_stream_buffer
   end
 
   // Start the next window at the bytes consumed, or at the next packet's first word
-  assign left = ahead - AHEAD_W'(consumed);
+  assign ahead_left = ahead - AHEAD_W'(offset_r);
+  assign left = ahead_left - AHEAD_W'(i_byte_consume);
   assign pair_nxt = {landed_data[1], landed_data[0]};
+
+  always_comb begin
+    for (int index = 0; index < STREAM_WORD_BYTES; index++) begin
+      shifted[index] = pair_nxt[int'(offset_r)+index];
+    end
+  end
 
   always_comb begin
     if (pop_last) begin
@@ -340,7 +352,7 @@ module hnl_stream_buffer
     for (int lane = 0; lane < STREAM_BEAT_BYTES; lane++) begin
       window_nxt[lane] = 8'h00;
       if (lane < int'(count_nxt)) begin
-        window_nxt[lane] = pop_last ? landed_data[1][lane] : pair_nxt[int'(consumed)+lane];
+        window_nxt[lane] = pop_last ? landed_data[1][lane] : shifted[int'(i_byte_consume)+lane];
       end
     end
   end
