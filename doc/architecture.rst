@@ -517,6 +517,14 @@ of a name.
      - registers
      - 0
      - Loads whose reads are issued, waiting for the datapath.
+   * - Stream packet buffer
+     - u_front_end.u_stream.u_buffer.u_ram
+     - 256 × 256
+     - fakeram7_256x256
+     - 1
+     - Two packets of the largest transmission (3,198 bytes, 100 words of two
+       beats each). One packet fills from the port while the other drains, and
+       the writes and reads take turns on the one port.
    * - Read error flags
      - u_front_end.u_*_reader.u_errors
      - 2 × (16 × 1)
@@ -717,7 +725,7 @@ of a name.
      -
      -
      -
-     - 38
+     - 39
      - The macros were 51 before the front end's contexts went to registers
        and the DMA write buffers to 64 × 64 register files.
 
@@ -1225,7 +1233,7 @@ Budgets
    * - Macros per core
      - 58, memory by memory in the macro budget above
    * - Macros outside the cores
-     - 38, memory by memory in the table of memories outside the cores
+     - 39, memory by memory in the table of memories outside the cores
    * - Completion written flags
      - 128 per queue, 512 flops
    * - Code memory tap selects
