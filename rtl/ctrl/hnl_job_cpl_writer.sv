@@ -122,8 +122,9 @@ module hnl_job_cpl_writer
   // the pointer's subtract stays out of the pick tree
   logic [NUM_QUEUES-1:0][QUEUE_W-1:0] rank_r;
 
-  function automatic logic [QUEUE_W-1:0] queue_rank(int q, logic [QUEUE_W-1:0] last);
-    return QUEUE_W'(q) - last - 1'b1;
+  function automatic logic [QUEUE_W-1:0] queue_rank(logic [QUEUE_W-1:0] queue,
+                                                    logic [QUEUE_W-1:0] last);
+    return queue - last - 1'b1;
   endfunction
 
   // Pick in two registered stages, the best of each group of eight entries
@@ -187,7 +188,7 @@ module hnl_job_cpl_writer
       state_r <= CPLW_IDLE;
       last_queue_r <= QUEUE_W'(NUM_QUEUES - 1);
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        rank_r[q] <= queue_rank(q, QUEUE_W'(NUM_QUEUES - 1));
+        rank_r[q] <= queue_rank(QUEUE_W'(q), QUEUE_W'(NUM_QUEUES - 1));
       end
       cur_queue_r <= '0;
       cur_entry_r <= '0;
@@ -201,7 +202,7 @@ module hnl_job_cpl_writer
             state_r <= CPLW_READ;
             last_queue_r <= i_ent_queue[pick_entry_r];
             for (int q = 0; q < NUM_QUEUES; q++) begin
-              rank_r[q] <= queue_rank(q, i_ent_queue[pick_entry_r]);
+              rank_r[q] <= queue_rank(QUEUE_W'(q), i_ent_queue[pick_entry_r]);
             end
             cur_queue_r <= i_ent_queue[pick_entry_r];
             cur_entry_r <= pick_entry_r;
@@ -350,7 +351,7 @@ module hnl_job_cpl_writer
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_check
     a_rank_follows_pointer :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) rank_r[q] == queue_rank(
-        q, last_queue_r
+        QUEUE_W'(q), last_queue_r
     ))
     else $error("%m: queue %0d rank differs from the pointer's", q);
   end
