@@ -159,6 +159,7 @@ module hnl_stream_in
       .i_job_stop      (i_job_stop),
       .i_release_valid (i_release_valid),
       .i_release_job   (i_release_job),
+      .i_request       (o_llr_request),
       .i_requested     (requested),
       .i_first         (first),
       .o_start_valid   (start_valid),

@@ -22,6 +22,7 @@ module hnl_stream_rx
     input logic [   JOB_ID_W-1:0] i_release_job,
 
     // Channel table
+    input  logic              [ STREAM_CHANNELS-1:0] i_request,
     input  logic              [ STREAM_CHANNELS-1:0] i_requested,
     input  logic              [ STREAM_CHANNELS-1:0] i_first,
     output logic                                     o_start_valid,
@@ -51,6 +52,8 @@ module hnl_stream_rx
   localparam logic [STREAM_KEEP_W-1:0] KEEP_FULL = '1;
 
   logic                                          tready_r;
+  logic                                          started_r;
+  logic                                          drop_start;
   logic                                          accept;
   logic                                          start;
   hnl_stream_start_e                             start_kind;
@@ -90,8 +93,14 @@ module hnl_stream_rx
   logic                                          framing_error_r;
   hnl_stream_framing_e                           framing_kind_r;
 
-  assign o_llr_tready = tready_r;
-  assign accept = i_llr_tvalid && tready_r;
+  // Take the first beat of a packet that will be dropped even when no buffer is free, so that
+  // a dropped packet never stalls the port. This makes tready follow tdest and tuser at a
+  // packet start. Only the registered request bits are read here, and a request withdrawn
+  // in the same cycle leaves the beat waiting a cycle.
+  assign drop_start = started_r && !mid_r &&
+      (!i_request[i_llr_tdest] || i_first[i_llr_tdest] != i_llr_tuser);
+  assign o_llr_tready = tready_r || drop_start;
+  assign accept = i_llr_tvalid && o_llr_tready;
   assign start = accept && !mid_r;
 
   // Classify a first beat against the channel's request
@@ -238,9 +247,11 @@ module hnl_stream_rx
   // Take a beat whenever a packet is open or a buffer is free for the next one
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tready_r <= 1'b0;
+      tready_r  <= 1'b0;
+      started_r <= 1'b0;
     end else begin
-      tready_r <= mid_nxt || i_free_next;
+      tready_r  <= mid_nxt || i_free_next;
+      started_r <= 1'b1;
     end
   end
 
@@ -323,8 +334,13 @@ module hnl_stream_rx
   else $error("%m: tready high in the cycle after reset");
 
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> $past(i_free_next))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> tready_r)
   else $error("%m: packet stored with no free buffer");
+
+  a_drop_start_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start && !tready_r |-> start_kind != STREAM_START_STORE)
+  else $error("%m: first beat taken for storing with no free buffer");
 
   a_beat_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(beat_r) <= STREAM_BEATS_MAX)
