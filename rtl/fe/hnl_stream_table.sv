@@ -208,7 +208,9 @@ module hnl_stream_table
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_bind_valid) begin
+    if (!i_rst_n) begin
+      bound_job_r <= '0;
+    end else if (i_bind_valid) begin
       bound_job_r[i_bind_channel] <= i_bind_job;
     end
   end
