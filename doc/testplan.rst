@@ -814,7 +814,8 @@ with the rule of :doc:`fixed_point` that the condition tests.
        verdict is tested only in the ``core`` test.
      - ``check aborts in a verdict, ...``.
    * - Ring indices across their 16-bit wrap
-     - ``ctrl_jobs_wrap_sim``, a part of ``ctrl``
+     - ``ctrl_jobs_wrap_sim`` and ``ctrl_jobs_wrap_verilator``, parts of
+       ``ctrl``
      - The job testbench runs short jobs on all four queues at once, with rings
        of 16 descriptors and 8 records, until more than 65,536 descriptors have
        passed through each. Near its wrap each queue then takes a doorbell of 17
@@ -834,7 +835,9 @@ with the rule of :doc:`fixed_point` that the condition tests.
        compared with the testbench's reference, and ``Q_CPL_HEAD``,
        ``Q_DROPPED``, the interrupt line and the abort registers are read
        around each event. On the RTL from before ring distances were taken
-       modulo 2^16, the case fails at the first doorbell across the wrap.
+       modulo 2^16, the case fails at the first doorbell across the wrap. The
+       Verilator run reaches a line and a branch of ``hnl_job_queue_regs``
+       that ``ctrl_jobs_verilator`` does not.
      - ``queue N: events from descriptor ...`` for each queue, and
        ``queue N: R records written, descriptor tail ...`` with R above
        65,536.
