@@ -783,7 +783,11 @@ discarded and takes no position.
 A failed record write latches the lowest failed position p and stops the fetch. Every
 entry compares its position with p in a registered flag, and an entry at or above p is
 dropped: its record is not written, a running job on it stops as for an abort, and a
-staged job on it is not dispatched. A write response at or above p sets no flag. Jobs
+staged job on it is not dispatched. The entries also compare their positions with
+the failed response itself, so the flag is set in the cycle after the response and no
+job at or above p is picked from then on. A job picked in the response's own cycle
+still writes its bounds for four cycles and is dispatched, with its stop level already
+high. A write response at or above p sets no flag. Jobs
 below p run on and are written, and staged ones are dispatched even when ENABLE was
 cleared, because the halt waits for them. The head passes them and stops at p, where
 the queue halts. The dropped count is the next position minus p. When the queue is

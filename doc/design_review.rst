@@ -12,7 +12,8 @@ job change added R30 to R39. The memories of the shared units outside the cores
 were reorganised before any review, and the review made after their RTL added R40
 and R41. A review of decision feedback and of completion records written at their
 own ring positions, made before their RTL, added R42 to R46, and a review of the
-stream input, made before its RTL, added R47 to R50. Each row gives the failing case,
+stream input, made before its RTL, added R47 to R50. R51 was found by reading the
+job manager's timing after a failed record write. Each row gives the failing case,
 its severity, the fix now in the design, and the test or run that covers it. A test
 that is not written yet says so.
 
@@ -558,3 +559,17 @@ that is not written yet says so.
        loaded at once.
      - Top-level case ``top_stream_empty_tail`` (m_sc = 1 and keep masks of zero,
        decoded bit-exact through the stream). Not yet run.
+   * - R51
+     - After a failed record write at position p, the entries above p were marked a
+       cycle after the queue showed the failure. A job staged at p + 1 and chosen for a
+       slot that freed in that cycle still started, although its record was already
+       certain to be dropped.
+     - Wrong result (a job runs whose record is never shown)
+     - Each entry is also compared with the failed response's own position, so no job
+       at or above p is chosen for a slot from the cycle after the response. A job
+       counts as started when its slot is chosen. One chosen in the response's own
+       cycle reaches its slot four cycles later with its stop level high, and its
+       record is dropped.
+     - Control-test case ``ctrl_drop_mark`` (a slot freed in the response's cycle and
+       the two after it) and the job manager's assertion that no job at or above a
+       failed position is chosen after the response

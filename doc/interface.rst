@@ -1147,7 +1147,10 @@ Completion write error
   ``Q_DROPPED`` counts the positions fetched from p up, and is final once no job of the
   queue is in flight. Jobs at p or above that are still running stop at their next
   call boundary as for an abort, and jobs at p or above that have not started are not
-  dispatched. ``Q_CPL_HEAD`` plus ``Q_DROPPED`` then equals the number of positions
+  dispatched. A job has started once the block has chosen its slot or the encoder,
+  and no job at or above p is chosen from the cycle after the failed response. A job
+  chosen in that response's own cycle reaches its slot four cycles later and stops at
+  once. ``Q_CPL_HEAD`` plus ``Q_DROPPED`` then equals the number of positions
   fetched. An abort is taken as on any other queue. It also stops the jobs below p,
   whose records are then written with ``ABORTED``, and it ends with ABORT_DONE once no
   job of the queue is in flight, with HALTED set as well. You can enable the queue again
