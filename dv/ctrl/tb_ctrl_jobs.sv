@@ -11,6 +11,8 @@ module tb_ctrl_jobs;
 
   localparam int UNITS = NUM_UNITS;
   localparam int TIMEOUT_CYCLES = 600000;
+  // Cycles from the choice of a slot to the dispatch pulse (bounds writes)
+  localparam int DISPATCH_LATENCY = 4;
 
   typedef struct packed {
     logic [31:0] tag;
@@ -698,15 +700,17 @@ module tb_ctrl_jobs;
            "queue %0d dispatched descriptor %0d after %0d", q, job.ring_idx, q_last_dispatch[q]));
     end
 
-    // Refuse a start at or above a failed position after the failure's own cycle
+    // Refuse a start at or above a failed position after the failure's own cycle. A
+    // job reaches its slot four cycles after the block has chosen the slot.
     pos = (job.ring_idx - q_pos_offset[q]) & 16'hFFFF;
-    if (q_fail_valid[q] && at_or_above(pos, q_fail_pos[q]) && cycle > q_fail_cycle[q] + 1) begin
+    if (q_fail_valid[q] && at_or_above(pos, q_fail_pos[q])
+        && cycle > q_fail_cycle[q] + 1 + DISPATCH_LATENCY) begin
       fail($sformatf(
-           "queue %0d descriptor %0d (position %0d) dispatched %0d cycles after the failed write at %0d",
+           "queue %0d descriptor %0d (position %0d) chosen %0d cycles after the failed write at %0d",
            q,
            job.ring_idx,
            pos,
-           cycle - 1 - q_fail_cycle[q],
+           cycle - 1 - DISPATCH_LATENCY - q_fail_cycle[q],
            q_fail_pos[q]
            ));
     end
@@ -2496,8 +2500,8 @@ module tb_ctrl_jobs;
     repeat (delay + 40) @(posedge clk);
     if (slot_hold[0] !== 1'b0) fail($sformatf("%s: slot 0 still held", what));
     if (dispatched.exists(staged_tag)) begin
-      if (dispatch_cycle[staged_tag] <= q_fail_cycle[2] + 1) begin
-        $display("  the staged job started in the failed response's own cycle");
+      if (dispatch_cycle[staged_tag] <= q_fail_cycle[2] + 1 + DISPATCH_LATENCY) begin
+        $display("  the staged job was chosen in the failed response's own cycle");
       end else begin
         fail($sformatf("%s: the staged job started", what));
       end
