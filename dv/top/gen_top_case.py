@@ -2660,9 +2660,11 @@ CASES = {
 # Add the decision-feedback and completion cases
 import cases_completion  # noqa: E402
 import cases_feedback  # noqa: E402
+import cases_stream  # noqa: E402
 
 CASES.update(cases_feedback.cases(sys.modules[__name__]))
 CASES.update(cases_completion.register(sys.modules[__name__]))
+CASES.update(cases_stream.register(sys.modules[__name__]))
 
 
 def generate(name, out_root, cores):
