@@ -122,7 +122,7 @@ module hnl_axis_source #(
           void'($sscanf(line, "%s %h %h %h", kind, beat.keep, beat.last, beat.data));
           pool.push_back(beat);
         end
-        if ((packet.flags & FLAG_AFTER_RESET) != 0) after_reset.push_back(packet);
+        if ((packet.flags & FLAG_AFTER_RESET) != 0 && packet.pause == 0) after_reset.push_back(packet);
         else if ((packet.flags & FLAG_UNREQUESTED) != 0) pushed.push_back(packet);
         else queued[packet.channel].push_back(packet);
         packets++;
@@ -250,8 +250,13 @@ module hnl_axis_source #(
     if (push_wait > 0) push_wait--;
 
     if (active && !presented) begin
-      // Next beat of the packet, after a pause or a random gap
-      if (current.pause != 0 && beat_index == current.pause && !resumed) paused = 1'b1;
+      // Next beat of the packet, after a pause or a random gap. A packet paused for a reset
+      // goes on in the first cycle after it.
+      if (paused && reset_ended && (current.flags & FLAG_AFTER_RESET) != 0) begin
+        resumed = 1'b1;
+        paused = 1'b0;
+        present();
+      end else if (current.pause != 0 && beat_index == current.pause && !resumed) paused = 1'b1;
       else if (gap_percent == 0 || $urandom_range(99) >= gap_percent) begin
         paused = 1'b0;
         present();
