@@ -217,7 +217,7 @@ module hnl_stream_table
 
   assign o_bound   = bound_r;
   assign o_request = request_r;
-  assign o_pending = request_r | resolved_r;
+  assign o_pending = request_r;
 
   // Count dropped packets a cycle late to keep the adder off the port
   always_ff @(posedge i_clk) begin
