@@ -25,9 +25,9 @@ module hnl_stream_buffer
     // Loads of stored packets, oldest first
     output logic                                   o_offer_valid,
     input  logic                                   i_offer_take,
-    output logic             [STREAM_BUFFER_W-1:0] o_offer_buffer,
+    output logic             [STREAM_PACKET_W-1:0] o_offer_packet,
     input  logic                                   i_admit_valid,
-    input  logic             [STREAM_BUFFER_W-1:0] i_admit_buffer,
+    input  logic             [STREAM_PACKET_W-1:0] i_admit_packet,
     output hnl_stream_load_e                       o_offer_status,
     output logic             [       JOB_ID_W-1:0] o_offer_job,
     output logic             [ STREAM_BYTES_W-1:0] o_offer_bytes,
@@ -48,25 +48,31 @@ module hnl_stream_buffer
   localparam int OFFSET_SUM_W = WORD_OFFSET_W + 1;
   localparam int AHEAD_W = $clog2(3 * STREAM_WORD_BYTES + 1);
 
-  hnl_stream_buffer_e [     STREAM_BUFFERS-1:0]                             state_r;
-  hnl_stream_buffer_e [     STREAM_BUFFERS-1:0]                             state_nxt;
-  hnl_stream_load_e   [     STREAM_BUFFERS-1:0]                             status_r;
-  logic               [     STREAM_BUFFERS-1:0][ STREAM_CHANNEL_W-1:0]      channel_r;
-  logic               [     STREAM_BUFFERS-1:0][         JOB_ID_W-1:0]      job_r;
-  logic               [     STREAM_BUFFERS-1:0][   STREAM_BYTES_W-1:0]      bytes_r;
-  logic               [     STREAM_BUFFERS-1:0][            REC_W-1:0]      rec_r;
-  logic                                                                     second_older_r;
-  logic               [     STREAM_BUFFERS-1:0]                             read_done_r;
-  logic               [     STREAM_BUFFERS-1:0]                             ready;
-  logic               [     STREAM_BUFFERS-1:0]                             free_next;
-  logic               [     STREAM_BUFFERS-1:0]                             unread;
-  logic               [     STREAM_BUFFERS-1:0]                             draining;
+  hnl_stream_packet_e [     STREAM_PACKETS-1:0]                             state_r;
+  hnl_stream_packet_e [     STREAM_PACKETS-1:0]                             state_nxt;
+  hnl_stream_load_e   [     STREAM_PACKETS-1:0]                             status_r;
+  logic               [     STREAM_PACKETS-1:0][ STREAM_CHANNEL_W-1:0]      channel_r;
+  logic               [     STREAM_PACKETS-1:0][         JOB_ID_W-1:0]      job_r;
+  logic               [     STREAM_PACKETS-1:0][   STREAM_BYTES_W-1:0]      bytes_r;
+  logic               [     STREAM_PACKETS-1:0][            REC_W-1:0]      rec_r;
+  logic               [     STREAM_PACKETS-1:0][  STREAM_BUFFER_W-1:0]      buffer_r;
+  logic               [     STREAM_PACKETS-1:0][   STREAM_PACKETS-1:0]      older_r;
+  logic               [     STREAM_PACKETS-1:0]                             read_done_r;
+  logic               [     STREAM_PACKETS-1:0]                             ready;
+  logic               [     STREAM_PACKETS-1:0]                             unread;
+  logic               [     STREAM_PACKETS-1:0]                             draining;
+  logic               [     STREAM_PACKETS-1:0]                             packet_free_next;
+  logic               [     STREAM_BUFFERS-1:0]                             busy_r;
+  logic               [     STREAM_BUFFERS-1:0]                             busy_nxt;
+  logic               [    STREAM_PACKET_W-1:0]                             alloc_packet;
   logic               [    STREAM_BUFFER_W-1:0]                             alloc_buffer;
+  logic               [    STREAM_PACKET_W-1:0]                             fill_packet_r;
   logic               [    STREAM_BUFFER_W-1:0]                             fill_buffer_r;
-  logic               [    STREAM_BUFFER_W-1:0]                             resolve_buffer;
-  logic               [    STREAM_BUFFER_W-1:0]                             offer_buffer;
+  logic               [    STREAM_PACKET_W-1:0]                             resolve_packet;
+  logic               [    STREAM_PACKET_W-1:0]                             offer_packet;
+  logic               [    STREAM_PACKET_W-1:0]                             read_packet;
   logic               [    STREAM_BUFFER_W-1:0]                             read_buffer;
-  logic               [    STREAM_BUFFER_W-1:0]                             drain_buffer;
+  logic               [    STREAM_PACKET_W-1:0]                             drain_packet;
 
   logic                                                                     read_valid;
   logic                                                                     read_issue;
@@ -107,119 +113,165 @@ module hnl_stream_buffer
   logic                                                                     pop_last;
   logic               [2*STREAM_WORD_BYTES-1:0][                  7:0]      pair_nxt;
 
-  // Pick the oldest buffer among candidates
-  function automatic logic [STREAM_BUFFER_W-1:0] oldest(logic [STREAM_BUFFERS-1:0] candidates,
-                                                        logic second_older);
-    oldest = candidates[1] && (!candidates[0] || second_older);
+  // Pick the oldest packet among candidates
+  function automatic logic [STREAM_PACKET_W-1:0] oldest(
+      logic [STREAM_PACKETS-1:0] candidates, logic [STREAM_PACKETS-1:0][STREAM_PACKETS-1:0] older);
+    logic beaten;
+    oldest = '0;
+    for (int packet = 0; packet < STREAM_PACKETS; packet++) begin
+      beaten = 1'b0;
+      for (int other = 0; other < STREAM_PACKETS; other++) begin
+        beaten = beaten || (candidates[other] && older[other][packet]);
+      end
+      if (candidates[packet] && !beaten) begin
+        oldest = STREAM_PACKET_W'(packet);
+      end
+    end
   endfunction
 
-  // Classify the buffers
+  // Classify the packets
   always_comb begin
-    for (int buffer = 0; buffer < STREAM_BUFFERS; buffer++) begin
-      ready[buffer] = state_r[buffer] == STREAM_BUFFER_READY;
-      draining[buffer] = state_r[buffer] == STREAM_BUFFER_DRAIN;
-      unread[buffer] = draining[buffer] && !read_done_r[buffer];
+    for (int packet = 0; packet < STREAM_PACKETS; packet++) begin
+      ready[packet] = state_r[packet] == STREAM_PACKET_READY;
+      draining[packet] = state_r[packet] == STREAM_PACKET_DRAIN;
+      unread[packet] = draining[packet] && !read_done_r[packet];
     end
   end
 
-  assign alloc_buffer = state_r[0] != STREAM_BUFFER_FREE;
-  assign resolve_buffer = i_alloc_valid ? alloc_buffer : fill_buffer_r;
-  assign offer_buffer = oldest(ready, second_older_r);
-  assign read_buffer = oldest(unread, second_older_r);
-  assign drain_buffer = oldest(draining, second_older_r);
+  always_comb begin
+    alloc_packet = '0;
+    for (int packet = STREAM_PACKETS - 1; packet >= 0; packet--) begin
+      if (state_r[packet] == STREAM_PACKET_FREE) begin
+        alloc_packet = STREAM_PACKET_W'(packet);
+      end
+    end
+  end
+
+  assign alloc_buffer = busy_r[0];
+  assign resolve_packet = i_alloc_valid ? alloc_packet : fill_packet_r;
+  assign offer_packet = oldest(ready, older_r);
+  assign read_packet = oldest(unread, older_r);
+  assign read_buffer = buffer_r[read_packet];
+  assign drain_packet = oldest(draining, older_r);
 
   // Offer the oldest resolved packet
   assign o_offer_valid = |ready;
-  assign o_offer_buffer = offer_buffer;
-  assign o_offer_status = status_r[offer_buffer];
-  assign o_offer_job = job_r[offer_buffer];
-  assign o_offer_bytes = status_r[offer_buffer] == STREAM_LOAD_DATA ? bytes_r[offer_buffer] : '0;
-  assign o_offer_rec = rec_r[offer_buffer];
+  assign o_offer_packet = offer_packet;
+  assign o_offer_status = status_r[offer_packet];
+  assign o_offer_job = job_r[offer_packet];
+  assign o_offer_bytes = status_r[offer_packet] == STREAM_LOAD_DATA ? bytes_r[offer_packet] : '0;
+  assign o_offer_rec = rec_r[offer_packet];
 
   // Hold back other loads of a channel with a packet not yet offered
   always_comb begin
     o_block = '0;
-    for (int buffer = 0; buffer < STREAM_BUFFERS; buffer++) begin
-      if (state_r[buffer] == STREAM_BUFFER_FILL || state_r[buffer] == STREAM_BUFFER_READY) begin
-        o_block[channel_r[buffer]] = 1'b1;
+    for (int packet = 0; packet < STREAM_PACKETS; packet++) begin
+      if (state_r[packet] == STREAM_PACKET_FILL || state_r[packet] == STREAM_PACKET_READY) begin
+        o_block[channel_r[packet]] = 1'b1;
       end
     end
   end
 
-  // Step the buffer states
+  // Step the packet states
   always_comb begin
     state_nxt = state_r;
     if (i_alloc_valid) begin
-      state_nxt[alloc_buffer] = STREAM_BUFFER_FILL;
+      state_nxt[alloc_packet] = STREAM_PACKET_FILL;
     end
     if (i_resolve_valid) begin
-      state_nxt[resolve_buffer] = STREAM_BUFFER_READY;
+      state_nxt[resolve_packet] = STREAM_PACKET_READY;
     end
     if (i_offer_take) begin
-      state_nxt[offer_buffer] = STREAM_BUFFER_OFFERED;
+      state_nxt[offer_packet] = STREAM_PACKET_OFFERED;
     end
     if (i_admit_valid) begin
-      state_nxt[i_admit_buffer] = status_r[i_admit_buffer] == STREAM_LOAD_DATA ?
-          STREAM_BUFFER_DRAIN : STREAM_BUFFER_FREE;
+      state_nxt[i_admit_packet] = status_r[i_admit_packet] == STREAM_LOAD_DATA ?
+          STREAM_PACKET_DRAIN : STREAM_PACKET_FREE;
     end
     if (pop_last) begin
-      state_nxt[drain_buffer] = STREAM_BUFFER_FREE;
+      state_nxt[drain_packet] = STREAM_PACKET_FREE;
     end
   end
 
-  // Find a free buffer for the next packet from the transitions that free or take one only,
-  // which keeps a cut on a job stop off the path to tready
+  // Free a buffer when its packet has no bytes to show, or when its last byte is consumed
   always_comb begin
-    for (int buffer = 0; buffer < STREAM_BUFFERS; buffer++) begin
-      free_next[buffer] = (state_r[buffer] == STREAM_BUFFER_FREE &&
-          !(i_alloc_valid && alloc_buffer == STREAM_BUFFER_W'(buffer))) ||
-          (i_admit_valid && i_admit_buffer == STREAM_BUFFER_W'(buffer) &&
-          status_r[buffer] != STREAM_LOAD_DATA) ||
-          (pop_last && drain_buffer == STREAM_BUFFER_W'(buffer));
+    busy_nxt = busy_r;
+    if (i_alloc_valid) begin
+      busy_nxt[alloc_buffer] = 1'b1;
+    end
+    if (i_resolve_valid && i_resolve_status != STREAM_LOAD_DATA) begin
+      busy_nxt[i_alloc_valid?alloc_buffer : fill_buffer_r] = 1'b0;
+    end
+    if (pop_last) begin
+      busy_nxt[buffer_r[drain_packet]] = 1'b0;
     end
   end
 
-  assign o_free_next = |free_next;
+  // Find room for the next packet from the transitions that free or take a record or buffer
+  // only. A buffer freed by a packet resolved without bytes counts a cycle later, which keeps
+  // the framing checks off the path to tready.
+  always_comb begin
+    for (int packet = 0; packet < STREAM_PACKETS; packet++) begin
+      packet_free_next[packet] = (state_r[packet] == STREAM_PACKET_FREE &&
+          !(i_alloc_valid && alloc_packet == STREAM_PACKET_W'(packet))) ||
+          (i_admit_valid && i_admit_packet == STREAM_PACKET_W'(packet) &&
+          status_r[packet] != STREAM_LOAD_DATA) ||
+          (pop_last && drain_packet == STREAM_PACKET_W'(packet));
+    end
+  end
+
+  assign o_free_next = |packet_free_next &&
+      ((!busy_r[0] && !(i_alloc_valid && alloc_buffer == '0)) ||
+      (!busy_r[1] && !(i_alloc_valid && alloc_buffer == 1'b1)) || pop_last);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= {STREAM_BUFFERS{STREAM_BUFFER_FREE}};
-      status_r <= {STREAM_BUFFERS{STREAM_LOAD_DATA}};
+      state_r <= {STREAM_PACKETS{STREAM_PACKET_FREE}};
+      status_r <= {STREAM_PACKETS{STREAM_LOAD_DATA}};
       channel_r <= '0;
-      second_older_r <= 1'b0;
+      buffer_r <= '0;
+      older_r <= '0;
       read_done_r <= '0;
+      busy_r <= '0;
+      fill_packet_r <= '0;
       fill_buffer_r <= '0;
     end else begin
       state_r <= state_nxt;
+      busy_r  <= busy_nxt;
       if (i_alloc_valid) begin
-        channel_r[alloc_buffer] <= i_alloc_channel;
-        second_older_r <= alloc_buffer == '0;
+        channel_r[alloc_packet] <= i_alloc_channel;
+        buffer_r[alloc_packet] <= alloc_buffer;
+        fill_packet_r <= alloc_packet;
         fill_buffer_r <= alloc_buffer;
+        for (int packet = 0; packet < STREAM_PACKETS; packet++) begin
+          older_r[packet][alloc_packet] <= state_r[packet] != STREAM_PACKET_FREE;
+          older_r[alloc_packet][packet] <= 1'b0;
+        end
       end
       if (i_resolve_valid) begin
-        status_r[resolve_buffer] <= i_resolve_status;
+        status_r[resolve_packet] <= i_resolve_status;
       end
       if (i_admit_valid) begin
-        read_done_r[i_admit_buffer] <= 1'b0;
+        read_done_r[i_admit_packet] <= 1'b0;
       end
       if (read_issue && read_last) begin
-        read_done_r[read_buffer] <= 1'b1;
+        read_done_r[read_packet] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
-      job_r[alloc_buffer]   <= i_alloc_job;
-      bytes_r[alloc_buffer] <= i_alloc_bytes;
-      rec_r[alloc_buffer]   <= i_alloc_rec;
+      job_r[alloc_packet]   <= i_alloc_job;
+      bytes_r[alloc_packet] <= i_alloc_bytes;
+      rec_r[alloc_packet]   <= i_alloc_rec;
     end
   end
 
   // Read the next word of the oldest packet still unread, after the port's writes
   assign read_valid = |unread;
   assign read_issue = read_valid && !i_write_valid && int'(held_r) + int'(capture_r) < QUEUE_ENTRIES;
-  assign read_bytes_less = bytes_r[read_buffer] - 1'b1;
+  assign read_bytes_less = bytes_r[read_packet] - 1'b1;
   assign read_last_word = STREAM_WORD_INDEX_W'(read_bytes_less >> WORD_OFFSET_W);
   assign read_last = read_word_r == read_last_word;
 
@@ -368,9 +420,16 @@ module hnl_stream_buffer
   end
 
   assign o_byte_window = window_r;
-  assign o_byte_count = count_r;
+  assign o_byte_count  = count_r;
 
-  assign o_empty = state_r[0] == STREAM_BUFFER_FREE && state_r[1] == STREAM_BUFFER_FREE;
+  always_comb begin
+    o_empty = 1'b1;
+    for (int packet = 0; packet < STREAM_PACKETS; packet++) begin
+      if (state_r[packet] != STREAM_PACKET_FREE) begin
+        o_empty = 1'b0;
+      end
+    end
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -399,29 +458,52 @@ module hnl_stream_buffer
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc_valid |-> state_r[alloc_buffer] == STREAM_BUFFER_FREE)
-  else $error("%m: packet stored with both buffers busy");
+      i_alloc_valid |-> state_r[alloc_packet] == STREAM_PACKET_FREE && !busy_r[alloc_buffer])
+  else $error("%m: packet stored with no free record or buffer");
 
   a_resolve_filling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_resolve_valid && !i_alloc_valid |-> state_r[fill_buffer_r] == STREAM_BUFFER_FILL)
-  else $error("%m: load resolved for a buffer that is not filling");
+      i_resolve_valid && !i_alloc_valid |-> state_r[fill_packet_r] == STREAM_PACKET_FILL)
+  else $error("%m: load resolved for a packet that is not filling");
 
   a_write_filling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_write_valid |->
-      state_r[fill_buffer_r] inside {STREAM_BUFFER_FILL, STREAM_BUFFER_READY, STREAM_BUFFER_OFFERED})
-  else $error("%m: write to a buffer that is not filling");
+      i_write_valid && busy_r[fill_buffer_r] |-> buffer_r[fill_packet_r] == fill_buffer_r)
+  else $error("%m: write to a buffer of another packet");
 
   a_one_filling :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(state_r[0] == STREAM_BUFFER_FILL && state_r[1] == STREAM_BUFFER_FILL))
-  else $error("%m: both buffers filling");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {
+        state_r[0] == STREAM_PACKET_FILL,
+        state_r[1] == STREAM_PACKET_FILL,
+        state_r[2] == STREAM_PACKET_FILL,
+        state_r[3] == STREAM_PACKET_FILL
+      }
+  ))
+  else $error("%m: two packets filling");
 
   a_admit_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_admit_valid |-> state_r[i_admit_buffer] == STREAM_BUFFER_OFFERED)
-  else $error("%m: load admitted from a buffer that was not offered");
+      i_admit_valid |-> state_r[i_admit_packet] == STREAM_PACKET_OFFERED)
+  else $error("%m: load admitted for a packet that was not offered");
+
+  // Every busy buffer belongs to a packet with bytes still to show
+  logic [STREAM_BUFFERS-1:0] owned;
+
+  always_comb begin
+    owned = '0;
+    for (int packet = 0; packet < STREAM_PACKETS; packet++) begin
+      if (state_r[packet] == STREAM_PACKET_FILL || state_r[packet] == STREAM_PACKET_DRAIN ||
+          (state_r[packet] inside {STREAM_PACKET_READY, STREAM_PACKET_OFFERED} &&
+           status_r[packet] == STREAM_LOAD_DATA)) begin
+        owned[buffer_r[packet]] = 1'b1;
+      end
+    end
+  end
+
+  a_buffers_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r == owned)
+  else $error("%m: buffers busy %b, held by packets %b", busy_r, owned);
 
   a_pop_drains :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> |draining)

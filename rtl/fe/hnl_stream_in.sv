@@ -100,8 +100,8 @@ module hnl_stream_in
   logic              [     STREAM_BYTES_W-1:0] load_bytes_r;
   logic                                        load_free;
   logic                                        load_stored_r;
-  logic              [    STREAM_BUFFER_W-1:0] load_buffer_r;
-  logic              [    STREAM_BUFFER_W-1:0] offer_buffer;
+  logic              [    STREAM_PACKET_W-1:0] load_packet_r;
+  logic              [    STREAM_PACKET_W-1:0] offer_packet;
   logic                                        admit_valid;
 
   hnl_stream_table #(
@@ -200,9 +200,9 @@ module hnl_stream_in
       .i_resolve_status(resolve_status),
       .o_offer_valid   (offer_valid),
       .i_offer_take    (offer_take),
-      .o_offer_buffer  (offer_buffer),
+      .o_offer_packet  (offer_packet),
       .i_admit_valid   (admit_valid),
-      .i_admit_buffer  (load_buffer_r),
+      .i_admit_packet  (load_packet_r),
       .o_offer_status  (offer_status),
       .o_offer_job     (offer_job),
       .o_offer_bytes   (offer_bytes),
@@ -223,11 +223,11 @@ module hnl_stream_in
     if (!i_rst_n) begin
       load_valid_r  <= 1'b0;
       load_stored_r <= 1'b0;
-      load_buffer_r <= '0;
+      load_packet_r <= '0;
     end else if (load_free) begin
       load_valid_r  <= offer_valid || slot_valid;
       load_stored_r <= offer_valid;
-      load_buffer_r <= offer_buffer;
+      load_packet_r <= offer_packet;
     end
   end
 

@@ -51,13 +51,17 @@ package hnl_stream_pkg;
     STREAM_START_MARK = 2'd3
   } hnl_stream_start_e;
 
-  // Packet buffer states
+  // Records of packets in the buffers, more than the buffers so that a packet without
+  // bytes to show can wait for its load to be taken without holding a buffer
+  localparam int STREAM_PACKETS = 4;
+  localparam int STREAM_PACKET_W = $clog2(STREAM_PACKETS);
+
   typedef enum logic [2:0] {
-    STREAM_BUFFER_FREE = 3'd0,
-    STREAM_BUFFER_FILL = 3'd1,
-    STREAM_BUFFER_READY = 3'd2,
-    STREAM_BUFFER_OFFERED = 3'd3,
-    STREAM_BUFFER_DRAIN = 3'd4
-  } hnl_stream_buffer_e;
+    STREAM_PACKET_FREE = 3'd0,
+    STREAM_PACKET_FILL = 3'd1,
+    STREAM_PACKET_READY = 3'd2,
+    STREAM_PACKET_OFFERED = 3'd3,
+    STREAM_PACKET_DRAIN = 3'd4
+  } hnl_stream_packet_e;
 
 endpackage
