@@ -189,6 +189,7 @@ module tb_stream;
   int rx_fault;
   bit rx_hold;
   int buffers_held;
+  int buffers_marked;
   longint free_cycles[$];
   longint busy_since;
   int dropped_expected[CHANNELS];
@@ -360,6 +361,7 @@ module tb_stream;
     rx_active = 1'b0;
     rx_hold = 1'b0;
     buffers_held = 0;
+    buffers_marked = 0;
     free_cycles.delete();
     framing_expected.delete();
     framing_seen.delete();
@@ -457,19 +459,22 @@ module tb_stream;
       rx_load = request_load[channel];
       rx_request = loads[rx_load].request;
       request_open[channel] = 1'b0;
-      if (buffers_held >= BUFFERS) begin
-        report($sformatf("first beat of channel %0d taken with both buffers full", channel));
-      end
-      buffers_held++;
-      rx_hold = 1'b1;
       packets_answered++;
+
+      // A marked packet is known bad at its first beat, so it may be dropped without a buffer
       if (!rx_request.first && llr_tuser) begin
         rx_kind = RX_FRAMING;
         rx_fault = KIND_MARK;
         resolve(rx_load, STATUS_FRAMING);
+        buffers_marked++;
       end else begin
         rx_kind = RX_ANSWER;
+        if (buffers_held - buffers_marked >= BUFFERS) begin
+          report($sformatf("first beat of channel %0d taken with both buffers full", channel));
+        end
+        rx_hold = 1'b1;
       end
+      buffers_held++;
     end
   endfunction
 
@@ -522,10 +527,19 @@ module tb_stream;
         end
       end
       RX_FRAMING: begin
+        if (rx_fault == KIND_MARK) buffers_marked--;
         end_framing();
         free_buffer();
       end
-      RX_CUT: free_buffer();
+      RX_CUT: begin
+        free_buffer();
+
+        // The cut packet's TLAST was taken, which may end the binding of its job's last transmission
+        if (rx_request.last_with_bytes) begin
+          job_unsure[rx_request.job] = 1'b1;
+          check_job_done(rx_request.job);
+        end
+      end
       default: ;
     endcase
     rx_active = 1'b0;
@@ -1292,6 +1306,24 @@ module tb_stream;
     if (packets_answered != 3 || rx_active) report("framing buffer: packet not taken with a buffer free");
     load_percent = 100;
     end_phase("framing buffer", TIMEOUT_CYCLES);
+
+    // A packet cut by a job stop frees its buffer at its end as well
+    start_phase("cut packet buffer");
+    configure(30, 0, 100, 0, 100, 1'b0);
+    u_source.allow[8] = 0;
+    plan_chain(9, '{400});
+    `STREAM_WAIT(packets_answered == 1 && !rx_active, "packet of channel 9")
+    plan_chain(11, '{2000});
+    `STREAM_WAIT(rx_active && rx_channel == 11 && rx_kind == RX_ANSWER && rx_beats >= 10, "10 beats on channel 11")
+    stop_job(bound_job[11]);
+    `STREAM_WAIT(!rx_active, "end of the cut packet")
+    plan_chain(8, '{160});
+    `STREAM_WAIT(request_open[8], "request on channel 8")
+    u_source.allow[8] = UNLIMITED;
+    repeat (100) @(negedge clk);
+    if (packets_answered != 3 || rx_active) report("cut packet buffer: packet not taken with a buffer free");
+    load_percent = 100;
+    end_phase("cut packet buffer", TIMEOUT_CYCLES);
   endtask
 
   // Job stops before a packet, in mid-packet and after a complete packet
