@@ -339,6 +339,25 @@ DMA
   admits at most 16 requests at a time and the writes behind them arrive late.
 - Cover points: ``hnl_dma_cover``.
 
+Stream input
+~~~~~~~~~~~~
+
+The stream unit's own testbench (``stream``) drives the port from a source model
+that answers requests after random delays with random TVALID gaps, and checks the
+AXI4-Stream rules at the port, the request bits, the bound channels, every admitted
+load's job, status, record and bytes, and the dropped counters against a scoreboard
+written from :doc:`interface`. Its phases cover all 16 channels with back-to-back
+chains, the largest packet (3,198 bytes in 200 beats), transmissions without bytes,
+resynchronization and unrequested drops, each framing error kind, withdrawal by a
+job stop before and in the middle of a packet, release in mid-chain followed by the
+rest of the old chain and a new chain, both buffers full with the port stalled, a
+reset in mid-packet and mid-chain with a beat in the first cycle after it, and the
+rate of the port with the consumer at full speed.
+
+- Tests: ``stream`` (Verilator with coverage, the simulator from a random start
+  state, the simulator with the macro models).
+- Cover points: ``hnl_stream_cover``.
+
 Encoder
 ~~~~~~~
 
