@@ -255,9 +255,10 @@ module hnl_stream_rx
     end
   end
 
-  // Pair beats into buffer words
+  // Pair beats into buffer words. The data registers load on any valid beat, because a beat
+  // that waits stays stable and the enable then stays off the classification of tdest.
   always_ff @(posedge i_clk) begin
-    if (accept && storing && !beat_index[0]) begin
+    if (i_llr_tvalid && !beat_index[0]) begin
       low_r <= i_llr_tdata;
     end
   end
@@ -271,7 +272,7 @@ module hnl_stream_rx
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept && storing && !oversize && (beat_index[0] || i_llr_tlast)) begin
+    if (i_llr_tvalid && (beat_index[0] || i_llr_tlast)) begin
       write_word_r <= STREAM_WORD_INDEX_W'(beat_index >> 1);
       write_data_r <= beat_index[0] ? {i_llr_tdata, low_r} : {{STREAM_BEAT_W{1'b0}}, i_llr_tdata};
     end
