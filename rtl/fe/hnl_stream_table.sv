@@ -219,7 +219,7 @@ module hnl_stream_table
   assign o_request = request_r;
   assign o_pending = request_r;
 
-  // Count dropped packets a cycle late to keep the adder off the port
+  // Count dropped packets a cycle late, each channel with its own adder, to keep them off the port
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drop_valid_r   <= 1'b0;
@@ -233,8 +233,12 @@ module hnl_stream_table
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dropped_r <= '0;
-    end else if (drop_valid_r) begin
-      dropped_r[drop_channel_r] <= dropped_r[drop_channel_r] + 1'b1;
+    end else begin
+      for (int channel = 0; channel < STREAM_CHANNELS; channel++) begin
+        if (drop_valid_r && drop_channel_r == STREAM_CHANNEL_W'(channel)) begin
+          dropped_r[channel] <= dropped_r[channel] + 1'b1;
+        end
+      end
     end
   end
 
