@@ -5,7 +5,8 @@ module hnl_job_mgr
   import hnl_ctrl_pkg::*;
 #(
     parameter  int NUM_CORES_P = NUM_CORES,
-    localparam int CORE_SLOTS  = NUM_CORES_P * NUM_SLOTS
+    localparam int CORE_SLOTS  = NUM_CORES_P * NUM_SLOTS,
+    localparam int CHANNEL_W   = $clog2(NUM_STREAM_CHANNELS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -58,6 +59,15 @@ module hnl_job_mgr
     input  hnl_job_result_t i_enc_done_result,
     output logic            o_enc_done_ready,
     output hnl_stop_e       o_enc_stop,
+
+    // Stream channels
+    output logic                           o_bind_valid,
+    output logic [          CHANNEL_W-1:0] o_bind_channel,
+    output logic [           JOB_ID_W-1:0] o_bind_job,
+    input  logic [NUM_STREAM_CHANNELS-1:0] i_bound,
+    output logic                           o_release_valid,
+    output logic [           JOB_ID_W-1:0] o_release_job,
+    output logic [        CPL_ENTRIES-1:0] o_job_stop,
 
     // Power controller
     input  logic [NUM_CORES_P-1:0] i_core_awake,
@@ -203,6 +213,15 @@ module hnl_job_mgr
   logic               [          NUM_CORES_P-1:0]                            wake_target;
   logic                                                                      bounds_queue_valid;
   logic               [              QUEUE_W-1:0]                            bounds_queue;
+
+  // Stream channel binding
+  logic               [  NUM_STREAM_CHANNELS-1:0]                            channel_taken;
+  logic               [           NUM_QUEUES-1:0]                            channel_waits;
+  logic                                                                      bind_valid_r;
+  logic               [            CHANNEL_W-1:0]                            bind_channel_r;
+  logic               [             JOB_ID_W-1:0]                            bind_job_r;
+  logic                                                                      release_valid_r;
+  logic               [             JOB_ID_W-1:0]                            release_job_r;
 
   // ---------------------------------------------------------------------------
   // Queue registers, fetch and completion writer
@@ -526,6 +545,23 @@ module hnl_job_mgr
     end
   end
 
+  // The bound flags show a bind a cycle late, so the channel bound in the previous
+  // cycle counts as taken too
+  always_comb begin
+    channel_taken = i_bound;
+    if (bind_valid_r) begin
+      channel_taken[bind_channel_r] = 1'b1;
+    end
+  end
+
+  // Stream jobs whose channel is still taken
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      channel_waits[q] = (stage_job[q].op == OP_DECODE) && stage_job[q].flag_stream
+          && channel_taken[stage_job[q].channel];
+    end
+  end
+
   // Heads that can start, and heads dropped by an abort or a failed record write.
   // A queue that failed goes on dispatching the jobs below the failed position
   // even when disabled, because the halt and a later enable wait for them.
@@ -535,9 +571,10 @@ module hnl_job_mgr
       open = i_enable && (view[q].enabled || view[q].failed) && !view[q].aborting
           && !view[q].halted;
       flush[q] = stage_valid[q] && (view[q].aborting || ent_drop_r[stage_job[q].job_id]);
-      runnable[q] = open && stage_valid[q] && !ent_drop_r[stage_job[q].job_id]
+      runnable[q] = open && stage_valid[q] && !ent_drop_r[stage_job[q].job_id] && !channel_waits[q]
           && ((stage_job[q].op == OP_DECODE) ? decode_ready : encode_ready);
-      wants_wake[q] = open && stage_valid[q] && (stage_job[q].op == OP_DECODE) && !decode_ready;
+      wants_wake[q] = open && stage_valid[q] && (stage_job[q].op == OP_DECODE) && !decode_ready
+          && !channel_waits[q];
     end
   end
 
@@ -646,6 +683,35 @@ module hnl_job_mgr
   end
 
   assign o_dispatch_job = seq_job_r;
+
+  // Bind a stream job's channel in the cycle after its pick, and free it once the
+  // job's completion is taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bind_valid_r <= 1'b0;
+      bind_channel_r <= '0;
+      bind_job_r <= '0;
+      release_valid_r <= 1'b0;
+      release_job_r <= '0;
+    end else begin
+      bind_valid_r <= run_start && (stage_job[run_queue].op == OP_DECODE)
+          && stage_job[run_queue].flag_stream;
+      release_valid_r <= done_take;
+      if (run_start) begin
+        bind_channel_r <= stage_job[run_queue].channel;
+        bind_job_r <= seq_job_nxt_entry;
+      end
+      if (done_take) begin
+        release_job_r <= done_job;
+      end
+    end
+  end
+
+  assign o_bind_valid = bind_valid_r && i_rst_n;
+  assign o_bind_channel = bind_channel_r;
+  assign o_bind_job = bind_job_r;
+  assign o_release_valid = release_valid_r && i_rst_n;
+  assign o_release_job = release_job_r;
 
   // Completion ring bounds go out when no job bounds are being written
   always_comb begin
@@ -802,6 +868,13 @@ module hnl_job_mgr
     o_enc_stop = unit_stop[ENCODER_UNIT] ? STOP_ABORT : STOP_NONE;
   end
 
+  // Stop level of every running job, for the stream channels
+  always_comb begin
+    for (int e = 0; e < CPL_ENTRIES; e++) begin
+      o_job_stop[e] = (ent_state_r[e] == ENT_RUN) && (view[ent_queue_r[e]].aborting || ent_drop_r[e]);
+    end
+  end
+
   // Status
   assign o_busy = (ent_free != '1) || (unit_busy_r != '0);
   assign o_enc_busy = unit_busy_r[ENCODER_UNIT] || !i_enc_free;
@@ -821,7 +894,7 @@ module hnl_job_mgr
   assert property (@(posedge i_clk) !i_rst_n |->
       !o_desc_req_valid && !o_desc_rdata_ready && !o_cpl_wreq_valid && !o_cpl_wdata_valid
       && !o_bounds_wr_valid && o_dispatch_valid == '0 && !o_enc_dispatch_valid
-      && o_done_ready == '0 && !o_enc_done_ready)
+      && o_done_ready == '0 && !o_enc_done_ready && !o_bind_valid && !o_release_valid)
   else $error("%m: handshake active in reset");
 
   a_dispatch_free_unit :
@@ -903,6 +976,19 @@ module hnl_job_mgr
       seq_job_r
   ))
   else $error("%m: job changed during its dispatch sequence");
+
+  a_bind_free_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bind_valid |-> !i_bound[o_bind_channel])
+  else $error("%m: channel %0d bound twice", o_bind_channel);
+
+  a_stream_dispatch_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_start && (stage_job[run_queue].op == OP_DECODE) && stage_job[run_queue].flag_stream
+      |-> !i_bound[stage_job[run_queue].channel] && !channel_taken[stage_job[run_queue].channel])
+  else
+    $error(
+        "%m: stream job dispatched on taken channel %0d", $sampled(stage_job[run_queue].channel)
+    );
 
   a_stop_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
