@@ -45,6 +45,11 @@ module hnl_core
     input  logic                            i_load_done_valid,
     input  logic                            i_load_done_slot,
     input  logic                            i_load_done_error,
+    input  logic                            i_load_done_stream,
+
+    // Stream stops of the loading jobs
+    output logic [NUM_SLOTS-1:0]               o_stream_stop,
+    output logic [NUM_SLOTS-1:0][JOB_ID_W-1:0] o_stream_job,
 
     // Front end store writes
     input  logic           i_sys_wr_valid,
@@ -86,6 +91,8 @@ module hnl_core
   logic [NUM_SLOTS-1:0][LOAD_ENDS_W-1:0] load_ends_r;
   logic [NUM_SLOTS-1:0][PAR_AHEAD_W-1:0] load_drain_r;
   logic [NUM_SLOTS-1:0] load_error_r;
+  logic [NUM_SLOTS-1:0] load_stream;
+  logic [NUM_SLOTS-1:0] load_stream_r;
   logic [PAR_AHEAD_W-1:0] par_writes_ahead;
   logic par_write_stored;
   logic [NUM_SLOTS-1:0] call_valid;
@@ -227,6 +234,9 @@ module hnl_core
         .i_load_ready(load_ready[slot]),
         .i_load_done(load_done[slot]),
         .i_load_error(load_error[slot]),
+        .i_load_stream(load_stream[slot]),
+        .o_stream_stop(o_stream_stop[slot]),
+        .o_stream_job(o_stream_job[slot]),
         .o_call_valid(call_valid[slot]),
         .o_call(call[slot]),
         .i_call_grant(call_grant[slot]),
@@ -269,12 +279,14 @@ module hnl_core
     assign load_arrived[slot] = i_load_done_valid && (i_load_done_slot == 1'(slot));
     assign load_done[slot] = (load_ends_r[slot] != '0) && (load_drain_r[slot] == '0);
     assign load_error[slot] = load_error_r[slot];
+    assign load_stream[slot] = load_stream_r[slot];
 
     always_ff @(posedge core_clk) begin
       if (!i_rst_n) begin
-        load_ends_r[slot]  <= '0;
-        load_drain_r[slot] <= '0;
-        load_error_r[slot] <= 1'b0;
+        load_ends_r[slot]   <= '0;
+        load_drain_r[slot]  <= '0;
+        load_error_r[slot]  <= 1'b0;
+        load_stream_r[slot] <= 1'b0;
       end else begin
         load_ends_r[slot] <= load_ends_r[slot] + LOAD_ENDS_W'(load_arrived[slot])
             - LOAD_ENDS_W'(load_done[slot]);
@@ -289,6 +301,8 @@ module hnl_core
         // Pass an error on with the next end that leaves
         load_error_r[slot] <= (load_error_r[slot] && !load_done[slot])
             || (load_arrived[slot] && i_load_done_error);
+        load_stream_r[slot] <= (load_stream_r[slot] && !load_done[slot])
+            || (load_arrived[slot] && i_load_done_stream);
       end
     end
   end

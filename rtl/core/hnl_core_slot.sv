@@ -55,6 +55,11 @@ module hnl_core_slot
     input  logic          i_load_ready,
     input  logic          i_load_done,
     input  logic          i_load_error,
+    input  logic          i_load_stream,
+
+    // Stop of the loading job while it may hold a stream request
+    output logic                o_stream_stop,
+    output logic [JOB_ID_W-1:0] o_stream_job,
 
     // Calls
     output logic      o_call_valid,
@@ -122,6 +127,7 @@ module hnl_core_slot
   hnl_job_status_e [RECORDS-1:0] rec_status_r;
   hnl_stop_e [RECORDS-1:0] rec_stop_r;
   logic [RECORDS-1:0] rec_error_r;
+  logic [RECORDS-1:0] rec_stream_r;
   logic [RECORDS-1:0][COUNT_W-1:0] rec_calls_r;
   logic [RECORDS-1:0][COUNT_W-1:0] rec_load_acc_r;
   logic [RECORDS-1:0] rec_load_kept_r;
@@ -201,6 +207,7 @@ module hnl_core_slot
   hnl_stop_e [RECORDS-1:0] stop_in;
   hnl_stop_e [RECORDS-1:0] stop_nxt;
   logic [RECORDS-1:0] error_nxt;
+  logic [RECORDS-1:0] stream_nxt;
   logic [RECORDS-1:0] stop_request_nxt;
   logic win_stop_r;
   logic [COLUMN_W-1:0] window_loaded_r;
@@ -229,6 +236,7 @@ module hnl_core_slot
   logic [COLUMN_W-1:0] window_loaded;
   logic loads_outstanding;
   logic load_error;
+  logic load_stream;
   logic origin_valid;
   logic [BUF_IDX_W-1:0] origin_sys;
   logic [BUF_IDX_W-1:0] origin_ring;
@@ -250,32 +258,39 @@ module hnl_core_slot
   always_comb begin
     for (int r = 0; r < RECORDS; r++) begin
       stop_in[r] = (1'(r) == head_r) ? i_stop : i_stop_next;
-      stop_request[r] = (rec_stop_r[r] != STOP_NONE) || rec_error_r[r];
+      stop_request[r] = (rec_stop_r[r] != STOP_NONE) || rec_error_r[r] || rec_stream_r[r];
     end
   end
 
   // Stops and errors of each record in the next cycle. The window's own stop flop is
   // loaded from these, so that no record select lies on the path into the call issue.
+  // Of a bus error and a stream error, the one that marks the job first is kept.
   always_comb begin
     for (int r = 0; r < RECORDS; r++) begin
-      stop_nxt[r]  = rec_stop_r[r];
-      error_nxt[r] = rec_error_r[r];
+      stop_nxt[r]   = rec_stop_r[r];
+      error_nxt[r]  = rec_error_r[r];
+      stream_nxt[r] = rec_stream_r[r];
       if (rec_valid[r] && (stop_in[r] != STOP_NONE) && (rec_stop_r[r] == STOP_NONE)) begin
         stop_nxt[r] = stop_in[r];
       end
-      if ((load_error && (ld_rec_r == 1'(r))) || (i_write_error && (head_r == 1'(r)))) begin
+      if (((load_error && (ld_rec_r == 1'(r))) || (i_write_error && (head_r == 1'(r))))
+          && !rec_stream_r[r]) begin
         error_nxt[r] = 1'b1;
       end
-      if (dispatch && (new_rec == 1'(r))) begin
-        stop_nxt[r]  = STOP_NONE;
-        error_nxt[r] = 1'b0;
+      if (load_stream && (ld_rec_r == 1'(r)) && !error_nxt[r]) begin
+        stream_nxt[r] = 1'b1;
       end
-      stop_request_nxt[r] = (stop_nxt[r] != STOP_NONE) || error_nxt[r];
+      if (dispatch && (new_rec == 1'(r))) begin
+        stop_nxt[r]   = STOP_NONE;
+        error_nxt[r]  = 1'b0;
+        stream_nxt[r] = 1'b0;
+      end
+      stop_request_nxt[r] = (stop_nxt[r] != STOP_NONE) || error_nxt[r] || stream_nxt[r];
     end
   end
 
-  // Compare every buffer with what the job needs
-  assign lengths_ok = ({1'b0, ld_job_r.in_len} >= input_bytes_r)
+  // Compare every buffer with what the job needs. A stream job has no input buffer.
+  assign lengths_ok = (ld_job_r.flag_stream || ({1'b0, ld_job_r.in_len} >= input_bytes_r))
       && ({1'b0, ld_job_r.out_len} >= output_bytes_r)
       && ({1'b0, ld_job_r.status_len} >= status_bytes_r)
       && (!(ld_job_r.flag_harq_combine || ld_job_r.flag_harq_store)
@@ -535,6 +550,8 @@ module hnl_core_slot
             call_part_r <= call_part;
             if (rec_status_r[ret_rec_r] != JOB_OK) begin
               done_status_r <= rec_status_r[ret_rec_r];
+            end else if (rec_stream_r[ret_rec_r]) begin
+              done_status_r <= JOB_STREAM_ERROR;
             end else if (rec_error_r[ret_rec_r] || (rec_stop_r[ret_rec_r] == STOP_BUS_ERROR)) begin
               done_status_r <= JOB_BUS_ERROR;
             end else if (rec_stop_r[ret_rec_r] == STOP_ABORT) begin
@@ -569,6 +586,7 @@ module hnl_core_slot
         rec_stop_r[r]   <= STOP_NONE;
       end
       rec_error_r <= '0;
+      rec_stream_r <= '0;
       win_stop_r <= 1'b0;
       rec_calls_r <= '0;
       rec_load_acc_r <= '0;
@@ -586,9 +604,10 @@ module hnl_core_slot
       end
 
       // Remember stops and errors of each job until it completes
-      rec_stop_r  <= stop_nxt;
-      rec_error_r <= error_nxt;
-      win_stop_r  <= stop_request_nxt[promote?ld_rec_r : win_rec_r];
+      rec_stop_r   <= stop_nxt;
+      rec_error_r  <= error_nxt;
+      rec_stream_r <= stream_nxt;
+      win_stop_r   <= stop_request_nxt[promote?ld_rec_r : win_rec_r];
 
       // Settle the status of a failed setup
       if ((state_r == S_COPY_HEAD) && i_copy_head_valid && i_copy_head.empty) begin
@@ -745,6 +764,13 @@ module hnl_core_slot
       .i_rd_bits(i_check_rd_bits)
   );
 
+  // A stream error ends a load like a bus error, without a transfer of its own
+  assign load_stream = i_load_done && i_load_stream;
+
+  // Withdraw the stream request of a loading job that stops for any reason
+  assign o_stream_stop = (state_r != S_IDLE) && ld_job_r.flag_stream && stop_request[ld_rec_r];
+  assign o_stream_job = ld_job_r.job_id;
+
   // Dispatch and profile copy
   assign o_free = (state_r == S_IDLE) && (count_r != 2'd2);
   assign o_free_retiring = o_free && (count_r == 2'd1)
@@ -868,6 +894,10 @@ module hnl_core_slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       win_state_r != V_EMPTY |-> win_stop_r == stop_request[win_rec_r])
   else $error("%m: the window's stop differs from its job's record");
+
+  a_one_error_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rec_error_r & rec_stream_r) == '0)
+  else $error("%m: a job marked with both a bus error and a stream error");
 
   a_promote_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) promote |-> !window_busy)
