@@ -236,7 +236,10 @@ module hnl_scpcc_top
       .i_encoder_busy  (jm_enc_busy),
       .i_core_awake    (core_awake | core_waking),
       .i_irq           (irq),
-      .i_slot_busy     (slot_busy)
+      .i_slot_busy     (slot_busy),
+      .i_stream_bound  (stream_bound),
+      .i_stream_request(llr_request),
+      .i_stream_dropped(stream_dropped)
   );
 
   // Profile store

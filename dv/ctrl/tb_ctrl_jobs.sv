@@ -114,7 +114,10 @@ module tb_ctrl_jobs;
       .i_encoder_busy(enc_busy),
       .i_core_awake(core_awake),
       .i_irq(irq),
-      .i_slot_busy(slot_busy)
+      .i_slot_busy(slot_busy),
+      .i_stream_bound('0),
+      .i_stream_request('0),
+      .i_stream_dropped('0)
   );
 
   hnl_job_mgr u_job_mgr (

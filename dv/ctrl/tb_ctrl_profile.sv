@@ -54,13 +54,29 @@ module tb_ctrl_profile;
 
   `include "hnl_tb_axil.svh"
 
+  // Dropped counters of the stream channels, each with its channel number in it
+  logic [NUM_STREAM_CHANNELS-1:0][31:0] stream_dropped;
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_STREAM_CHANNELS; channel++) begin
+      stream_dropped[channel] = dropped_value(channel);
+    end
+  end
+
+  function automatic logic [31:0] dropped_value(int channel);
+    return 32'hD00D_0000 | (32'(channel) << 8) | (32'(channel) ^ 32'h5A);
+  endfunction
+
   hnl_regs u_regs (
       `include "hnl_tb_regs_connect.svh"
       .i_busy(1'b1),
       .i_encoder_busy(1'b0),
       .i_core_awake(8'hA5),
       .i_irq(4'h9),
-      .i_slot_busy(16'h1234)
+      .i_slot_busy(16'h1234),
+      .i_stream_bound(16'hC35A),
+      .i_stream_request(16'h0F0F),
+      .i_stream_dropped(stream_dropped)
   );
 
   hnl_profile_store u_store (
@@ -674,8 +690,22 @@ module tb_ctrl_profile;
     u_axil.write_check(REG_STATUS, 32'h0, AXI_RESP_SLVERR);
     u_axil.read_check(REG_ID, ID_VALUE);
 
+    // Stream status and dropped counters, read-only
+    u_axil.read_check(REG_STREAM_STATUS, 32'h0F0F_C35A);
+    for (int channel = 0; channel < NUM_STREAM_CHANNELS; channel++) begin
+      u_axil.read_check(REG_STREAM_DROPPED_BASE + 16'(channel * STREAM_DROPPED_STRIDE),
+                        dropped_value(channel));
+    end
+    u_axil.write_check(REG_STREAM_STATUS, 32'h0, AXI_RESP_SLVERR);
+    u_axil.write_check(REG_STREAM_DROPPED_BASE + 16'h4, 32'h0, AXI_RESP_SLVERR);
+    u_axil.read_check(REG_STREAM_STATUS, 32'h0F0F_C35A);
+    u_axil.read_check(REG_STREAM_DROPPED_BASE + 16'h4, dropped_value(1));
+
     // Unmapped addresses answer SLVERR and read 0
-    u_axil.read_check(16'h0020, 32'h0, 32'hFFFF_FFFF, AXI_RESP_SLVERR);
+    u_axil.read_check(16'h001C, 32'h0, 32'hFFFF_FFFF, AXI_RESP_SLVERR);
+    u_axil.read_check(16'h003C, 32'h0, 32'hFFFF_FFFF, AXI_RESP_SLVERR);
+    u_axil.read_check(16'h0042, 32'h0, 32'hFFFF_FFFF, AXI_RESP_SLVERR);
+    u_axil.read_check(16'h0080, 32'h0, 32'hFFFF_FFFF, AXI_RESP_SLVERR);
     u_axil.read_check(16'h0002, 32'h0, 32'hFFFF_FFFF, AXI_RESP_SLVERR);
     u_axil.read_check(16'h0180, 32'h0, 32'hFFFF_FFFF, AXI_RESP_SLVERR);
     u_axil.read_check(16'h0200, 32'h0, 32'hFFFF_FFFF, AXI_RESP_SLVERR);

@@ -44,7 +44,12 @@ module hnl_regs
     input  logic                   i_encoder_busy,
     input  logic [NUM_CORES_P-1:0] i_core_awake,
     input  logic [ NUM_QUEUES-1:0] i_irq,
-    input  logic [ CORE_SLOTS-1:0] i_slot_busy
+    input  logic [ CORE_SLOTS-1:0] i_slot_busy,
+
+    // Stream channels and dropped packet counters
+    input logic [NUM_STREAM_CHANNELS-1:0]                  i_stream_bound,
+    input logic [NUM_STREAM_CHANNELS-1:0]                  i_stream_request,
+    input logic [NUM_STREAM_CHANNELS-1:0][AXIL_DATA_W-1:0] i_stream_dropped
 );
 
   typedef enum logic [1:0] {
@@ -99,6 +104,14 @@ module hnl_regs
   logic                           local_enable_nxt;
   hnl_reg_rsp_t                   bus_rsp;
 
+  // STREAM_DROPPED<c> window
+  localparam int DROPPED_SPAN = NUM_STREAM_CHANNELS * STREAM_DROPPED_STRIDE;
+  localparam int CHANNEL_W = $clog2(NUM_STREAM_CHANNELS);
+  localparam int STRIDE_W = $clog2(STREAM_DROPPED_STRIDE);
+  logic [7:0] dropped_offset;
+  logic dropped_hit;
+  logic [CHANNEL_W-1:0] dropped_channel;
+
   // Accept one access in each direction
   assign o_s_axil_awready = i_rst_n && !aw_full_r;
   assign o_s_axil_wready = i_rst_n && !w_full_r;
@@ -148,6 +161,11 @@ module hnl_regs
   assign o_prof_req_valid = req_valid_r && (req_target_r == TARGET_PROFILE);
   assign o_jm_req_valid = req_valid_r && (req_target_r == TARGET_JOBS);
 
+  // Find the dropped counter that a local address names
+  assign dropped_offset = req_r.addr[7:0] - REG_STREAM_DROPPED_BASE[7:0];
+  assign dropped_hit = (dropped_offset < 8'(DROPPED_SPAN)) && (dropped_offset[STRIDE_W-1:0] == '0);
+  assign dropped_channel = dropped_offset[STRIDE_W+:CHANNEL_W];
+
   // Answer global registers
   always_comb begin
     logic [31:0] merged;
@@ -188,8 +206,18 @@ module hnl_regs
         local_rsp.rdata[CORE_SLOTS-1:0] = i_slot_busy;
         local_rsp.error = req_r.write;
       end
+      REG_STREAM_STATUS[7:0]: begin
+        local_rsp.rdata[STREAM_STATUS_BOUND_LSB+:STREAM_STATUS_BOUND_W] = i_stream_bound;
+        local_rsp.rdata[STREAM_STATUS_REQUEST_LSB+:STREAM_STATUS_REQUEST_W] = i_stream_request;
+        local_rsp.error = req_r.write;
+      end
       default: begin
-        local_rsp.error = 1'b1;
+        if (dropped_hit) begin
+          local_rsp.rdata = i_stream_dropped[dropped_channel];
+          local_rsp.error = req_r.write;
+        end else begin
+          local_rsp.error = 1'b1;
+        end
       end
     endcase
     if (req_target_r == TARGET_NONE) begin
