@@ -2,6 +2,7 @@
 
 module hnl_scpcc_top_1core
   import hnl_pkg::*;
+  import hnl_stream_pkg::*;
 (
     `include "hnl_scpcc_top_ports.svh"
 );

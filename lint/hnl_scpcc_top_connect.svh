@@ -50,4 +50,12 @@
       .i_m_axi_rlast   (i_m_axi_rlast),
       .i_m_axi_rvalid  (i_m_axi_rvalid),
       .o_m_axi_rready  (o_m_axi_rready),
+      .i_llr_tvalid    (i_llr_tvalid),
+      .o_llr_tready    (o_llr_tready),
+      .i_llr_tdata     (i_llr_tdata),
+      .i_llr_tkeep     (i_llr_tkeep),
+      .i_llr_tlast     (i_llr_tlast),
+      .i_llr_tdest     (i_llr_tdest),
+      .i_llr_tuser     (i_llr_tuser),
+      .o_llr_request   (o_llr_request),
       .o_irq           (o_irq)

@@ -55,5 +55,15 @@
     input  logic                  i_m_axi_rvalid,
     output logic                  o_m_axi_rready,
 
+    // AXI4-Stream LLR input and request lines
+    input  logic                        i_llr_tvalid,
+    output logic                        o_llr_tready,
+    input  logic [   STREAM_BEAT_W-1:0] i_llr_tdata,
+    input  logic [   STREAM_KEEP_W-1:0] i_llr_tkeep,
+    input  logic                        i_llr_tlast,
+    input  logic [STREAM_CHANNEL_W-1:0] i_llr_tdest,
+    input  logic                        i_llr_tuser,
+    output logic [ STREAM_CHANNELS-1:0] o_llr_request,
+
     // Interrupts, one per queue
     output logic [NUM_QUEUES-1:0] o_irq

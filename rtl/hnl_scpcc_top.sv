@@ -4,6 +4,7 @@ module hnl_scpcc_top
   import hnl_pkg::*;
   import hnl_ctrl_pkg::*;
   import hnl_dma_pkg::*;
+  import hnl_stream_pkg::*;
 #(
     parameter int NUM_CORES_P = NUM_CORES
 ) (
@@ -61,6 +62,16 @@ module hnl_scpcc_top
     input  logic                  i_m_axi_rlast,
     input  logic                  i_m_axi_rvalid,
     output logic                  o_m_axi_rready,
+
+    // AXI4-Stream LLR input and request lines
+    input  logic                        i_llr_tvalid,
+    output logic                        o_llr_tready,
+    input  logic [   STREAM_BEAT_W-1:0] i_llr_tdata,
+    input  logic [   STREAM_KEEP_W-1:0] i_llr_tkeep,
+    input  logic                        i_llr_tlast,
+    input  logic [STREAM_CHANNEL_W-1:0] i_llr_tdest,
+    input  logic                        i_llr_tuser,
+    output logic [ STREAM_CHANNELS-1:0] o_llr_request,
 
     // Interrupts, one per queue
     output logic [NUM_QUEUES-1:0] o_irq
@@ -191,15 +202,22 @@ module hnl_scpcc_top
   logic            load_done_valid  [NUM_CORES_P];
   logic            load_done_slot   [NUM_CORES_P];
   logic            load_done_error  [NUM_CORES_P];
+  logic            load_done_stream [NUM_CORES_P];
 
-  // The stream port is not connected yet, so the front end's stream outputs go nowhere
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                         load_done_stream[NUM_CORES_P];
-  logic                                         llr_tready;
-  logic [NUM_STREAM_CHANNELS-1:0]               llr_request;
-  logic [NUM_STREAM_CHANNELS-1:0]               stream_bound;
-  logic [NUM_STREAM_CHANNELS-1:0][hnl_stream_pkg::STREAM_DROPPED_W-1:0] stream_dropped;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Stream port and channels
+  logic                                              llr_tready;
+  logic [ STREAM_CHANNELS-1:0]                       llr_request;
+  logic                                              bind_valid;
+  logic [STREAM_CHANNEL_W-1:0]                       bind_channel;
+  logic [        JOB_ID_W-1:0]                       bind_job;
+  logic [ STREAM_CHANNELS-1:0]                       stream_bound;
+  logic                                              release_valid;
+  logic [        JOB_ID_W-1:0]                       release_job;
+  logic [     CPL_ENTRIES-1:0]                       jm_job_stop;
+  logic [      CORE_SLOTS-1:0]                       slot_stream_stop;
+  logic [      CORE_SLOTS-1:0][        JOB_ID_W-1:0] slot_stream_job;
+  logic [     CPL_ENTRIES-1:0]                       job_stop;
+  logic [ STREAM_CHANNELS-1:0][STREAM_DROPPED_W-1:0] stream_dropped;
 
   // Registers
   hnl_regs #(
@@ -304,13 +322,13 @@ module hnl_scpcc_top
       .i_enc_done_result   (enc_done_result),
       .o_enc_done_ready    (enc_done_ready),
       .o_enc_stop          (enc_stop),
-      .o_bind_valid        (),
-      .o_bind_channel      (),
-      .o_bind_job          (),
+      .o_bind_valid        (bind_valid),
+      .o_bind_channel      (bind_channel),
+      .o_bind_job          (bind_job),
       .i_bound             (stream_bound),
-      .o_release_valid     (),
-      .o_release_job       (),
-      .o_job_stop          (),
+      .o_release_valid     (release_valid),
+      .o_release_job       (release_job),
+      .o_job_stop          (jm_job_stop),
       .i_core_awake        (core_awake),
       .i_core_waking       (core_waking),
       .o_wake              (core_wake),
@@ -420,21 +438,21 @@ module hnl_scpcc_top
       .o_load_done_slot    (load_done_slot),
       .o_load_done_error   (load_done_error),
       .o_load_done_stream  (load_done_stream),
-      .i_llr_tvalid        (1'b0),
+      .i_llr_tvalid        (i_llr_tvalid),
       .o_llr_tready        (llr_tready),
-      .i_llr_tdata         ('0),
-      .i_llr_tkeep         ('0),
-      .i_llr_tlast         (1'b0),
-      .i_llr_tdest         ('0),
-      .i_llr_tuser         (1'b0),
+      .i_llr_tdata         (i_llr_tdata),
+      .i_llr_tkeep         (i_llr_tkeep),
+      .i_llr_tlast         (i_llr_tlast),
+      .i_llr_tdest         (i_llr_tdest),
+      .i_llr_tuser         (i_llr_tuser),
       .o_llr_request       (llr_request),
-      .i_bind_valid        (1'b0),
-      .i_bind_channel      ('0),
-      .i_bind_job          ('0),
+      .i_bind_valid        (bind_valid),
+      .i_bind_channel      (bind_channel),
+      .i_bind_job          (bind_job),
       .o_bound             (stream_bound),
-      .i_release_valid     (1'b0),
-      .i_release_job       ('0),
-      .i_job_stop          ('0),
+      .i_release_valid     (release_valid),
+      .i_release_job       (release_job),
+      .i_job_stop          (job_stop),
       .o_stream_dropped    (stream_dropped),
       .o_in_req_valid      (rd_req_valid[RD_FE_INPUT]),
       .i_in_req_ready      (rd_req_ready[RD_FE_INPUT]),
@@ -532,8 +550,8 @@ module hnl_scpcc_top
         .i_load_done_slot (load_done_slot[core]),
         .i_load_done_error(load_done_error[core]),
         .i_load_done_stream(load_done_stream[core]),
-        .o_stream_stop    (),
-        .o_stream_job     (),
+        .o_stream_stop    (slot_stream_stop[FIRST+:NUM_SLOTS]),
+        .o_stream_job     (slot_stream_job[FIRST+:NUM_SLOTS]),
         .i_sys_wr_valid   (sys_wr_valid[core]),
         .i_sys_wr         (sys_wr[core]),
         .i_par_wr_valid   (par_wr_valid[core]),
@@ -550,6 +568,17 @@ module hnl_scpcc_top
     );
   end
 
+  // Stop levels per job: aborts and dropped record positions from the job manager, bus
+  // and framing errors from the slot that loads the job
+  always_comb begin
+    job_stop = jm_job_stop;
+    for (int slot = 0; slot < CORE_SLOTS; slot++) begin
+      if (slot_stream_stop[slot]) begin
+        job_stop[slot_stream_job[slot]] = 1'b1;
+      end
+    end
+  end
+
   // Hold every handshake and interrupt low while reset is asserted. The units reset
   // synchronously, so without this gate the first cycle of a reset would still show
   // their old outputs.
@@ -564,6 +593,8 @@ module hnl_scpcc_top
   assign o_m_axi_arvalid = axi_arvalid && i_rst_n;
   assign o_m_axi_rready = axi_rready && i_rst_n;
   assign o_irq = irq & {NUM_QUEUES{i_rst_n}};
+  assign o_llr_tready = llr_tready && i_rst_n;
+  assign o_llr_request = llr_request & {STREAM_CHANNELS{i_rst_n}};
 
   // Assertions
   if (NUM_CORES_P < 1 || NUM_CORES_P > (1 << SLOT_ID_W) / NUM_SLOTS) begin : g_bad_core_count
@@ -580,6 +611,10 @@ module hnl_scpcc_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $onehot0({dispatch_valid, enc_dispatch_valid}))
   else $error("%m: two units dispatched in one cycle");
+
+  a_stream_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_llr_tready && o_llr_request == '0)
+  else $error("%m: stream ready or request high during reset");
 
   a_dispatch_to_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

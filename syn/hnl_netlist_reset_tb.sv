@@ -15,7 +15,7 @@ module hnl_netlist_reset_tb
 
   `include "hnl_top_tb_nets.svh"
 
-  logic [NUM_QUEUES+9:0] control;
+  logic [NUM_QUEUES+hnl_stream_pkg::STREAM_CHANNELS+10:0] control;
   int cycle;
   int errors;
 
@@ -35,6 +35,8 @@ module hnl_netlist_reset_tb
     axi_bready,
     axi_arvalid,
     axi_rready,
+    llr_tready,
+    llr_request,
     irq
   };
 
@@ -67,6 +69,12 @@ module hnl_netlist_reset_tb
     axi_rresp = '0;
     axi_rlast = 1'b0;
     axi_rvalid = 1'b0;
+    llr_tvalid = 1'b0;
+    llr_tdata = '0;
+    llr_tkeep = '0;
+    llr_tlast = 1'b0;
+    llr_tdest = '0;
+    llr_tuser = 1'b0;
   end
 
   // Apply reset, then check the control outputs on every edge

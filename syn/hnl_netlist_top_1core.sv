@@ -2,6 +2,7 @@
 
 module hnl_scpcc_top
   import hnl_pkg::*;
+  import hnl_stream_pkg::*;
 #(
     parameter int NUM_CORES_P = 1
 ) (

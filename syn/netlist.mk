@@ -20,7 +20,7 @@ netlist-list:
 	@mkdir -p $(NETLIST_DIR)
 	@if [ ! -f $(NETLIST_FILE) ]; then \
 	  echo "netlist: $(NETLIST_FILE) is missing, run make synth SYNTH_TOPS=$(NETLIST_TOP) first"; exit 1; fi
-	@printf '%s\n' +incdir+lint rtl/hnl_pkg.sv $(NETLIST_MACRO_MODELS) $(NETLIST_CELL_MODELS) \
+	@printf '%s\n' +incdir+lint rtl/hnl_pkg.sv rtl/fe/hnl_stream_pkg.sv $(NETLIST_MACRO_MODELS) $(NETLIST_CELL_MODELS) \
 	  $(NETLIST_FILE) syn/hnl_netlist_top_1core.sv > $(NETLIST_LIST)
 
 # Leave reset from unknown state with every valid, ready and interrupt known

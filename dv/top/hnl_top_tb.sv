@@ -39,6 +39,14 @@ module hnl_top_tb
       `include "hnl_top_tb_connect.svh"
   );
 
+  // Stream port held idle
+  assign llr_tvalid = 1'b0;
+  assign llr_tdata  = '0;
+  assign llr_tkeep  = '0;
+  assign llr_tlast  = 1'b0;
+  assign llr_tdest  = '0;
+  assign llr_tuser  = 1'b0;
+
   hnl_tb_axil_master u_axil (
       .i_clk(clk),
       .i_rst_n(rst_n),

@@ -50,4 +50,12 @@
       .i_m_axi_rlast(axi_rlast),
       .i_m_axi_rvalid(axi_rvalid),
       .o_m_axi_rready(axi_rready),
+      .i_llr_tvalid(llr_tvalid),
+      .o_llr_tready(llr_tready),
+      .i_llr_tdata(llr_tdata),
+      .i_llr_tkeep(llr_tkeep),
+      .i_llr_tlast(llr_tlast),
+      .i_llr_tdest(llr_tdest),
+      .i_llr_tuser(llr_tuser),
+      .o_llr_request(llr_request),
       .o_irq(irq)

@@ -52,4 +52,14 @@
   logic axi_rvalid;
   logic axi_rready;
 
+  // Stream port
+  logic llr_tvalid;
+  logic llr_tready;
+  logic [hnl_stream_pkg::STREAM_BEAT_W-1:0] llr_tdata;
+  logic [hnl_stream_pkg::STREAM_KEEP_W-1:0] llr_tkeep;
+  logic llr_tlast;
+  logic [hnl_stream_pkg::STREAM_CHANNEL_W-1:0] llr_tdest;
+  logic llr_tuser;
+  logic [hnl_stream_pkg::STREAM_CHANNELS-1:0] llr_request;
+
   logic [NUM_QUEUES-1:0] irq;
