@@ -39,9 +39,12 @@ SLANG_LINT := slang -q -Werror
 VERILATOR_SIM_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps $(PARALLEL) \
 	lint/verilator.vlt
 
-# The units' C++ is not optimized. Their runs take seconds, and the core, whose
-# run is the longest, took the same processor time to build and run at -O0 as at -O1.
+# The units' C++ is not optimized, because most unit runs take seconds. A unit
+# whose run is long adds VERILATOR_RUN_CXX, which compiles the code that runs
+# every cycle with -O1. The core's run then took 64 s of processor time instead
+# of about 770 s, for 124 s more of build.
 VERILATOR_UNIT_CXX := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+VERILATOR_RUN_CXX := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # $(call verilator_run,NAME,SOURCES,TOP,ARGUMENTS[,OPTIONS]) builds NAME with
 # coverage in its own folder and runs it once. The run is both a test and the

@@ -12,7 +12,7 @@ core_cases = echo "core: writing cases" && python3 dv/core/gen_core_case.py --ou
 
 core_verilator_CMD = $(call core_cases,core_verilator) && \
 	$(call verilator_run,core_verilator,$(CORE_TB) -f dv/core/core_cover.f,tb_core,\
-		+verilator+seed+1 +cases=$(CORE_BUILD)/core_verilator/cases,-Wno-lint -Wno-style)
+		+verilator+seed+1 +cases=$(CORE_BUILD)/core_verilator/cases,-Wno-lint -Wno-style $(VERILATOR_RUN_CXX))
 
 core_sim_CMD = $(call core_cases,core_sim) && \
 	echo "core: simulator run" && \
