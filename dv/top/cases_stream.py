@@ -4,7 +4,8 @@ import numpy as np
 
 from hnlmodel import job_model as jm
 from hnlmodel import stream as st
-from hnlmodel.channel import Channel
+from hnlmodel.channel import Channel, front_end
+from hnlmodel.decoder import decode
 from hnlmodel.encoder import encode
 from hnlmodel.profile import default_profile
 
@@ -409,8 +410,13 @@ def case_stream_reset(case):
     length = 12
 
     case.echo("reset in the middle of the packet of transmission 5 of a chain")
-    d, packets, _ = stream_job(case, profile, 0, length, 3, 0x5E5E0001)
+    d, packets, llr = stream_job(case, profile, 0, length, 3, 0x5E5E0001)
     case.dont_care += [(d.out_addr, d.out_len), (d.status_addr, d.status_len)]
+
+    # Give the call monitor the calls of the job that the reset cuts, which the model never runs
+    decoder_input = front_end(profile, length, llr)
+    result = decode(profile, decoder_input.systematic, decoder_input.parity, dump=True)
+    case.model.calls[d.tag] = [(profile, result.records)]
     case.post(0, [d])
     send(case, packets[:5])
     send(case, packets[5:6], flags=AFTER_RESET, pause=3)
@@ -436,7 +442,7 @@ def case_stream_reset(case):
     return 600_000
 
 
-def case_throughput_stream(case, length=12, tag_base=0x7800):
+def case_throughput_stream(case, length=12, tag_base=0x7800, harq=False):
     """The throughput case with every job on the stream, one channel a slot, 30 % source gaps."""
     profile = default_profile()
     top.slow_memory_start(case, profile)
@@ -449,6 +455,11 @@ def case_throughput_stream(case, length=12, tag_base=0x7800):
     for index in range(slots):
         d, packets, _ = stream_job(case, profile, 0, length, index % st.STREAM_CHANNELS, tag_base + index,
                                    skew=index % 32)
+        if harq:
+            sizes = jm.chain_sizes(profile, length)
+            stored = case.alloc(sizes["harq"], 64, (index * 3) % 32)
+            case.load(stored, case.rng.integers(-40, 41, sizes["harq"]).astype(np.int8).tobytes())
+            top.store_harq(case, d, sizes, (index * 5) % 32, combine_from=stored)
         jobs[index % jm.NUM_QUEUES].append(d)
         chains.append(packets)
     for q in range(jm.NUM_QUEUES):
@@ -465,10 +476,15 @@ def case_throughput_stream(case, length=12, tag_base=0x7800):
     stream_checks(case)
     case.checks.append({
         "type": "throughput", "t_len": profile.t_len, "payload_bits": profile.payload_bits, "clock_mhz": 425.0,
-        "target_gbps": 2.0, "status": [{"addr": d.status_addr, "blocks": d.chain_length}
+        "target_gbps": None if harq else 2.0, "status": [{"addr": d.status_addr, "blocks": d.chain_length}
                                        for q in range(jm.NUM_QUEUES) for d in jobs[q]],
     })
     return 3_000_000
+
+
+def case_harq_throughput_stream(case):
+    """The stream throughput case with HARQ combining and storing on every job, reported without a target."""
+    return case_throughput_stream(case, tag_base=0x7900, harq=True)
 
 
 CASES = {
@@ -486,6 +502,7 @@ CASES = {
     "stream_et": case_stream_et,
     "stream_reset": case_stream_reset,
     "throughput_stream": case_throughput_stream,
+    "harq_throughput_stream": case_harq_throughput_stream,
 }
 
 

@@ -910,6 +910,9 @@ class Checker:
               f"at {check['clock_mhz']:.0f} MHz (criterion)")
         print(f"throughput: whole run, first doorbell to last status write with fill and drain, {total} blocks in "
               f"{span} cycles: {whole_t:.3f} Gb/s of T bits, {whole_payload:.3f} Gb/s of payload bits (not judged)")
+        if check["target_gbps"] is None:
+            self.result("throughput", True, f"steady state {steady_t:.3f} Gb/s of T bits, reported without a target")
+            return
         self.result("throughput", steady_t >= check["target_gbps"],
                     f"steady state {steady_t:.3f} Gb/s of T bits against the {check['target_gbps']} Gb/s target")
 
