@@ -264,7 +264,7 @@ Global registers
      - RO
      - [31:8] block code 0x484E4C ("HNL" in ASCII), [7:0] release of the RTL, with the
        major number in [7:4] and the minor number in [3:0] (fields
-       ``ID_RELEASE_MAJOR`` and ``ID_RELEASE_MINOR``). Release 1.2 reads 0x484E4C12.
+       ``ID_RELEASE_MAJOR`` and ``ID_RELEASE_MINOR``). Release 1.3 reads 0x484E4C13.
    * - 0x0004
      - ``CONFIG``
      - RO

@@ -367,7 +367,7 @@ package hnl_pkg;
 
   // Release 1.0
   localparam int ID_RELEASE_MAJOR = 1;
-  localparam int ID_RELEASE_MINOR = 2;
+  localparam int ID_RELEASE_MINOR = 3;
 
   localparam logic [31:0] ID_VALUE = (ID_BLOCK << ID_BLOCK_LSB)
       | (ID_RELEASE_MAJOR << ID_RELEASE_MAJOR_LSB) | (ID_RELEASE_MINOR << ID_RELEASE_MINOR_LSB);

@@ -11,7 +11,7 @@
 #define HNL_REG_CORE_AWAKE 0x0010U
 #define HNL_REG_IRQ_STATUS 0x0014U
 #define HNL_REG_SLOT_BUSY  0x0018U
-#define HNL_ID_VALUE       0x484E4C12U
+#define HNL_ID_VALUE       0x484E4C13U
 
 /* ID fields and release */
 #define HNL_ID_RELEASE_MINOR_LSB  0U
@@ -25,7 +25,7 @@
 #define HNL_ID_BLOCK_W 24U
 #define HNL_ID_BLOCK              0x484E4CU
 #define HNL_ID_RELEASE_MAJOR      1U
-#define HNL_ID_RELEASE_MINOR      2U
+#define HNL_ID_RELEASE_MINOR      3U
 
 /* CONFIG fields */
 #define HNL_CONFIG_CORES_LSB    0U

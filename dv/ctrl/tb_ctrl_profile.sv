@@ -666,8 +666,8 @@ module tb_ctrl_profile;
     $display("test: global registers and decoding (cycle %0d)", cycle);
     u_axil.read_check(REG_ID, ID_VALUE);
 
-    // Block code and release 1.2 as the specification gives them
-    u_axil.read_check(REG_ID, 32'h484E_4C12);
+    // Block code and release 1.3 as the specification gives them
+    u_axil.read_check(REG_ID, 32'h484E_4C13);
     u_axil.read_check(REG_CONFIG, {8'd0, 8'(NUM_PROFILES), 8'(NUM_QUEUES), 8'(NUM_CORES)});
     u_axil.read_check(REG_CTRL, 32'd0);
     u_axil.write_check(REG_CTRL, 32'h1);

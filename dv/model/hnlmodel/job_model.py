@@ -31,7 +31,7 @@ REG_IRQ_STATUS = 0x0014
 REG_SLOT_BUSY = 0x0018
 REG_STREAM_STATUS = 0x0020
 REG_STREAM_DROPPED = 0x0040
-ID_VALUE = 0x484E4C12  # block code "HNL", release 1.2
+ID_VALUE = 0x484E4C13  # block code "HNL", release 1.3
 
 # Shadow profile and commit
 REG_SH_CODE = 0x0100
