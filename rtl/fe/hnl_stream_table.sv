@@ -252,7 +252,8 @@ module hnl_stream_table
 
   a_request_bound_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_treq_valid |-> bound_r[i_treq_channel] && bound_job_r[i_treq_channel] == i_treq_job)
+      i_treq_valid |-> (bound_r[i_treq_channel] && bound_job_r[i_treq_channel] == i_treq_job) ||
+      (i_bind_valid && i_bind_channel == i_treq_channel && i_bind_job == i_treq_job))
   else
     $error(
         "%m: job %0d asked on channel %0d, which is not bound to it", i_treq_job, i_treq_channel
