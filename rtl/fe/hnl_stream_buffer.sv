@@ -69,6 +69,7 @@ module hnl_stream_buffer
   logic               [    STREAM_PACKET_W-1:0]                             fill_packet_r;
   logic               [    STREAM_BUFFER_W-1:0]                             fill_buffer_r;
   logic               [    STREAM_PACKET_W-1:0]                             resolve_packet;
+  logic               [    STREAM_BUFFER_W-1:0]                             resolve_buffer;
   logic               [    STREAM_PACKET_W-1:0]                             offer_packet;
   logic               [    STREAM_PACKET_W-1:0]                             read_packet;
   logic               [    STREAM_BUFFER_W-1:0]                             read_buffer;
@@ -149,6 +150,7 @@ module hnl_stream_buffer
 
   assign alloc_buffer = busy_r[0];
   assign resolve_packet = i_alloc_valid ? alloc_packet : fill_packet_r;
+  assign resolve_buffer = i_alloc_valid ? alloc_buffer : fill_buffer_r;
   assign offer_packet = oldest(ready, older_r);
   assign read_packet = oldest(unread, older_r);
   assign read_buffer = buffer_r[read_packet];
@@ -200,7 +202,7 @@ module hnl_stream_buffer
       busy_nxt[alloc_buffer] = 1'b1;
     end
     if (i_resolve_valid && i_resolve_status != STREAM_LOAD_DATA) begin
-      busy_nxt[i_alloc_valid?alloc_buffer : fill_buffer_r] = 1'b0;
+      busy_nxt[resolve_buffer] = 1'b0;
     end
     if (pop_last) begin
       busy_nxt[buffer_r[drain_packet]] = 1'b0;
@@ -471,17 +473,6 @@ module hnl_stream_buffer
       i_write_valid && busy_r[fill_buffer_r] |-> buffer_r[fill_packet_r] == fill_buffer_r)
   else $error("%m: write to a buffer of another packet");
 
-  a_one_filling :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {
-        state_r[0] == STREAM_PACKET_FILL,
-        state_r[1] == STREAM_PACKET_FILL,
-        state_r[2] == STREAM_PACKET_FILL,
-        state_r[3] == STREAM_PACKET_FILL
-      }
-  ))
-  else $error("%m: two packets filling");
-
   a_admit_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_admit_valid |-> state_r[i_admit_packet] == STREAM_PACKET_OFFERED)
@@ -489,10 +480,12 @@ module hnl_stream_buffer
 
   // Every busy buffer belongs to a packet with bytes still to show
   logic [STREAM_BUFFERS-1:0] owned;
+  logic [STREAM_PACKETS-1:0] filling;
 
   always_comb begin
     owned = '0;
     for (int packet = 0; packet < STREAM_PACKETS; packet++) begin
+      filling[packet] = state_r[packet] == STREAM_PACKET_FILL;
       if (state_r[packet] == STREAM_PACKET_FILL || state_r[packet] == STREAM_PACKET_DRAIN ||
           (state_r[packet] inside {STREAM_PACKET_READY, STREAM_PACKET_OFFERED} &&
            status_r[packet] == STREAM_LOAD_DATA)) begin
@@ -504,6 +497,10 @@ module hnl_stream_buffer
   a_buffers_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r == owned)
   else $error("%m: buffers busy %b, held by packets %b", busy_r, owned);
+
+  a_one_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(filling))
+  else $error("%m: two packets filling");
 
   a_pop_drains :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> |draining)
