@@ -17,6 +17,7 @@ BUILDS := hnl_common_lint_top:lint/hnl_common_lint.f
 BUILDS += hnl_engine:rtl/engine/hnl_engine.f
 BUILDS += hnl_dma:rtl/dma/hnl_dma.f
 BUILDS += hnl_front_end:rtl/fe/hnl_fe.f
+BUILDS += hnl_stream_in:rtl/fe/hnl_stream.f
 BUILDS += hnl_encoder:rtl/enc/hnl_enc.f
 BUILDS += hnl_core:rtl/hnl_core.f
 BUILDS += hnl_scpcc_top:rtl/hnl_scpcc_top.f
