@@ -4,8 +4,12 @@
 MUTANT_UNITS ?=
 MUTANT_TABLE ?= dv/mutants/mutants.csv
 
+# Rows to run by id, all rows of the units when empty
+MUTANT_IDS ?=
+
 MUTANT_DIR := build/mutants
-MUTANT_RUN = python3 dv/mutants/run.py --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) --jobs $(JOBS)
+MUTANT_RUN = python3 dv/mutants/run.py --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) \
+	$(if $(strip $(MUTANT_IDS)),--ids $(MUTANT_IDS)) --jobs $(JOBS) --output $(MUTANT_DIR)
 
 .PHONY: mutants mutants-runs mutants-summary
 
@@ -31,7 +35,7 @@ mutants-summary:
 # Equivalence proofs of survivors that no test can see. Each proof synthesizes
 # the product and the mutant of one top and checks the two netlists equivalent:
 # strict pairs the registers one to one, reset compares both from a reset.
-MUTANT_PROOF_DIR ?= build/mutants/proofs
+MUTANT_PROOF_DIR ?= $(MUTANT_DIR)/proofs
 MUTANT_PROOFS := M003 M010 M012 M013 M019 M021 M023 M032 M040
 
 # Top, kind of proof and sources of each, file lists before single files
