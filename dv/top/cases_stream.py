@@ -484,7 +484,7 @@ def case_throughput_stream(case, length=12, tag_base=0x7800, harq=False):
 
 def case_harq_throughput_stream(case):
     """The stream throughput case with HARQ combining and storing on every job, reported without a target."""
-    return case_throughput_stream(case, tag_base=0x7900, harq=True)
+    return case_throughput_stream(case, length=24, tag_base=0x7900, harq=True)
 
 
 CASES = {

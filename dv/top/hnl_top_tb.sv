@@ -39,13 +39,18 @@ module hnl_top_tb
       `include "hnl_top_tb_connect.svh"
   );
 
-  // Stream port held idle
-  assign llr_tvalid = 1'b0;
-  assign llr_tdata  = '0;
-  assign llr_tkeep  = '0;
-  assign llr_tlast  = 1'b0;
-  assign llr_tdest  = '0;
-  assign llr_tuser  = 1'b0;
+  hnl_axis_source u_source (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_tvalid(llr_tvalid),
+      .i_tready(llr_tready),
+      .o_tdata(llr_tdata),
+      .o_tkeep(llr_tkeep),
+      .o_tlast(llr_tlast),
+      .o_tdest(llr_tdest),
+      .o_tuser(llr_tuser),
+      .i_request(llr_request)
+  );
 
   hnl_tb_axil_master u_axil (
       .i_clk(clk),
@@ -496,6 +501,14 @@ module hnl_top_tb
             fail($sformatf("%0d jobs started beside a job of another profile on one core, expected %0d or more",
                            hnl_tb_call_pkg::mixed_dispatches, a[0]));
         end
+        "STREAM": begin
+          string stream_command;
+          longint unsigned stream_args[3];
+          foreach (stream_args[i]) stream_args[i] = 0;
+          void'($sscanf(line, "%s %s %h %h %h", command, stream_command, stream_args[0], stream_args[1],
+                        stream_args[2]));
+          u_source.script(stream_command, case_dir, rest_of(line, 2), stream_args);
+        end
         "RESET": apply_reset(int'(a[0]), int'(a[1]), a[2][AXIL_ADDR_W-1:0], a[3][31:0]);
         "END": break;
         default: fail({"unknown script line: ", line});
@@ -538,7 +551,10 @@ module hnl_top_tb
     if (u_mem.wready_holds != 0)
       $display("tb: write ready held at %0d window starts, low for %0d cycles in all", u_mem.wready_holds,
                u_mem.wready_held_cycles);
-    total = errors + u_mem.errors + u_axil.errors + u_irq.errors;
+    if (!u_source.idle()) fail($sformatf("the stream source still holds %0d packets", u_source.pending()));
+    $display("tb: stream source sent %0d packets in %0d beats, first beats held back %0d cycles",
+             u_source.sent_total, u_source.beats_total, u_source.first_beats_held);
+    total = errors + u_mem.errors + u_axil.errors + u_irq.errors + u_source.errors;
 `ifdef HNL_TB_NETLIST
     $display("call monitor: off in a netlist run");
 `else

@@ -7,7 +7,7 @@ TOP_RTL_LIST ?= rtl/hnl_scpcc_top.f
 TOP_TB := -f $(TOP_RTL_LIST) dv/ctrl/hnl_tb_axil_master.sv dv/top/hnl_axi_mem_bfm.sv \
 	dv/top/hnl_irq_monitor.sv dv/top/hnl_tb_call_pkg.sv dv/top/hnl_tb_slot_tracker.sv \
 	dv/top/hnl_tb_call_monitor.sv dv/top/hnl_tb_slot_probe.sv dv/top/hnl_power_core_checks.sv dv/top/hnl_power_checks.sv \
-	dv/top/hnl_top_tb.sv dv/top/hnl_order_checks.sv dv/top/hnl_cpl_ring_checks.sv dv/dma/hnl_wr_strobe_checks.sv
+	dv/top/hnl_axis_source.sv dv/top/hnl_top_tb.sv dv/top/hnl_order_checks.sv dv/top/hnl_cpl_ring_checks.sv dv/dma/hnl_wr_strobe_checks.sv
 TOP_TB += +incdir+dv/top +incdir+dv/common
 TOP_GEN := python3 dv/top/gen_top_case.py --out $(TOP_BUILD) --cores $(TOP_CORES)
 TOP_CHECK := python3 dv/top/check_top_case.py
@@ -19,6 +19,8 @@ TOP_CASES := encode_default decode_default two_queues noiseless commit_errors jo
 	bus_error_input_read bus_error_block_write
 TOP_CASES += feedback_decode feedback_mixed_core feedback_et feedback_abort_window feedback_profiles \
 	feedback_commit_running feedback_reset feedback_corners feedback_next_job feedback_random
+TOP_CASES += stream_decode_default stream_channels stream_framing stream_bus_error stream_abort stream_ring \
+	stream_empty_tail stream_encode_bad stream_largest stream_punctured stream_harq stream_et stream_reset
 TOP_RANDOM_STATES := 1 2
 
 # Cases that once failed against the design run as tests of their own, top_<case>, so
@@ -39,7 +41,7 @@ TOP_SOLO_CASES += cpl_flags_fill cpl_fail_ahead cpl_abort_failed cpl_enable_runn
 # of them). Neither option changes what is simulated.
 TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator
 TOP_VERILATOR := $(TOP_VERILATOR_DIR)/Vhnl_top_tb
-TOP_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+TOP_VERILATOR_FLAGS := $(VERILATOR_RUN_CXX)
 TOP_VERILATOR_CASES := $(TOP_BUILD)/verilator_cases
 
 # Cases that failed on a seed of their own run again on it
@@ -52,9 +54,13 @@ $(foreach pair,$(TOP_SEEDED_CASES),$(eval top_$(subst :,_seed,$(pair))_CMD = \
 	$$(MAKE) test-top-seeded CASE=$(word 1,$(subst :, ,$(pair))) SEED=$(word 2,$(subst :, ,$(pair)))))
 
 # Each case is a part of its own: top_CASE in the simulator, on seeds from 11
-# in list order, and top_verilator_CASE in Verilator, on seeds from 31
+# in list order, and top_verilator_CASE in Verilator, on seeds from 31. A case
+# runs in Verilator only where its coverage data adds a line, a branch or a cover
+# point that the other Verilator runs miss. TOP_SIM_ONLY_CASES added none.
+TOP_SIM_ONLY_CASES := abort_job_change
+TOP_COVERAGE_CASES = $(filter-out $(TOP_SIM_ONLY_CASES),$(TOP_CASES))
 top_PARTS = $(TOP_CASES:%=top_%) top_random_init
-top_verilator_PARTS = $(TOP_CASES:%=top_verilator_%)
+top_verilator_PARTS = $(TOP_COVERAGE_CASES:%=top_verilator_%)
 VERILATOR_RUNS += $(top_verilator_PARTS)
 LONG_TESTS += top_turnover top_turnover_short top_verilator top_harq_throughput top_throughput top
 LONG_TESTS += top_turnover_staggered top_turnover_one_queue top_turnover_short_one_queue \
@@ -320,3 +326,28 @@ top_feedback_random_init_CMD = passed=0; failed=0; seed=61; \
 	done; \
 	echo "top feedback_random_init: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# The throughput case with every job on the stream, one channel a slot, 30 % source gaps
+TESTS += top_throughput_stream
+LONG_TESTS += top_throughput_stream
+top_throughput_stream_CMD = $(MAKE) test-throughput-stream
+.PHONY: test-throughput-stream
+
+test-throughput-stream:
+	@echo "top: generating the stream throughput case"
+	@$(TOP_GEN) throughput_stream
+	@echo "top throughput_stream: eight cores, 16 stream channels, 200-cycle latency, 30 % ready stalls," \
+		"30 % source gaps, early termination off"
+	@$(call top_rate_run,throughput_stream,19,throughput)
+
+# The same with HARQ combining and storing on every job, reported without a target
+TESTS += top_harq_throughput_stream
+LONG_TESTS += top_harq_throughput_stream
+top_harq_throughput_stream_CMD = $(MAKE) test-harq-throughput-stream
+.PHONY: test-harq-throughput-stream
+
+test-harq-throughput-stream:
+	@echo "top: generating the HARQ stream throughput case"
+	@$(TOP_GEN) harq_throughput_stream
+	@echo "top harq_throughput_stream: the stream throughput case with every job combining and storing"
+	@$(call top_rate_run,harq_throughput_stream,20,throughput)
