@@ -42,8 +42,8 @@ VERILATOR_SIM_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps 
 
 # The units' C++ is not optimized, because most unit runs take seconds. A unit
 # whose run is long adds VERILATOR_RUN_CXX, which compiles the code that runs
-# every cycle with -O1. The core's run then took 64 s of processor time instead
-# of about 770 s, for 124 s more of build.
+# every cycle with -O1. The core's run then took about 80 s of processor time
+# instead of 610 s, and its build about 120 s more.
 VERILATOR_UNIT_CXX := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VERILATOR_RUN_CXX := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
