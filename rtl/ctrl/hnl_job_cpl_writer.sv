@@ -118,9 +118,12 @@ module hnl_job_cpl_writer
     return pos_before(right.pos, left.pos) ? right : left;
   endfunction
 
-  // Keep each queue's rank beside the pointer and move both together, so that
-  // the pointer's subtract stays out of the pick tree
-  logic [NUM_QUEUES-1:0][QUEUE_W-1:0] rank_r;
+  // Register each entry's rank against the pointer of the next cycle, so that
+  // neither the pointer nor the entry's queue reaches the pick tree. The rank
+  // can lag the queue by a cycle only after an allocation, while the entry is
+  // still fetching and no candidate.
+  logic [QUEUE_W-1:0] last_queue_nxt;
+  logic [CPL_ENTRIES-1:0][QUEUE_W-1:0] ent_rank_r;
 
   function automatic logic [QUEUE_W-1:0] queue_rank(logic [QUEUE_W-1:0] queue,
                                                     logic [QUEUE_W-1:0] last);
@@ -137,7 +140,7 @@ module hnl_job_cpl_writer
         int e;
         e = g * GROUP_SIZE + k;
         node[GROUP_SIZE-1+k].valid = i_ent_state[e] == ENT_DONE;
-        node[GROUP_SIZE-1+k].rank = rank_r[i_ent_queue[e]];
+        node[GROUP_SIZE-1+k].rank = ent_rank_r[e];
         node[GROUP_SIZE-1+k].pos = i_ent_pos[e][POS_CMP_W-1:0];
         node[GROUP_SIZE-1+k].entry = JOB_ID_W'(e);
       end
@@ -147,6 +150,19 @@ module hnl_job_cpl_writer
       group_best[g] = node[0];
     end
     best = better(better(group_r[0], group_r[1]), better(group_r[2], group_r[3]));
+  end
+
+  // Rank the entries from the pointer that the next cycle holds
+  assign last_queue_nxt = issue ? i_ent_queue[pick_entry_r] : last_queue_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ent_rank_r <= '0;
+    end else begin
+      for (int e = 0; e < CPL_ENTRIES; e++) begin
+        ent_rank_r[e] <= queue_rank(i_ent_queue[e], last_queue_nxt);
+      end
+    end
   end
 
   // The registered pick can be two cycles old, so check that it is still an ended job
@@ -187,9 +203,6 @@ module hnl_job_cpl_writer
     if (!i_rst_n) begin
       state_r <= CPLW_IDLE;
       last_queue_r <= QUEUE_W'(NUM_QUEUES - 1);
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        rank_r[q] <= queue_rank(QUEUE_W'(q), QUEUE_W'(NUM_QUEUES - 1));
-      end
       cur_queue_r <= '0;
       cur_entry_r <= '0;
       cur_pos_r <= '0;
@@ -201,12 +214,9 @@ module hnl_job_cpl_writer
           if (issue) begin
             state_r <= CPLW_READ;
             last_queue_r <= i_ent_queue[pick_entry_r];
-            for (int q = 0; q < NUM_QUEUES; q++) begin
-              rank_r[q] <= queue_rank(QUEUE_W'(q), i_ent_queue[pick_entry_r]);
-            end
             cur_queue_r <= i_ent_queue[pick_entry_r];
             cur_entry_r <= pick_entry_r;
-            cur_pos_r   <= i_ent_pos[pick_entry_r];
+            cur_pos_r <= i_ent_pos[pick_entry_r];
           end
         end
         CPLW_READ: begin
@@ -348,12 +358,13 @@ module hnl_job_cpl_writer
       rsp_take |-> i_ent_state[out_head.entry] == ENT_WRITE)
   else $error("%m: response for an entry that is not being written");
 
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_check
+  for (genvar e = 0; e < CPL_ENTRIES; e++) begin : g_check
     a_rank_follows_pointer :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) rank_r[q] == queue_rank(
-        QUEUE_W'(q), last_queue_r
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_ent_state[e] == ENT_DONE |-> ent_rank_r[e] == queue_rank(
+        i_ent_queue[e], last_queue_r
     ))
-    else $error("%m: queue %0d rank differs from the pointer's", q);
+    else $error("%m: entry %0d rank differs from the pointer's", e);
   end
 
   a_flag_on_okay :
