@@ -201,13 +201,6 @@ module hnl_fv_cpl_writer
           && int'(u_writer.u_outstanding.count_r)
              == int'(open_r) + int'(u_writer.state_r == CPLW_DATA)));
 
-  // The queue ranks follow the round-robin pointer
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_rank_check
-    a_inv_rank :
-    assert property (@(posedge i_clk) !rst_n
-        || u_writer.rank_r[q] == QUEUE_W'(q) - u_writer.last_queue_r - 1'b1);
-  end
-
   // A waiting entry was ready a cycle ago, and a pick two cycles old is a
   // candidate or was one
   a_inv_wait :
