@@ -55,9 +55,11 @@ $(foreach pair,$(TOP_SEEDED_CASES),$(eval top_$(subst :,_seed,$(pair))_CMD = \
 
 # Each case is a part of its own: top_CASE in the simulator, on seeds from 11
 # in list order, and top_verilator_CASE in Verilator, on seeds from 31. A case
-# runs in Verilator only where its coverage data adds a line, a branch or a cover
-# point that the other Verilator runs miss. TOP_SIM_ONLY_CASES added none.
-TOP_SIM_ONLY_CASES := abort_job_change
+# whose coverage data adds no line, branch or cover point to that of the other
+# Verilator runs can be listed in TOP_SIM_ONLY_CASES, which runs it in the
+# simulator alone. Note that abort_job_change, the longest Verilator run, must
+# stay, because only it reaches two branches of the core's loader.
+TOP_SIM_ONLY_CASES :=
 TOP_COVERAGE_CASES = $(filter-out $(TOP_SIM_ONLY_CASES),$(TOP_CASES))
 top_PARTS = $(TOP_CASES:%=top_%) top_random_init
 top_verilator_PARTS = $(TOP_COVERAGE_CASES:%=top_verilator_%)
