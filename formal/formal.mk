@@ -2,11 +2,16 @@
 
 FORMAL_DIR := build/formal
 FORMAL_TASKS := dma_rd_page dma_rd_limit dma_rd_match dma_rd_inside dma_wr_page dma_wr_limit dma_wr_match dma_wr_room \
-	dma_wr_bounds dma_wr_strobe dma_wr_realign job_once job_order job_bound
-# Cover runs that show a bounded proof's depth reaching the events it checks
-FORMAL_COVER_TASKS := dma_wr_match_cover
+	dma_wr_bounds dma_wr_strobe dma_wr_realign job_once job_order job_drop job_bound
+# Cover runs that show a bounded proof's depth reaching the events it checks,
+# and the job manager reaching a failed write, a drop and a re-enable
+FORMAL_COVER_TASKS := dma_wr_match_cover job_cover
+# The job proofs again on copies of the packages with fewer entries and
+# flags and a narrow ring index
+FORMAL_SMALL_TASKS := job_once_small job_order_small
+FORMAL_SMALL_SIZES ?= JOB_ID_W=4 CPL_ENTRIES=16 RING_IDX_W=8 CPL_FLAGS=16 CPL_FLAG_W=4
 # Runs on a deliberately faulty copy of the RTL, which must fail
-FORMAL_FAULT_TASKS := dma_wr_room_fault
+FORMAL_FAULT_TASKS := dma_wr_room_fault job_drop_fault
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_TIMEOUT ?= 900
 FORMAL_COVER_TIMEOUT ?= 3600
@@ -20,7 +25,7 @@ FORMAL_JOB_RTL := rtl/hnl_pkg.sv rtl/ctrl/hnl_ctrl_pkg.sv rtl/common/hnl_ram_pkg
 	rtl/common/hnl_sync_fifo.sv rtl/ctrl/hnl_job_queue_regs.sv rtl/ctrl/hnl_job_fetch.sv \
 	rtl/ctrl/hnl_job_cpl_flags.sv rtl/ctrl/hnl_job_cpl_writer.sv rtl/ctrl/hnl_job_mgr.sv
 
-.PHONY: formal formal-cover formal-fault formal-sources formal-run
+.PHONY: formal formal-cover formal-small formal-fault formal-sources formal-run
 
 formal:
 	@$(MAKE) formal-sources
@@ -35,6 +40,12 @@ formal-cover:
 	@$(MAKE) -j $(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_COVER_TIMEOUT) \
 		$(FORMAL_COVER_TASKS:%=$(FORMAL_DIR)/%.seconds) || true
 	@python3 formal/summary.py --dir $(FORMAL_DIR) --known $(FORMAL_KNOWN) $(FORMAL_COVER_TASKS)
+
+formal-small:
+	@$(MAKE) formal-sources
+	@rm -f $(FORMAL_SMALL_TASKS:%=$(FORMAL_DIR)/%.seconds)
+	@$(MAKE) -j $(FORMAL_JOBS) $(FORMAL_SMALL_TASKS:%=$(FORMAL_DIR)/%.seconds) || true
+	@python3 formal/summary.py --dir $(FORMAL_DIR) --known $(FORMAL_KNOWN) $(FORMAL_SMALL_TASKS)
 
 # The fault runs pass when the property fails on the faulty copy
 formal-fault:
@@ -52,8 +63,12 @@ formal-sources:
 		$(FORMAL_DMA_RTL) > $(FORMAL_DIR)/strip.log
 	@python3 formal/strip_assertions.py --out $(FORMAL_DIR)/rtl --list $(FORMAL_DIR)/job.f \
 		$(FORMAL_JOB_RTL) >> $(FORMAL_DIR)/strip.log
+	@python3 formal/small_package.py --out $(FORMAL_DIR)/small --list $(FORMAL_DIR)/job_small.f \
+		$(FORMAL_DIR)/job.f $(FORMAL_SMALL_SIZES) >> $(FORMAL_DIR)/strip.log
 	@python3 formal/old_response_queue.py --out $(FORMAL_DIR)/fault --list $(FORMAL_DIR)/fault.f \
 		$(FORMAL_DIR)/dma.f >> $(FORMAL_DIR)/strip.log
+	@python3 formal/late_drop_mark.py --out $(FORMAL_DIR)/fault --list $(FORMAL_DIR)/job_fault.f \
+		$(FORMAL_DIR)/job_small.f >> $(FORMAL_DIR)/strip.log
 
 formal-run: $(FORMAL_TASKS:%=$(FORMAL_DIR)/%.seconds)
 
@@ -62,7 +77,7 @@ $(FORMAL_DIR)/%.seconds: FORMAL_FORCE
 	@echo "formal $*: started"
 	@rm -rf $(FORMAL_DIR)/$*
 	@start=$$(date +%s); \
-	( cd formal && timeout $(if $(filter $*,$(FORMAL_KNOWN_TASKS)),$(FORMAL_KNOWN_TIMEOUT),$(FORMAL_TIMEOUT)) sby -f $(firstword $(subst _, ,$*)).sby $* \
+	( cd formal && HNL_FORMAL_DIR=$(abspath $(FORMAL_DIR)) timeout $(if $(filter $*,$(FORMAL_KNOWN_TASKS)),$(FORMAL_KNOWN_TIMEOUT),$(FORMAL_TIMEOUT)) sby -f $(firstword $(subst _, ,$*)).sby $* \
 	  -d ../$(FORMAL_DIR)/$* > ../$(FORMAL_DIR)/$*.log 2>&1 ) || true; \
 	echo $$(( $$(date +%s) - start )) > $@; \
 	echo "formal $*: finished, $$(cat $(FORMAL_DIR)/$*/status 2>/dev/null || echo 'no status')"

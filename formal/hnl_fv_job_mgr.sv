@@ -38,12 +38,16 @@ module hnl_fv_job_mgr
     input logic            [NUM_CORES_P-1:0] i_core_awake,
     input logic            [NUM_CORES_P-1:0] i_core_waking,
 
+    // Stream channels already taken, every bit free
+    input logic [NUM_STREAM_CHANNELS-1:0] i_bound,
+
     // Pick the jobs to follow
     input logic i_pick_first,
     input logic i_pick_second
 );
 
   localparam int COUNT_W = 4;
+  localparam int CHANNEL_W = $clog2(NUM_STREAM_CHANNELS);
 
   logic rst_n;
   logic started_r = 1'b0;
@@ -78,6 +82,12 @@ module hnl_fv_job_mgr
   logic                                          busy;
   logic                                          enc_busy;
   logic            [    CORE_SLOTS-1:0]          slot_busy;
+  logic                                          bind_valid;
+  logic            [     CHANNEL_W-1:0]          bind_channel;
+  logic            [      JOB_ID_W-1:0]          bind_job;
+  logic                                          release_valid;
+  logic            [      JOB_ID_W-1:0]          release_job;
+  logic            [   CPL_ENTRIES-1:0]          job_stop;
 
   // Keep the proof small: software reaches only the first queues
   always_comb begin
@@ -127,6 +137,13 @@ module hnl_fv_job_mgr
       .i_enc_done_result(i_enc_done_result),
       .o_enc_done_ready(enc_done_ready),
       .o_enc_stop(enc_stop),
+      .o_bind_valid(bind_valid),
+      .o_bind_channel(bind_channel),
+      .o_bind_job(bind_job),
+      .i_bound(i_bound),
+      .o_release_valid(release_valid),
+      .o_release_job(release_job),
+      .o_job_stop(job_stop),
       .i_core_awake(i_core_awake),
       .i_core_waking(i_core_waking),
       .o_wake(wake),
@@ -212,6 +229,13 @@ module hnl_fv_job_mgr
   a_env_desc_beats :
   assume property (@(posedge i_clk) !rst_n || !i_desc_rdata_valid
       || (i_desc_rdata.last == beat_second_r && i_desc_rdata.bytes == BEAT_BYTE_W'(BEAT_BYTES)));
+
+  // Software sets no completion ring beyond half the ring index. This always
+  // holds at the 16-bit index, and keeps the size register inside a narrower one.
+  for (genvar q = 0; q < USED_QUEUES; q++) begin : g_env_ring
+    a_env_ring_size :
+    assume property (@(posedge i_clk) !rst_n || int'(u_mgr.view[q].cpl_size) < RING_IDX_W);
+  end
 
   // The DMA answers a completion write only after it took the record
   a_env_cpl_taken :
@@ -410,6 +434,13 @@ module hnl_fv_job_mgr
     a_inv_flags :
     assert property (@(posedge i_clk) !rst_n || flags_ok(q));
 
+    // The ring mask is the one of the ring size, and the base is record aligned
+    a_inv_ring :
+    assert property (@(posedge i_clk) !rst_n
+        || (u_mgr.view[q].cpl_mask
+            == RING_IDX_W'((RING_ROOM_W'(1) << u_mgr.view[q].cpl_size) - 1'b1)
+            && u_mgr.view[q].cpl_base[CPL_ADDR_LSB-1:0] == '0));
+
     // The next address is that of the next position whenever a descriptor of
     // the queue can return, and the registered room is that of the present
     // pointers whenever the queue can be granted a fetch
@@ -464,7 +495,7 @@ module hnl_fv_job_mgr
                <= RING_ROOM_W'(u_mgr.view[u_mgr.ent_queue_r[e]].cpl_mask)
             && ahead_of_head(int'(u_mgr.ent_queue_r[e]), u_mgr.ent_pos_r[e])
                <= distance(u_mgr.ent_pos_r[e], u_mgr.view[u_mgr.ent_queue_r[e]].cpl_tail)));
-    // No two entries share a position; inside the window of 128 the low bits tell them apart
+    // No two entries share a position; inside the window of written flags the low bits tell them apart
     for (genvar f = e + 1; f < CPL_ENTRIES; f++) begin : g_pair
       a_inv_distinct :
       assert property (@(posedge i_clk) !rst_n || !(positioned(e) && positioned(f))
@@ -853,5 +884,86 @@ module hnl_fv_job_mgr
   assert property (@(posedge i_clk) !rst_n || !u_props.second_r.held
       || (u_props.second_r.queue_id == u_props.first_r.queue_id
           && follow_entry[1] != follow_entry[0]));
+
+`ifdef HNL_FV_JOB_DROP
+  // ---------------------------------------------------------------------------
+  // Drop mark
+  // ---------------------------------------------------------------------------
+
+  // Keep the lowest failed position of each queue, as the write responses give it
+  logic [NUM_QUEUES-1:0] failed_r;
+  logic [NUM_QUEUES-1:0][RING_IDX_W-1:0] failed_pos_r;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_failed
+    logic fail_here;
+
+    assign fail_here = u_mgr.fail_valid && u_mgr.fail_queue == QUEUE_W'(q);
+
+    always_ff @(posedge i_clk) begin
+      if (!rst_n || u_mgr.flags_clear[q]) begin
+        failed_r[q] <= 1'b0;
+      end
+      if (!rst_n) begin
+        failed_pos_r[q] <= '0;
+      end else if (fail_here && (!failed_r[q] || pos_before(
+          u_mgr.fail_pos[POS_CMP_W-1:0], failed_pos_r[q][POS_CMP_W-1:0]))) begin
+        failed_r[q] <= 1'b1;
+        failed_pos_r[q] <= u_mgr.fail_pos;
+      end
+    end
+
+    a_inv_failed :
+    assert property (@(posedge i_clk) !rst_n
+        || (failed_r[q] == u_mgr.view[q].failed
+            && (!failed_r[q] || failed_pos_r[q] == u_mgr.view[q].fail_pos)));
+  end
+
+  // Every entry with a position at or above its queue's failed one carries the drop mark
+  for (genvar e = 0; e < CPL_ENTRIES; e++) begin : g_drop_check
+    a_inv_drop_mark :
+    assert property (@(posedge i_clk) !rst_n || !positioned(e)
+        || !failed_r[u_mgr.ent_queue_r[e]] || u_mgr.ent_drop_r[e]
+        || pos_before(u_mgr.ent_pos_r[e][POS_CMP_W-1:0],
+                      failed_pos_r[u_mgr.ent_queue_r[e]][POS_CMP_W-1:0]));
+  end
+
+  // From the cycle after a failed response, no job at or above the failed
+  // position of its queue starts
+  p_drop_not_started :
+  assert property (@(posedge i_clk) !rst_n || !u_mgr.run_start || !failed_r[u_mgr.run_queue]
+      || pos_before(u_mgr.ent_pos_r[u_mgr.seq_job_nxt_entry][POS_CMP_W-1:0],
+                    failed_pos_r[u_mgr.run_queue][POS_CMP_W-1:0]));
+`endif
+
+`ifdef HNL_FV_JOB_COVER
+  // ---------------------------------------------------------------------------
+  // Failed write, drop and re-enable
+  // ---------------------------------------------------------------------------
+
+  logic fail_seen_r;
+  logic drop_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      fail_seen_r <= 1'b0;
+      drop_seen_r <= 1'b0;
+    end else begin
+      if (u_mgr.fail_valid) begin
+        fail_seen_r <= 1'b1;
+      end
+      if (fail_seen_r && u_mgr.free_valid && u_mgr.ent_drop_r[u_mgr.free_entry]) begin
+        drop_seen_r <= 1'b1;
+      end
+    end
+  end
+
+  c_failed_write :
+  cover property (@(posedge i_clk) rst_n && u_mgr.fail_valid);
+  c_dropped :
+  cover property (@(posedge i_clk) rst_n && fail_seen_r && u_mgr.free_valid
+      && u_mgr.ent_drop_r[u_mgr.free_entry]);
+  c_enabled_again :
+  cover property (@(posedge i_clk) rst_n && drop_seen_r && u_mgr.flags_clear != '0);
+`endif
 
 endmodule

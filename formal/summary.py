@@ -33,6 +33,19 @@ def read_config(path):
     return mode, depth, engine
 
 
+def cover_steps(path):
+    """The step at which each cover statement was first reached, from the run's log."""
+    steps = {}
+    if not path.exists():
+        return steps
+    for line in path.read_text().splitlines():
+        match = re.search(r"Reached cover statement in step (\d+) at \S+: (\S+)", line)
+        if match:
+            name = match.group(2).split(".")[-1]
+            steps.setdefault(name, int(match.group(1)))
+    return steps
+
+
 def read_known(path):
     known = {}
     if not path.exists():
@@ -72,11 +85,16 @@ def main():
         # A bounded check passes only up to its depth, only prove mode is
         # unbounded, and a cover run passes when it reached every cover statement
         if mode == "prove":
-            reach = "unbounded"
+            reach = f"unbounded, induction depth {depth}" if depth is not None else "unbounded"
         elif mode == "bmc" and depth is not None:
             reach = f"bounded, depth {depth}"
         elif mode == "cover" and depth is not None:
             reach = f"cover, depth {depth}"
+            steps = cover_steps(work / "logfile.txt")
+            if steps:
+                reached = ", ".join(f"{name} at step {step}" for name, step in sorted(
+                    steps.items(), key=lambda item: item[1]))
+                reach = f"{reach}, {reached}"
         else:
             reach = "mode unknown"
             status = "ERROR" if status == "PASS" else status
