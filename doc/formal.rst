@@ -581,3 +581,249 @@ The cover run of ``make formal-cover`` on the same tree reached all three of
 its cover statements at depth 24 (steps 14, 20 and 21) in 432 s of processor
 time and 432 s of wall time, at a load average between 4 and 8. The bounded
 ``dma_wr_match`` took 63 s of processor time in the run above.
+
+Stream input unit
+-----------------
+
+``formal/stream.sby`` proves the binding, request and admission rules of the
+stream input unit ``hnl_stream_in`` and states a bound on how long a request
+can wait. The harness ``hnl_fv_stream`` instantiates the unit with a one-bit
+load record and leaves every input free except for the environment rules
+below. The properties are in ``hnl_stream_props``
+(``formal/hnl_stream_props.sv``), which reads only the unit's ports and keeps
+its own model of the bindings and requests, so that the same module also runs
+in simulation (see Stream properties in simulation).
+
+The unit runs at its own sizes: 16 channels, 32 job IDs, two packet buffers
+of 200 beats and four packet records. The package sets these as constants,
+and the unit takes no parameter for them. No property reads the packet
+bytes, so the proof reader removes the packet RAM, the byte window and the
+dropped counters from the model. Only the progress proof limits the sizes,
+through the fairness rules of its environment.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Proof
+     - Properties
+   * - ``stream_bind``
+     - A channel becomes bound only in the cycle after a bind of it, and a
+       bind shows in the next cycle (``p_bind_rise``, ``p_bind_shown``). A
+       released job leaves no channel bound in the next cycle
+       (``p_release_frees``). No job is bound to two channels
+       (``p_job_one_channel``). A load request is taken only from the job of
+       the channel's last bind, while the channel is bound
+       (``p_request_bound_job``).
+   * - ``stream_request``
+     - ``o_llr_request[c]`` falls only in the cycle after the first beat of a
+       packet of channel c is taken or after the job of its request stops or
+       ends (``p_request_fall``). It rises only in the cycle after a load
+       request with bytes is taken on channel c (``p_request_rise``), and a
+       channel holds one request at a time (``p_request_one``).
+   * - ``stream_admit``
+     - The load of a followed request carries the request's job
+       (``p_admit_job``). A followed load with bytes comes only after a
+       packet of its channel started while the request was high, and the
+       channel was then bound to the load's job (``p_admit_bound``).
+   * - ``stream_progress``
+     - With a fair environment, ``o_llr_request[c]`` stays high for at most
+       ``PROGRESS_BOUND`` cycles (``p_progress``). Not proved yet (see
+       Progress).
+   * - ``stream_cover``
+     - Cover points that show the properties are not vacuous: a followed
+       packet admitted with its bytes (``c_admitted``), a resynchronization
+       drop (``c_resync``), a request withdrawn by a stop
+       (``c_withdrawal``) and its load returned as withdrawn
+       (``c_withdrawn_load``), a channel freed after its job's last request
+       and bound again (``c_rebound``) and a request that waits 4 cycles
+       (``c_progress_wait``).
+
+The admission proof follows one load request, chosen by the solver. The
+front end gives the record bit 1 to that request only, and the harness finds
+its load when the record comes back. The request's packet is the first
+packet of its channel whose first beat is taken while the request is high
+and whose chain-start mark matches the request.
+
+The three safety proofs close by k-induction at depth 2. The harness states
+invariants that tie the unit's channel table to the bindings and requests
+that the properties model, and describe the packet records: one record fills
+exactly while the receiver stores a packet, one is offered exactly while the
+load register holds it, the records keep a strict age order in which the
+older is ahead, and every packet end in the byte queue belongs to a draining
+record whose reads are done. The followed request's record bit sits in
+exactly one place (its channel's slot, a record that fills or waits, or the
+load register), with the job it was asked for.
+
+Progress
+~~~~~~~~
+
+``p_progress`` counts the cycles in which ``o_llr_request[c]`` is high for
+one channel chosen by the solver, and the count must stay within
+``PROGRESS_BOUND``. A request that is answered, withdrawn or released ends
+the count. The environment is fair when it keeps these rules, each with a
+limit of ``FAIR_CYCLES`` (N) or ``FAIR_BEATS`` (P):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - Meaning
+   * - Source answers
+     - While the request of c is high, the source leaves at most N cycles in
+       which the port is between packets and ready but no first beat of c
+       with the requested chain-start mark is offered. Each other packet
+       that it starts meanwhile takes one of these cycles.
+   * - Source beats
+     - Within a packet, the source offers the next beat within N cycles, and
+       every packet ends by its beat P. The requests are limited to 16·P
+       bytes to match.
+   * - Consumer
+     - The front end takes an offered load within N cycles and the whole
+       byte window within N cycles.
+
+The bound is derived from these rules. While the request of c waits, every
+cycle is in a packet, between packets with tready high, or between packets
+with tready low. At most N + 1 packets overlap the wait (the one in progress
+when the request rises and the N that can start in the source's spare
+cycles), and each lasts at most (P − 1)(N + 1) cycles after its first beat.
+Between packets with tready high, at most N cycles pass before the answer is
+offered, and one more takes it. Tready is low between packets only while no
+buffer or record is free. At most N + 3 packets (the two in the buffers and
+the N + 1 that overlap the wait) can hold a buffer, and each frees it within
+(N + 1)(2P + 1) + 2 cycles: N + 1 to have its load taken, 2 for the first
+read of the buffer RAM and at most 2P windows of the byte queue, each taken
+within N + 1 cycles. This gives
+
+   PROGRESS_BOUND = (N + 1)²(P − 1) + (N + 1) + (N + 3)((N + 1)(2P + 1) + 2)
+
+``hnl_stream_props`` takes the formula as the default of ``PROGRESS_BOUND``.
+The proof runs with N = 0 and P = 2, a bound of 23 cycles, at depth 26, so
+that an induction step spans a whole wait. The harness adds invariants
+under this proof that no request, record or packet in progress holds more
+bytes than the fair source sends.
+
+The progress proof does not close, and it is listed in
+``formal/known_issues.txt``. These attempts were made:
+
+- ``abc pdr`` with N = 1, P = 2 and a bound of 40 had not decided after 10
+  minutes, with and without the byte limit on requests.
+- k-induction with N = 1 and a bound of 40 at depth 44 failed its induction
+  step on ``p_progress``. An induction step can start with a request or a
+  buffer of up to 4,095 bytes, which the fair source never sends, so the
+  byte invariants were added. With them, and with N = 0 and a bound of 23 at
+  depth 26, the induction step failed again on ``p_progress``, from a state
+  that the invariants do not yet exclude. The base case had passed 11 steps
+  without a failure when it was stopped.
+- ``abc bmc3`` to depth 26 with N = 0 took more than a minute a step from
+  step 5 on.
+
+These runs were made before the packet buffer moved to four packet records,
+and the progress proof has not been repeated on that design. The cover run
+reaches a wait of 4 cycles.
+
+Environment rules
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Rule
+     - Reason
+   * - A beat that waits for tready stays offered and unchanged, and the
+       beats of one packet keep its channel
+     - AXI4-Stream rules and the TDEST rule of the interface specification.
+   * - A bind names a channel that ``o_bound`` shows free and that was not
+       bound in the previous cycle, and a job that is not bound already and
+       does not end in the same cycle
+     - The job manager dispatches a stream job only while its channel is
+       free, and each job once.
+   * - A load request names the job bound to its channel, up to the job's
+       last transmission, and waits unchanged until it is taken unless its
+       job ends
+     - The front end's loader asks only for its own job, in order, and
+       stops asking when the job ends.
+   * - A load request asks for at most 3,198 bytes
+     - The largest packet of the profile limits.
+   * - The front end consumes no more bytes than the window shows
+     - The byte window handshake.
+   * - Fairness (``stream_progress`` and ``stream_cover`` only)
+     - See Progress.
+
+Stream properties in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``formal/hnl_stream_bind.sv`` binds ``hnl_stream_props`` into every instance
+of ``hnl_stream_in``. A testbench that compiles the file after the RTL runs
+every property of the proofs and prints at the end how many loads it
+followed and how many request waits it checked. In simulation the module
+follows one load request at a time, the next one taken after the previous
+one's load, and it finds the load by its record, so the testbench must give
+the load requests that are open at one time distinct records. It counts the
+wait of every channel with N = 4 and P = 200, which gives a bound of 19,029
+cycles, and a wait in which the testbench was not fair by these rules is not
+checked.
+
+Stream results
+~~~~~~~~~~~~~~
+
+The figures come from ``make formal FORMAL_TASKS="stream_bind stream_request
+stream_admit stream_cover" JOBS=2`` on the present tree, on a shared machine
+of eight cores whose load average stayed between 18 and 26. The progress
+proof was not part of the run (see Progress).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 22 16 14 14
+
+   * - Proof
+     - Result
+     - Reach
+     - Engine
+     - Processor time
+     - Wall time
+   * - ``stream_bind``
+     - pass
+     - unbounded (depth 2)
+     - smtbmc bitwuzla
+     - 51 s
+     - 102 s
+   * - ``stream_request``
+     - pass
+     - unbounded (depth 2)
+     - smtbmc bitwuzla
+     - 35 s
+     - 68 s
+   * - ``stream_admit``
+     - pass
+     - unbounded (depth 2)
+     - smtbmc bitwuzla
+     - 31 s
+     - 58 s
+   * - ``stream_progress``
+     - listed
+     - none
+     - smtbmc bitwuzla
+     - not run
+     - not run
+   * - ``stream_cover``
+     - pass
+     - cover, depth 30
+     - smtbmc yices
+     - 31 s
+     - 45 s
+
+The cover run reached ``c_resync`` and ``c_rebound`` at step 4,
+``c_withdrawal`` and ``c_withdrawn_load`` at step 5, ``c_admitted`` at step 6
+and ``c_progress_wait`` at step 10.
+
+The unit testbench of the stream input, built with ``formal/hnl_stream_bind.sv``
+and run with seed 1, passed its 14 checks with no property failing. The
+properties followed 5 loads and checked 14 fair request waits, the longest of
+408 cycles.
+
+Before the induction invariants were
+written, ``abc pdr`` proved ``stream_bind`` in 244 s of processor time and
+``stream_request`` in 15 s on the earlier buffer design.

@@ -1,0 +1,40 @@
+// Stream input properties in simulation
+
+bind hnl_stream_in hnl_stream_props #(
+    .REC_W(REC_W),
+    .FAIR_CYCLES(4),
+    .FAIR_BEATS(hnl_stream_pkg::STREAM_BEATS_MAX)
+) u_stream_props (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_llr_tvalid      (i_llr_tvalid),
+    .o_llr_tready      (o_llr_tready),
+    .i_llr_tlast       (i_llr_tlast),
+    .i_llr_tdest       (i_llr_tdest),
+    .i_llr_tuser       (i_llr_tuser),
+    .o_llr_request     (o_llr_request),
+    .i_bind_valid      (i_bind_valid),
+    .i_bind_channel    (i_bind_channel),
+    .i_bind_job        (i_bind_job),
+    .o_bound           (o_bound),
+    .i_release_valid   (i_release_valid),
+    .i_release_job     (i_release_job),
+    .i_job_stop        (i_job_stop),
+    .i_treq_valid      (i_treq_valid),
+    .o_treq_ready      (o_treq_ready),
+    .i_treq_channel    (i_treq_channel),
+    .i_treq_job        (i_treq_job),
+    .i_treq_bytes      (i_treq_bytes),
+    .i_treq_first      (i_treq_first),
+    .i_treq_rec        (i_treq_rec),
+    .o_load_valid      (o_load_valid),
+    .i_load_ready      (i_load_ready),
+    .o_load_status     (o_load_status),
+    .o_load_rec        (o_load_rec),
+    .o_load_job        (o_load_job),
+    .o_byte_count      (o_byte_count),
+    .i_byte_consume    (i_byte_consume),
+    .i_follow_pick     (1'b1),
+    .i_progress_channel('0),
+    .o_fair            ()
+);
