@@ -2,7 +2,8 @@
 
 FORMAL_DIR := build/formal
 FORMAL_TASKS := dma_rd_page dma_rd_limit dma_rd_match dma_rd_inside dma_wr_page dma_wr_limit dma_wr_match dma_wr_room \
-	dma_wr_bounds dma_wr_strobe dma_wr_realign job_once job_order job_drop job_bound
+	dma_wr_bounds dma_wr_strobe dma_wr_realign job_once job_order job_drop job_bound \
+	stream_bind stream_request stream_admit stream_progress stream_cover
 # Cover runs that show a bounded proof's depth reaching the events it checks,
 # and the job manager reaching a failed write, a drop and a re-enable
 FORMAL_COVER_TASKS := dma_wr_match_cover job_cover
@@ -24,6 +25,7 @@ FORMAL_DMA_RTL := $(shell grep -v '^$$' rtl/dma/hnl_dma.f)
 FORMAL_JOB_RTL := rtl/hnl_pkg.sv rtl/ctrl/hnl_ctrl_pkg.sv rtl/common/hnl_ram_pkg.sv rtl/common/hnl_ram_1r1w.sv \
 	rtl/common/hnl_sync_fifo.sv rtl/ctrl/hnl_job_queue_regs.sv rtl/ctrl/hnl_job_fetch.sv \
 	rtl/ctrl/hnl_job_cpl_flags.sv rtl/ctrl/hnl_job_cpl_writer.sv rtl/ctrl/hnl_job_mgr.sv
+FORMAL_STREAM_RTL := $(shell grep -v '^$$' rtl/fe/hnl_stream.f)
 
 .PHONY: formal formal-cover formal-small formal-fault formal-sources formal-run
 
@@ -63,6 +65,8 @@ formal-sources:
 		$(FORMAL_DMA_RTL) > $(FORMAL_DIR)/strip.log
 	@python3 formal/strip_assertions.py --out $(FORMAL_DIR)/rtl --list $(FORMAL_DIR)/job.f \
 		$(FORMAL_JOB_RTL) >> $(FORMAL_DIR)/strip.log
+	@python3 formal/strip_assertions.py --out $(FORMAL_DIR)/rtl --list $(FORMAL_DIR)/stream.f \
+		$(FORMAL_STREAM_RTL) >> $(FORMAL_DIR)/strip.log
 	@python3 formal/small_package.py --out $(FORMAL_DIR)/small --list $(FORMAL_DIR)/job_small.f \
 		$(FORMAL_DIR)/job.f $(FORMAL_SMALL_SIZES) >> $(FORMAL_DIR)/strip.log
 	@python3 formal/old_response_queue.py --out $(FORMAL_DIR)/fault --list $(FORMAL_DIR)/fault.f \
