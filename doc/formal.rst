@@ -5,11 +5,10 @@ SymbiYosys proves the ordering rules of the job manager and of the DMA at
 their own ports, with the environment free except for the protocol rules
 listed below. Each property is also written as a concurrent assertion, bound
 into the design in the top-level testbench, so that it runs in every
-top-level test. Twelve of the fourteen proofs are unbounded: they run by
-k-induction and hold for traces of any length. ``dma_wr_match`` is bounded,
-and ``job_once`` and ``job_order``, restated for records at their own
-positions, pass their base case at depth 2 but not yet their induction step
-(see Results).
+top-level test. Twelve of the fifteen DMA and job proofs are unbounded: they
+run by k-induction and hold for traces of any length. ``dma_wr_match`` is
+bounded, and the induction steps of ``job_once``, ``job_order`` and
+``job_drop`` have not decided yet (see Results).
 ``make formal`` runs the proofs and prints one
 line per proof with its result, whether it is unbounded or bounded (and then
 its depth), its engine and its run time. A failed, undecided or timed-out
@@ -33,19 +32,27 @@ Running the proofs
    * - ``make formal FORMAL_TASKS=dma_wr_strobe``
      - Runs the named proofs only.
    * - ``make formal-cover``
-     - Runs the cover run that shows the bounded proof's depth reaching the
-       events it checks. It is not part of CI.
+     - Runs the cover runs: the one that shows the bounded proof's depth
+       reaching the events it checks, and the job manager's failed write,
+       drop and re-enable (see Cover of a failed write). It is not part of
+       CI.
+   * - ``make formal-small``
+     - Runs ``job_once`` and ``job_order`` on copies of the packages with
+       smaller sizes (see Sizes). It is not part of CI.
    * - ``make formal-fault``
-     - Runs the bounded run on a copy of the write client with a deliberate
-       fault (see below). It passes when the run finds the fault, and it is
-       not part of CI.
+     - Runs the bounded runs on copies of the write client and of the job
+       manager, each with a deliberate fault (see below). It passes when
+       every run finds its fault, and it is not part of CI.
 
-Each proof runs in ``build/formal/<proof>``. A failed proof leaves its
+Each proof runs in ``build/formal/<proof>``, or under the folder that you
+give as ``FORMAL_DIR``, so that two runs in one checkout do not share files
+(for example ``make formal FORMAL_DIR=build/mine``). A failed proof leaves its
 counterexample there as ``engine_0/trace.vcd``, or ``engine_0/trace_induct.vcd``
 when the induction step failed. The proof reader accepts only assertions of
 one expression, so ``make formal`` first copies the RTL to
-``build/formal/rtl`` without each module's closing assertion section. The
-proof harnesses and their sby files are in ``formal/``.
+``build/formal/rtl`` without each module's closing assertion section, and
+writes the package copies of the small tasks and the faulty copies beside it.
+The proof harnesses and their sby files are in ``formal/``.
 
 Proofs
 ------
@@ -133,6 +140,13 @@ harnesses use.
      - ``hnl_job_mgr``
      - The head shows a later job of the same queue only after it has passed
        the earlier one, so every record shows once and in ring order.
+   * - ``job_drop``
+     - ``hnl_job_mgr``
+     - From the cycle after a failed record write response, no job of the
+       queue at or above the lowest failed position starts, that is, none is
+       picked for dispatch. The rule says nothing of a job picked before the
+       response. The harness keeps the lowest failed position of each queue
+       from the responses itself.
    * - ``job_bound``
      - ``hnl_job_cpl_writer``
      - While a job that has ended waits, with its record kept, and the writer
@@ -152,11 +166,44 @@ full job manager with one core, so two decoder slots, each of which can hold
 a running job and a next one, and the encoder. Software reaches only queues
 0 and 1, so the rest of the design folds away.
 
+Sizes
+-----
+
 The job proofs run at the design's own sizes: 32 completion entries, four
 queues of which software reaches two, 128 written flags per queue, 16-bit
-ring indices and completion rings of up to 2^15 records. The package sets
-these as constants and the job manager takes no parameter for them, so the
-proofs cannot run at smaller sizes without a change to the RTL.
+ring indices and completion rings of up to 2^15 records. The packages set
+these as constants, and the job manager takes no parameter for them. To run
+the proofs at smaller sizes without a change to the RTL,
+``formal/small_package.py`` copies ``hnl_pkg`` and ``hnl_ctrl_pkg`` with
+other values, and the ``_small`` tasks read the copies in place of the
+packages. ``FORMAL_SMALL_SIZES`` sets the values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Constant
+     - Design
+     - Small copy
+   * - ``CPL_ENTRIES`` (``JOB_ID_W``)
+     - 32 (5)
+     - 16 (4)
+   * - ``CPL_FLAGS`` (``CPL_FLAG_W``)
+     - 128 (7)
+     - 16 (4)
+   * - ``RING_IDX_W``
+     - 16
+     - 8
+
+A queue holds at most ``CPL_QUEUE_CAP`` entries (20 in the design, 4 in the
+small copy), fewer than its written flags, so the flags never fill at either
+size. With the
+8-bit index the harness assumes that software sets no completion ring above
+2^7 records (see Environment rules). A proof of the small copy is a proof of
+the same harness on a scaled design, not of the design itself. Note that an
+induction step starts from any state that meets the invariants, so it covers
+states across the index wrap at both widths, while a trace from reset
+reaches the wrap only at the narrow width, after 256 positions.
 
 Induction
 ---------
@@ -189,6 +236,56 @@ position, plus the descriptor reads in flight) by 2^15 records, the largest
 ring, and by the queue's own ring while a read is in flight, because the
 ring size can change only while the queue is idle. A followed job that waits
 for the head stays on one of the queues that software reaches.
+
+Each reached queue's ring mask must be the mask of its size register, and its
+ring base must be aligned to a record, because the base register drops the
+five low bits of a write. Without the second invariant, the induction step
+started from a base with low bits set (0xbbb7f06a30). The registered next
+address keeps those bits, but an entry keeps its address from bit 5 up, so
+``a_inv_entry_address`` failed as soon as the entry took its position.
+``job_drop`` adds that every entry with a position at or above its queue's
+lowest failed position carries the drop mark (``a_inv_drop_mark``), and that
+the harness's own failed positions are those of the queue registers
+(``a_inv_failed``). The completion writer's round-robin ranks are left free,
+because they only order the queues' records against each other, which no
+job property reads.
+
+A concurrent assertion reaches the solver through a flip-flop that samples
+its expression, so it is checked a cycle late. The job proofs therefore run
+the induction at depth 2, which is a one-cycle step of the design's state.
+
+Cover of a failed write
+-----------------------
+
+The job proofs' induction says nothing if their assumptions rule out the
+cases that matter. The cover run ``job_cover`` takes the job harness, with
+its assumptions and cuts, and looks for a trace from reset that reaches
+three events in turn:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Cover
+     - Event
+     - Step reached
+   * - ``c_failed_write``
+     - A record write is answered with an error
+     - 14
+   * - ``c_dropped``
+     - After it, the writer frees an entry that carries the drop mark
+       without writing its record
+     - 16
+   * - ``c_enabled_again``
+     - After the drop, software enables the failed queue again, which
+       clears its written flags
+     - 17
+
+The run uses the small copy of the packages (see Sizes). At the design's
+sizes it reached ``c_failed_write`` at step 14 too, but had not reached the
+drop after 20 minutes, at step 17, so it was stopped. Steps count from the
+reset cycle, and the harness's cuts let the descriptor ring registers take
+any value, so the trace need not write a doorbell.
 
 Proofs in two parts
 -------------------
@@ -330,6 +427,10 @@ steering described above.
        when a decoder slot holds two, and holds the report until it is taken
      - The decoder slots and the encoder follow the valid and ready
        handshake, and a slot completes its jobs in dispatch order.
+   * - Software sets no completion ring above 2^(W-1) records, for a ring
+       index of W bits (job proofs)
+     - The size field stops at 15, so this always holds at the 16-bit index.
+       It keeps the small copy's ring sizes inside its 8-bit index.
    * - An ended job stays ended, with its queue and position, until the
        writer issues or frees it, and its drop mark can only rise
        (``job_bound`` only)
@@ -355,11 +456,14 @@ Deliberate test bugs
 --------------------
 
 These faults are applied to copies of the RTL, never to the product, to see
-that the proofs fail on them. The second is made by
-``formal/old_response_queue.py`` in ``build/formal/fault`` whenever the proofs
-run, and ``make formal-fault`` runs it. The others were applied by hand, and
-the last two were run as bounded runs of their proof's harness, so that a
-failure is a trace from reset.
+that the proofs fail on them. The second and third are made by
+``formal/old_response_queue.py`` and ``formal/late_drop_mark.py`` in
+``build/formal/fault`` whenever the proofs run, and ``make formal-fault``
+runs them. The third runs on the small copy of the packages, as a bounded
+run of the ``job_drop`` harness to depth 20 with its invariants removed, so
+that its failure is a trace from reset of the drop rule itself. The others
+were applied by hand, and the last two were run as bounded runs of their
+proof's harness.
 
 .. list-table::
    :header-rows: 1
@@ -378,6 +482,13 @@ failure is a trace from reset.
        did before it was resized
      - ``dma_wr_room_fault`` undecided after 40 minutes at depth 130, so
        not yet shown
+   * - ``hnl_job_mgr.sv``
+     - The drop mark comes from the queue's registered failed position
+       only, a cycle after the failed answer, as it did before the fix
+     - ``job_drop_fault`` fails at step 16 (``p_drop_not_started``). The
+       error answer for position 0 of queue 1 comes at step 14, and a job of
+       that queue at a higher position starts in the next cycle, which the
+       assertion reports a cycle later
    * - ``hnl_dma_realign.sv``
      - A rotated last beat marks the output last even when its request
        still needs a flush beat
@@ -525,48 +636,66 @@ time is the one that ``make formal`` prints.
      - 11 s
      - 13 s
    * - ``job_once``
-     - fail, listed
+     - undecided, listed
      - depth 2 (base case)
      - smtbmc bitwuzla
-     - 667 s
-     - 643 s
+     - stopped
+     - 30 min
    * - ``job_order``
-     - fail, listed
+     - undecided, listed
      - depth 2 (base case)
      - smtbmc bitwuzla
+     - stopped
+     - 22 min
+   * - ``job_drop``
+     - timed out, listed
+     - none
+     - smtbmc bitwuzla
+     - none
      - 601 s
-     - 577 s
    * - ``job_bound``
      - pass
      - unbounded
      - smtbmc yices
-     - 159 s
-     - 167 s
+     - 146 s
+     - 364 s
 
 The job rows come from runs of the job proofs alone (``make
-build/formal/job_once.seconds`` and the like) on the present tree, at a load
-average between 9 and 14, and the other rows from the full run before the
-records moved to their own positions, which has not been repeated.
-``job_bound`` proved its new bound by induction. ``job_once`` and
-``job_order`` need about 6 minutes of elaboration before the solver starts,
-because of the invariants over every entry, pair of entries and written flag.
-Their base cases passed at depth 2. Their induction steps now fail on
-``a_inv_entry_address`` (entries 23 and 11), about 4 minutes after the solver
-starts, so both stay listed in
-``formal/known_issues.txt``. The counterexample of ``job_once`` starts from a
-completion ring mask of 0x5e79, which no ring size gives, so the next
-invariant to add ties each queue's mask to its size. The earlier stops on
-``a_inv_tail`` and ``a_inv_flags`` came from distances taken with a size cast
-(see Induction), and the stops that followed on ``a_inv_waiting``,
-``a_inv_order`` and ``a_inv_second_held`` are closed by the invariants on the
-waiting job's queue and entry and on the order of the followed jobs'
-descriptor returns.
+build/formal/job_once.seconds`` and the like, with a longer limit), at a load
+average between 18 and 26, with other work running beside them. Each run of
+a listed proof was stopped by hand once its solver had gone on for the time
+given below. The ``job_once`` and ``job_order`` runs at the design's sizes
+were made on the tree just before the drop mark fix, the small runs on the
+tree with it, and the other job runs on the present tree, where
+``job_bound`` proved its bound by induction.
 
-A lighter elaboration (one optimization pass in place of ``prep``) cut the
-elaboration to about 2 minutes, but sby's own optimization then took 2
-minutes more and the induction step ran more than twice as long, so the job
-proofs keep ``prep``. The listed limit of 600 s sits at the present run time,
-so ``make formal`` can report them as timed out rather than failed.
+``job_once`` and ``job_order`` need about 6 minutes of elaboration at that
+load (200 s of processor time) before the solver starts. Their base cases
+pass at depth 2. Their induction steps no longer stop on
+``a_inv_entry_address``, which the base alignment closed (see Induction), but
+they did not decide: ``job_once`` was stopped after 20 minutes of solver time
+and ``job_order`` after 11. At the small sizes (``make formal-small``) the
+elaboration takes about a minute and the base case 6 s, but the induction
+step of ``job_once_small`` did not decide within 17 minutes with bitwuzla,
+11 minutes with yices or 9 minutes with ``abc pdr``.
+
+To see where the induction is hard, the small runs were repeated with the
+``a_inv_`` invariants turned into assumptions (``chformal -assert2assume``),
+all of them or all but one group. With every invariant assumed, the
+properties of ``job_once`` closed by induction in about a minute, so the
+properties follow from the invariants. With only the entry invariants
+(``g_entry_check``) or only the per-queue invariants (``g_fifo_check``)
+asserted, the step had not decided when it was stopped after 6 and 4
+minutes, nor had the drop mark invariant of ``job_drop`` after 10 minutes.
+What is left is the induction of the invariants themselves, so the three
+proofs stay listed in ``formal/known_issues.txt``. The listed limit of 600 s
+ends each of them in CI before its induction step decides.
+
+``job_drop`` reached that limit in elaboration. The optimization loop of
+``prep`` had run 24 rounds without settling, where ``job_once`` settles
+after 9, and the cover harness at the design's sizes behaved the same way.
+``job_drop`` has therefore not yet reached its base case at the design's
+sizes.
 
 The processor times of the fourteen proofs in the earlier full run added up to 1,095 s, and
 ``make formal JOBS=2`` took about 950 s of wall time. Every proof stayed
@@ -581,6 +710,11 @@ The cover run of ``make formal-cover`` on the same tree reached all three of
 its cover statements at depth 24 (steps 14, 20 and 21) in 432 s of processor
 time and 432 s of wall time, at a load average between 4 and 8. The bounded
 ``dma_wr_match`` took 63 s of processor time in the run above.
+
+On the present tree ``job_cover`` reached its three cover statements at steps
+14, 16 and 17 in 273 s of processor time and 657 s of wall time,
+and ``job_drop_fault`` failed as it must at step 16 in 92 s of
+processor time and 283 s of wall time, both at a load average near 20.
 
 Stream input unit
 -----------------
