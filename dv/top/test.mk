@@ -54,12 +54,17 @@ $(foreach pair,$(TOP_SEEDED_CASES),$(eval top_$(subst :,_seed,$(pair))_CMD = \
 	$$(MAKE) test-top-seeded CASE=$(word 1,$(subst :, ,$(pair))) SEED=$(word 2,$(subst :, ,$(pair)))))
 
 # Each case is a part of its own: top_CASE in the simulator, on seeds from 11
-# in list order, and top_verilator_CASE in Verilator, on seeds from 31. A case
-# whose coverage data adds no line, branch or cover point to that of the other
-# Verilator runs can be listed in TOP_SIM_ONLY_CASES, which runs it in the
-# simulator alone. Note that abort_job_change, the longest Verilator run, must
-# stay, because only it reaches two branches of the core's loader.
-TOP_SIM_ONLY_CASES :=
+# in list order, and top_verilator_CASE in Verilator, on seeds from 31. The
+# cases of TOP_SIM_ONLY_CASES run in the simulator alone, because their coverage
+# data added no line, branch or cover point to that of the other Verilator runs.
+# Check the list against each run's data again when cases or RTL change. Note
+# that abort_job_change, the longest Verilator run, must stay, because only it
+# reaches two branches of the core's loader.
+TOP_SIM_ONLY_CASES := encode_default decode_default noiseless harq_punctured votes_no_change \
+	commit_race harq_retry profiles abort_window reset_activity et_verdict_abort profile_corners \
+	bus_error_running overlap_copy overlap_reset punctured_zero_weight noiseless_one_call power_waves \
+	bus_error_input_read bus_error_block_write feedback_decode feedback_mixed_core feedback_et \
+	feedback_abort_window feedback_commit_running
 TOP_COVERAGE_CASES = $(filter-out $(TOP_SIM_ONLY_CASES),$(TOP_CASES))
 top_PARTS = $(TOP_CASES:%=top_%) top_random_init
 top_verilator_PARTS = $(TOP_COVERAGE_CASES:%=top_verilator_%)
