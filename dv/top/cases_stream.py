@@ -179,7 +179,8 @@ def kind_packet(packet, kind):
     elif kind == st.OVERSIZE:
         for beat in beats:
             beat.keep, beat.last = st.FULL_KEEP, False
-        while len(beats) * 16 <= st.STREAM_BYTES_MAX:
+        # Run past the buffer's 200 beats, so that no reading of its size holds it
+        while len(beats) * 16 <= st.STREAM_BYTES_MAX + 16:
             beats.append(st.Beat(bytes(range(16)), st.FULL_KEEP, False))
         beats[-1].last = True
     return st.Packet(packet.channel, kind == st.MARK or packet.first, beats, packet.transmission)
