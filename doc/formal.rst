@@ -687,6 +687,9 @@ properties follow from the invariants. With only the entry invariants
 (``g_entry_check``) or only the per-queue invariants (``g_fifo_check``)
 asserted, the step had not decided when it was stopped after 6 and 4
 minutes, nor had the drop mark invariant of ``job_drop`` after 10 minutes.
+A single invariant asserted with the rest assumed (``a_inv_entry_address``,
+``a_inv_distinct`` or ``a_inv_entry_room``) had not decided after 9 minutes
+either, although the properties close in one minute in the same setting.
 What is left is the induction of the invariants themselves, so the three
 proofs stay listed in ``formal/known_issues.txt``. The listed limit of 600 s
 ends each of them in CI before its induction step decides.
