@@ -17,8 +17,10 @@ FORMAL_JOBS ?= $(JOBS)
 FORMAL_TIMEOUT ?= 900
 FORMAL_COVER_TIMEOUT ?= 3600
 FORMAL_KNOWN := formal/known_issues.txt
-# A proof listed as a known issue gets a shorter limit, so that it does not hold CI
-FORMAL_KNOWN_TIMEOUT ?= 600
+# A proof listed as a known issue gets a shorter limit, so that it does not hold CI.
+# The listed induction proofs stayed undecided after 10 to 26 minutes outside CI, and
+# the bounded dma_wr_match reaches its depth in about 100 s on a loaded machine.
+FORMAL_KNOWN_TIMEOUT ?= 180
 FORMAL_KNOWN_TASKS := $(shell awk '!/^\#/ && NF { print $$1 }' $(FORMAL_KNOWN))
 
 FORMAL_DMA_RTL := $(shell grep -v '^$$' rtl/dma/hnl_dma.f)
