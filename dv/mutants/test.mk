@@ -36,7 +36,7 @@ mutants-summary:
 # the product and the mutant of one top and checks the two netlists equivalent:
 # strict pairs the registers one to one, reset compares both from a reset.
 MUTANT_PROOF_DIR ?= $(MUTANT_DIR)/proofs
-MUTANT_PROOFS := M003 M010 M012 M013 M019 M021 M023 M032 M040
+MUTANT_PROOFS := M003 M010 M012 M013 M019 M021 M023 M032 M040 M061
 
 # Top, kind of proof and sources of each, file lists before single files
 M003_PROOF := hnl_core_read_probe reset rtl/hnl_common.f rtl/hnl_core.f \
@@ -49,6 +49,7 @@ M021_PROOF := hnl_enc_setup reset rtl/hnl_common.f rtl/enc/hnl_enc.f
 M023_PROOF := hnl_encoder reset rtl/hnl_common.f rtl/enc/hnl_enc.f
 M032_PROOF := hnl_fe_datapath strict rtl/hnl_common.f rtl/fe/hnl_fe.f
 M040_PROOF := hnl_job_cpl_writer reset rtl/hnl_common.f rtl/ctrl/hnl_ctrl.f
+M061_PROOF := hnl_job_cpl_writer reset rtl/hnl_common.f rtl/ctrl/hnl_ctrl.f
 
 # Submodules kept as black boxes, the same in both netlists and compared at
 # their pins. The whole encoder gives the check too many registers to pair.
