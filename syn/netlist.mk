@@ -34,7 +34,7 @@ netlist-reset: netlist-list
 # One top-level decode case on the netlist, with the top testbench and checker.
 # The power checks and the per-call checks are bound to the RTL's inner nets and
 # modules, which a netlist does not keep, so they are left out.
-NETLIST_TB = -f $(NETLIST_LIST) $(filter-out -f $(TOP_RTL_LIST) dv/top/hnl_power_%,$(TOP_TB))
+NETLIST_TB = -f $(NETLIST_LIST) $(filter-out -f $(TOP_RTL_LIST) dv/top/hnl_power_% dv/top/hnl_fe_turn_checks.sv,$(TOP_TB))
 
 netlist-decode: netlist-list
 	@$(MAKE) test-top-case-$(NETLIST_CASE) TOP_CORES=1 TOP_TB="$(NETLIST_TB)" TOP_BUILD=$(NETLIST_DIR)/top \

@@ -7,7 +7,7 @@ TOP_RTL_LIST ?= rtl/hnl_scpcc_top.f
 TOP_TB := -f $(TOP_RTL_LIST) dv/ctrl/hnl_tb_axil_master.sv dv/top/hnl_axi_mem_bfm.sv \
 	dv/top/hnl_irq_monitor.sv dv/top/hnl_tb_call_pkg.sv dv/top/hnl_tb_slot_tracker.sv \
 	dv/top/hnl_tb_call_monitor.sv dv/top/hnl_tb_slot_probe.sv dv/top/hnl_power_core_checks.sv dv/top/hnl_power_checks.sv \
-	dv/top/hnl_axis_source.sv dv/top/hnl_top_tb.sv dv/top/hnl_order_checks.sv dv/top/hnl_cpl_ring_checks.sv dv/dma/hnl_wr_strobe_checks.sv
+	dv/top/hnl_axis_source.sv dv/top/hnl_fe_turn_checks.sv dv/top/hnl_top_tb.sv dv/top/hnl_order_checks.sv dv/top/hnl_cpl_ring_checks.sv dv/dma/hnl_wr_strobe_checks.sv
 TOP_TB += +incdir+dv/top +incdir+dv/common
 TOP_GEN := python3 dv/top/gen_top_case.py --out $(TOP_BUILD) --cores $(TOP_CORES)
 TOP_CHECK := python3 dv/top/check_top_case.py
