@@ -354,9 +354,64 @@ rest of the old chain and a new chain, both buffers full with the port stalled, 
 reset in mid-packet and mid-chain with a beat in the first cycle after it, and the
 rate of the port with the consumer at full speed.
 
+At the top level a stream source model in the testbench (``hnl_axis_source``)
+holds the packets of each chain, cut from the same LLR bytes as memory input by the
+model, and sends a packet of a channel only after it has seen the channel's request
+bit, after a random delay and with random TVALID gaps. It can also send unrequested
+packets, malformed packets and the rest of an old chain, and it checks the
+AXI4-Stream rules and the quiet port in reset and in the first cycle after it. Every
+call is compared with the model through the call monitor, every record with the
+model's, and ``STREAM_STATUS`` and ``STREAM_DROPPED<c>`` are read at the end. A
+check bound into the front end's record stage requires memory and stream records to
+take turns while both can go.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Stimulus and check
+   * - ``stream_decode_default``
+     - A stream decode on the default profile
+   * - ``stream_largest``, ``stream_punctured``
+     - Packets of 3,198 bytes (k = 1, T = 1,024, m = 63), and a punctured profile
+   * - ``stream_harq``, ``stream_et``
+     - HARQ combine and store on stream jobs, and early termination on a stream job
+   * - ``stream_channels``
+     - All 16 channels with back-to-back chains on each, memory ready stalls, and
+       memory jobs on the same cores at once
+   * - ``stream_ring``
+     - The ring of review case R47 (one queue holding a 40-block job on channel 0 and
+       8-block jobs on channels 1 and 2, then the next job of each) with a source
+       that sends as soon as a request rises, and unrequested packets on idle
+       channels, with the dropped counts
+   * - ``stream_framing``
+     - Each framing error kind (short, long, keep, a mark where t > 0, longer than a
+       buffer), then the rest of each old chain and the next chain, decoded
+       bit-exact, with the dropped counts
+   * - ``stream_bus_error``, ``stream_abort``
+     - Review case R48: a bus error on a HARQ read and an abort in mid-chain and
+       mid-packet, then the rest of the old chain and the next chain
+   * - ``stream_empty_tail``
+     - Review case R50: m_sc = 1 with keep masks of zero, so the tail has no packet
+   * - ``stream_encode_bad``
+     - An encode descriptor with the stream bit completes with ``BAD_DESCRIPTOR``
+   * - ``stream_reset``
+     - A reset in mid-packet and mid-chain, then a beat and a request in the first
+       cycle after the reset ends, and the next chain decoded bit-exact
+   * - ``throughput_stream``
+     - Every job on the stream, 16 channels, default profile, early termination
+       off, 30 % source gaps (``make test-throughput-stream``, target 2.0 Gb/s)
+   * - ``harq_throughput_stream``
+     - The same with every job combining and storing (``make
+       test-harq-throughput-stream``, reported without a target)
+
 - Tests: ``stream`` (Verilator with coverage, the simulator from a random start
-  state, the simulator with the macro models).
-- Cover points: ``hnl_stream_cover``.
+  state, the simulator with the macro models), and the ``top_stream_*`` cases in
+  both simulators.
+- Cover points: ``hnl_stream_cover``, ``hnl_axis_source``,
+  ``hnl_stream_top_cover`` and the front end's own points (a stream load admitted
+  while a memory load waits for read data, both buffers full, a framing error).
 
 Encoder
 ~~~~~~~
