@@ -440,10 +440,20 @@ What was not run
   each of these runs the worst path passes inverters of the smallest size
   that drive 26 to 35 loads, and the estimate calls the clock met (3 to
   92 ps). None of these settings is kept.
-- The one-core top's synthesis timing report reads -15.8 ps from the job
-  manager's ``u_queue_regs.cpl_size_r`` into ``u_cpl_writer.ring_addr_r``.
-  The estimate reads 27 ps and the routed layout meets setup at 189.3 ps, but
-  the path has not been mended in the RTL.
+- On the release 1.3 tree three synthesis timing reports read negative,
+  and none of these paths has been mended in the RTL. The one-core top reads
+  -132.6 ps at 20 endpoints from the front end's group read pointer
+  (``u_groups.held_rd_r``) into the stream packet buffer's byte window
+  (``u_stream.u_buffer.window_r``). The front end reads -45.1 ps from the
+  input reader's byte count into the group sequencer's owed count
+  (``u_in_reader.count_r`` into ``u_groups.in_owed_r``), and the job manager
+  -71.7 ps from the completion writer's outstanding queue into the
+  completion written flags (``u_cpl_writer.u_outstanding.rd_ptr_r`` into
+  ``u_cpl_flags.written_r``). The estimates read 3, 3 and 20 ps, and both
+  unit layouts meet setup at WC.
+- The job manager's layout on the release 1.3 tree was not proved equal to
+  its RTL. The check ended without an answer, as its row in the results
+  says, so the build fails.
 - The unit figures come from the synthesis that starts each layout, not from
   ``make synth SYNTH_TOPS=units``, which was not run on this RTL as a whole.
 - No timing of a netlist outside the flow is repeated by a make target. The
@@ -552,12 +562,25 @@ attempts that missed are named in their rows.
      - 22 s synthesis, 7 min 3 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_dma``
    * - ``hnl_front_end``
-     - Synthesis: 54,290 cells, 11,087 flops, 0 macros, setup slack 137 ps by
-       the estimate and 259.7 ps in the timing report. Layout: 63,840 cells,
-       8,215 µm² of cells on a die of 161.3 µm, setup and hold slack 526.9 and
-       40.0 ps at WC, 996.7 and 13.9 ps at BC, 0 unrouted nets, 0 router DRC
-       violations, equivalent.
-     - 2 min 46 s in all, three threads
+     - The release 1.3 tree, with the stream unit and its packet buffer.
+       Synthesis: 95,790 cells, 16,285 µm², 20,755 flops, 1 macro
+       (``fakeram7_256x256``, as budgeted), setup slack 3 ps by the estimate
+       and -45.1 ps in the timing report. Two of the 20 reported endpoints
+       are negative, both from the input reader's byte count
+       (``u_in_reader.count_r``) into the group sequencer's owed count
+       (``u_groups.in_owed_r``, -45.1 and -42.8 ps), and the next reads
+       16.8 ps on the same path. Layout: 118,373 cells, 18,226 µm² of cells
+       on a die of 237.3 µm, setup and hold slack 331.8 and 50.8 ps at WC,
+       816.7 and 11.8 ps at BC, 122,808 routed nets, 0 unrouted nets, 0
+       router DRC violations, equivalent. The worst WC setup path after
+       layout runs from the stream port (``i_llr_tdest``) into the packet
+       buffer's status register. Release 1.0: synthesis 54,290 cells, 11,087
+       flops, 0 macros, 137 ps by the estimate and 259.7 ps in the timing
+       report. Layout 63,840 cells, 8,215 µm² of cells on a die of 161.3 µm,
+       setup and hold slack 526.9 and 40.0 ps at WC, 996.7 and 13.9 ps at
+       BC, equivalent.
+     - 1 min 2 s synthesis, 25 min in all, two threads, beside other runs
+       (release 1.0: 2 min 46 s, three threads)
      - ``make pnr PNR_TOPS=hnl_front_end``
    * - ``hnl_encoder``
      - Synthesis: 77,118 cells, 13,505 flops, 1 macro, setup slack 18 ps by the
@@ -568,15 +591,30 @@ attempts that missed are named in their rows.
      - 3 min 45 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_encoder``
    * - ``hnl_job_mgr``
-     - Present RTL, with completion records at their own ring positions and
-       ring distances taken modulo the 16-bit index. Synthesis: 69,417 cells,
-       15,184 flops, 0 macros, setup slack 20 ps by the estimate and 98.8 ps
-       in the timing report. Layout: 81,132 cells, 10,658 µm² of cells on a
-       die of 183.5 µm, setup and hold slack 190.0 and 44.4 ps at WC, 777.4
-       and 10.4 ps at BC, 0 unrouted nets, 0 router DRC violations,
-       equivalent. The run before the modulo distances read 129.0 ps in
-       synthesis and 274.1 ps at WC, and the release RTL 66.8 ps and 213.9 ps.
-     - 48 s synthesis, 7 min 30 s in all, two threads, beside other runs
+     - The release 1.3 tree, with the stream channel binding, the drop mark
+       checked at the choice of a slot and the changed record pick.
+       Synthesis: 69,365 cells, 9,693 µm², 15,241 flops, 0 macros, setup
+       slack 20 ps by the estimate and -71.7 ps in the timing report. Of the
+       20 reported endpoints 18 are negative: 17 from the read pointer of the
+       completion writer's outstanding queue
+       (``u_cpl_writer.u_outstanding.rd_ptr_r``) into the completion written
+       flags (``u_cpl_flags.written_r``, -71.7 to -8.4 ps), and the port path
+       from ``i_done_valid`` to ``o_done_ready`` (-19.7 ps). Layout: 81,969
+       cells, 10,770 µm² of cells on a die of 183.7 µm, setup and hold slack
+       247.2 and 35.8 ps at WC, 794.0 and 8.7 ps at BC, 85,169 routed nets, 0
+       unrouted nets, 0 router DRC violations. The worst WC setup path after
+       layout runs from ``i_slot_free`` to ``o_wake``. The equivalence check
+       ended without an answer, so the build fails. It found no relation
+       between the registers and left 391 registers of the reference without
+       a partner, 157 of them constant in the netlist and 25 merged. A second
+       check of the same netlists with the reset named (``i_rst_n`` low for
+       one cycle) had no answer after 27 min and was stopped. The run before,
+       with completion records at their own ring positions and ring
+       distances taken modulo the 16-bit index, read 98.8 ps in synthesis
+       and 190.0 ps at WC and was equivalent. The release RTL read 66.8 ps
+       and 213.9 ps.
+     - 1 min 14 s synthesis, 10 min 56 s layout, 18 min 12 s equivalence,
+       31 min in all, two threads, beside other runs
      - ``make pnr PNR_TOPS=hnl_job_mgr``
    * - ``hnl_profile_store``
      - Synthesis: 24,033 cells, 5,821 flops, 15 macros, setup slack 36 ps by the
@@ -603,7 +641,7 @@ attempts that missed are named in their rows.
      - 56 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_power_ctrl``
    * - ``hnl_scpcc_top_1core``
-     - Synthesis: 578,414 cells, 112,766 µm², 98,691 flops, 96 macros (58 in
+     - Release 1.0. Synthesis: 578,414 cells, 112,766 µm², 98,691 flops, 96 macros (58 in
        its core and 38 outside it), setup slack 27 ps by the estimate and
        -15.8 ps in the timing report, from ``u_queue_regs.cpl_size_r`` into
        ``u_cpl_writer.ring_addr_r`` in the job manager. Layout, second
@@ -619,24 +657,38 @@ attempts that missed are named in their rows.
      - 2 min 15 s synthesis, 29 min 52 s in all, three threads (78 min
        for the first attempt)
      - ``make pnr PNR_TOPS=hnl_scpcc_top_1core``
-   * - ``hnl_scpcc_top_1core``, synthesis of the release RTL
-     - 578,414 cells, 112,766 µm², 98,691 flops, 96 macros, setup slack 27 ps by
-       the estimate and -15.8 ps in the timing report, from
-       ``u_queue_regs.cpl_size_r`` into ``u_cpl_writer.ring_addr_r`` in the job
-       manager, whose logic the engine's select copies did not change. The run
-       before them read 45.3 ps.
-     - 3 min 32 s on three threads
+   * - ``hnl_scpcc_top_1core``, synthesis
+     - The release 1.3 tree: 656,333 cells, 126,453 µm², 114,408 flops, 97
+       macros (58 in its core and 39 outside it, as budgeted), setup slack
+       3 ps by the estimate and -132.6 ps in the timing report. All 20
+       reported endpoints are negative (-132.6 to -82.6 ps), each from the
+       front end's group read pointer (``u_front_end.u_groups.held_rd_r``)
+       into the stream packet buffer's byte window
+       (``u_front_end.u_stream.u_buffer.window_r``). The held group's
+       consumed byte count (``i_byte_consume`` of the buffer) is subtracted
+       from the bytes left for the next byte count, which masks the window,
+       and selects the window's shift. On the way the path passes an
+       inverter with 135 loads and an AND with 173. The worst estimate path
+       (3.5 ps) runs from the same pointer into the window offset
+       (``offset_r``). Release 1.0
+       read -15.8 ps in the timing report and 27 ps by the estimate, with
+       578,414 cells, 98,691 flops and 96 macros.
+     - 7 min 55 s on two threads, 2.6 GB, beside other runs (release 1.0:
+       3 min 32 s on three threads)
      - ``make synth SYNTH_TOPS=hnl_scpcc_top_1core``
    * - ``hnl_scpcc_top_1core``, netlist from reset
-     - Pass on the netlist of the release RTL: every valid, ready and interrupt
-       output known through 200 cycles after 8 cycles of reset from unknown
-       values.
-     - 7 s
+     - Pass on the netlist of the release 1.3 tree: every valid, ready and
+       interrupt output, the stream port's ``tready`` and the sixteen stream
+       request lines among them, known through 200 cycles after 8 cycles of
+       reset from unknown values.
+     - 14 s
      - ``make netlist-reset``
    * - ``hnl_scpcc_top_1core``, netlist decode
-     - Pass on the netlist of the release RTL, with the memory model that
+     - Pass on the netlist of the release 1.3 tree, with the memory model that
        refuses unknown write bytes: three decode jobs of ``decode_default`` in
-       10,604 cycles, 12,088 output bytes, the records and the interrupt as the
-       model gives. The per-call monitor is off on a netlist.
-     - 42 s
+       10,448 cycles, 12,088 output bytes, the records and the interrupt as the
+       model gives. The case sends no stream packet, so the stream unit is
+       idle. The per-call monitor is off on a netlist. Release 1.0 took
+       10,604 cycles.
+     - 2 min 2 s
      - ``make netlist-decode``
