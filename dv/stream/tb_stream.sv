@@ -34,7 +34,7 @@ module tb_stream;
   localparam int MAX_PRINTS = 12;
   localparam int UNLIMITED = -1;
 
-  // The contract fixes the bind latency but not the latency of a free
+  // The specification fixes the bind latency but not the latency of a free
   // channel or buffer, so each may lag its cause by up to this many cycles
   localparam int FREE_GRACE = 2;
 
@@ -56,7 +56,7 @@ module tb_stream;
   localparam int RX_FRAMING = 2;
   localparam int RX_CUT = 3;
 
-  // Expected o_bound bit; EITHER where the contract allows both values
+  // Expected o_bound bit; EITHER where the specification allows both values
   localparam int BIND_FREE = 0;
   localparam int BIND_BOUND = 1;
   localparam int BIND_EITHER = 2;
