@@ -98,7 +98,7 @@ negative is mended in the RTL, not left to the buffers of the layout.
 
 The RAM wrapper maps every array of more than 4,096 bits to macros. The
 architecture guide gives the budget of one core memory by memory (58
-macros) and of every memory outside the cores (38 macros), and ``make synth``
+macros) and of every memory outside the cores (39 macros), and ``make synth``
 compares every core and the memories outside them against those tables.
 
 Timing structures in the RTL
@@ -406,23 +406,22 @@ What was not run
 - The full-size top is synthesized but neither laid out nor proved whole,
   because its netlist is too large. Its units and the one-core top are laid
   out instead, with the results below.
-- The full-size timing report of the present RTL reads -45.2 ps, at 20
+- On the release 1.3 tree the full-size timing report reads 1.2 ps and no
+  endpoint is negative, while the reports of the front end, the job manager
+  and the one-core top read negative (see below). Every earlier full-size
+  run missed. The release 1.2 tree read -45.2 ps at 20
   endpoints of the job manager's record pick (``u_cpl_writer.last_queue_r``
-  into ``u_cpl_writer.group_r``), whose unit synthesis reads 98.8 ps and
-  whose layout meets its targets. That run was made before the job
-  manager's ring distances were taken modulo the 16-bit index. This was the second of the two attempts
-  with the decision-feedback stage. The first read -43.5 ps at one endpoint,
-  a check window select of core 2 (``u_check.check_sels_r`` into
-  ``u_message.messages_r``), whose copy drove 42 loads through an x1
-  inverter and 41 through a second one, because each of the four copies of
-  a check select drove two steps of the window. The second attempt gives
-  each step of a check window its own copy (``CHECK_SEL_COPIES`` of eight),
-  and no engine endpoint is then among the 20 worst. The paths
-  that were negative on the release RTL, the vote products
-  (``u_vote.scale_r`` into ``u_vote.product_r``, -20.2 ps in core 4) and the
-  outbox fill compare (``u_outbox.fill_r`` into ``u_outbox.units_r``, down to
-  -16.5 ps in core 1), are no longer among the 20 worst endpoints, the last
-  of which reads 42.1 ps (README, Known issues).
+  into ``u_cpl_writer.group_r``), before the ring distances were taken
+  modulo the 16-bit index. The first attempt with the decision-feedback
+  stage read -43.5 ps at one check window select of core 2
+  (``u_check.check_sels_r`` into ``u_message.messages_r``), whose copy drove
+  42 loads through an x1 inverter and 41 through a second one, because each
+  of the four copies of a check select drove two steps of the window. The
+  second attempt gave each step of a check window its own copy
+  (``CHECK_SEL_COPIES`` of eight), after which no engine endpoint was among
+  the 20 worst. The release 1.0 RTL read -20.2 ps on the vote products
+  (``u_vote.scale_r`` into ``u_vote.product_r``, core 4) and the outbox fill
+  compare (``u_outbox.fill_r`` into ``u_outbox.units_r``, core 1).
 - Synthesis moves from run to run which high-fanout paths read negative at
   full size. A first run with two copies of each window select read
   -151.6 ps on that path in core 7 and -129.7 ps in core 5 on the slot's
@@ -451,9 +450,10 @@ What was not run
   completion written flags (``u_cpl_writer.u_outstanding.rd_ptr_r`` into
   ``u_cpl_flags.written_r``). The estimates read 3, 3 and 20 ps, and both
   unit layouts meet setup at WC.
-- The job manager's layout on the release 1.3 tree was not proved equal to
-  its RTL. The check ended without an answer, as its row in the results
-  says, so the build fails.
+- The job manager's own layout on the release 1.3 tree was not proved equal
+  to its RTL. The check ended without an answer, as its row in the results
+  says, so the build fails. The one-core top, which holds the same job
+  manager, was proved equivalent after its layout.
 - The unit figures come from the synthesis that starts each layout, not from
   ``make synth SYNTH_TOPS=units``, which was not run on this RTL as a whole.
 - No timing of a netlist outside the flow is repeated by a make target. The
@@ -462,10 +462,11 @@ What was not run
 Results
 -------
 
-Every row is of the release 1.0 RTL unless it says otherwise, with the constraints of ``syn/`` and the
-settings of ``pnr/config.mk`` as they stand: the macros turned and moved for
-their pins, rows 5 µm from their sides and M5 blocked over the register
-files' pin gaps. The layouts ran with three threads (``PNR_JOBS``) on a
+Every row is of the release 1.0 RTL unless it says otherwise, with the
+constraints of ``syn/`` and the settings of ``pnr/config.mk`` as they stand:
+the macros turned and moved for their pins, rows 5 µm from their sides and
+M5 blocked over the register files' pin gaps. The layouts ran with three
+threads (``PNR_JOBS``), and those of the release 1.3 tree with two, on a
 shared machine whose eight processors also ran tests, so run times are
 wall-clock times on that machine. A layout's time counts its synthesis, the
 flow, the sign-off and the equivalence check. The target for every layout is
@@ -482,28 +483,26 @@ attempts that missed are named in their rows.
      - Run time
      - Make target
    * - ``hnl_scpcc_top``
-     - Synthesis of the present RTL, second attempt, with one check select
-       copy per window step: 3,019,172 cells, 586,252 µm², 396,849 flops, 502
-       macros, setup slack 50 ps by the estimate and -45.2 ps in the timing
-       report. Every one of the 20 reported endpoints is in the job manager's
-       record pick, from its round-robin pointer
-       (``u_job_mgr.u_cpl_writer.last_queue_r``) into the group stage
-       (``group_r``), -45.2 to -30.0 ps. No engine endpoint is among them.
-       The first attempt, with the decision-feedback stage and the select
-       copies of the engine's last stages, the gearboxes and the output unit,
-       gave 2,960,104 cells, 578,872 µm², 381,871 flops, 502 macros (58 in
-       each core and 38 outside them, as budgeted), setup slack 2 ps by the
-       estimate and -43.5 ps in the timing report. One endpoint reads
-       negative, from the check window select ``u_check.check_sels_r`` into
-       ``u_message.messages_r`` in the engine of core 2. The next three read
-       21.8, 28.8 and 35.0 ps from the same select, and the encoder's packer
-       (``u_encoder.u_packer.acc_r``) 42.1 ps. No endpoint of the vote
-       products, the outbox, the gearbox or the output unit is among the 20
-       reported. The release RTL read -20.2 ps at ten endpoints of the vote
-       products (core 4) and the outbox (core 1), with 2,749,949 cells,
-       359,998 flops and 24 ps by the estimate. Not laid out.
-     - 17 min 32 s on four threads, 10.2 GB, for the first attempt (12 min
-       28 s for the release RTL)
+     - Synthesis of the release 1.3 tree: 3,055,209 cells, 595,208 µm²,
+       406,761 flops, 503 macros (58 in each core and 39 outside them, the
+       stream packet buffer among them, as budgeted), setup slack 2 ps by
+       the estimate and 1.2 ps in the timing report. No reported endpoint is
+       negative. The worst four (1.2 to 3.1 ps) run from the read pointer of
+       the job manager's first descriptor stage FIFO
+       (``u_job_mgr.u_fetch.g_stage[0].u_stage_fifo.rd_ptr_r``) into the
+       power controller's count (``u_power_ctrl.count_r``), and the other 16
+       (10.7 ps) from the register block's request (``u_regs.req_r``) into
+       the job manager's completion written flags
+       (``u_job_mgr.u_cpl_flags.written_r``). The worst estimate path
+       (1.7 ps) runs from ``i_rst_n`` into a slot's status pointer in core 3.
+       The release 1.2 tree, second attempt with the decision-feedback
+       stage, gave 3,019,172 cells, 396,849 flops, 502 macros, 50 ps by the
+       estimate and -45.2 ps in the timing report, all 20 endpoints in the
+       job manager's record pick. The first attempt gave 2,960,104 cells,
+       2 ps and -43.5 ps at one check window select of core 2, and the
+       release 1.0 RTL 2,749,949 cells, 24 ps and -20.2 ps. Not laid out.
+     - 20 min 59 s on two threads, 9.7 GB, beside other runs (17 min 32 s
+       on four threads for the first attempt of release 1.2)
      - ``make synth``
    * - ``hnl_engine``
      - Present RTL, with the decision-feedback stage and eight check select
@@ -641,21 +640,25 @@ attempts that missed are named in their rows.
      - 56 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_power_ctrl``
    * - ``hnl_scpcc_top_1core``
-     - Release 1.0. Synthesis: 578,414 cells, 112,766 µm², 98,691 flops, 96 macros (58 in
-       its core and 38 outside it), setup slack 27 ps by the estimate and
-       -15.8 ps in the timing report, from ``u_queue_regs.cpl_size_r`` into
-       ``u_cpl_writer.ring_addr_r`` in the job manager. Layout, second
-       attempt, with the macro settings of ``hnl_core``'s second: 651,066
-       cells, 119,837 µm² of cells on a die of 619.1 µm, setup and hold slack
-       189.3 and 49.2 ps at WC, 661 and 8.2 ps at BC, 0 unrouted nets, 0
-       router DRC violations, equivalent. Setup slack after global routing
-       134.5 ps at WC. The first attempt, with the earlier macro settings and
-       on the earlier RTL, left 24 DRC violations, 21 of them (4 shorts among
+     - Layout of the release 1.3 tree, from the synthesis in the next row:
+       732,425 cells, 133,728 µm² of cells on a die of 655.1 µm, 97 macros,
+       setup and hold slack 129.1 and 51.2 ps at WC, 609.2 and 1.9 ps at BC,
+       746,125 routed nets, 0 unrouted nets, 0 router DRC violations,
+       equivalent. The worst WC setup path runs from the stream port's
+       ``i_llr_tdest`` to its ``o_llr_tready``, and the least BC hold slack
+       is at a permutation memory of the core, from the profile store's
+       ``perm_beat_row_r``. Release 1.0, second attempt, with the macro
+       settings of ``hnl_core``'s second: 651,066 cells, 119,837 µm² of cells
+       on a die of 619.1 µm, setup and hold slack 189.3 and 49.2 ps at WC,
+       661 and 8.2 ps at BC, 0 unrouted nets, 0 router DRC violations,
+       equivalent. The first attempt, with the earlier macro settings and on
+       the earlier RTL, left 24 DRC violations, 21 of them (4 shorts among
        them) at the pins and power stripes of four register files: two SYS
-       banks of the core, read client 2's data FIFO in the DMA and the profile
-       store's permutation memory (setup slack after global routing 87.3 ps).
-     - 2 min 15 s synthesis, 29 min 52 s in all, three threads (78 min
-       for the first attempt)
+       banks of the core, read client 2's data FIFO in the DMA and the
+       profile store's permutation memory.
+     - 10 min synthesis, 53 min layout, 7 min 26 s equivalence, 72 min in
+       all, two threads, 11.1 GB, beside other runs (release 1.0: 29 min
+       52 s on three threads, and 78 min for its first attempt)
      - ``make pnr PNR_TOPS=hnl_scpcc_top_1core``
    * - ``hnl_scpcc_top_1core``, synthesis
      - The release 1.3 tree: 656,333 cells, 126,453 µm², 114,408 flops, 97
