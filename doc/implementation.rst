@@ -439,21 +439,23 @@ What was not run
   each of these runs the worst path passes inverters of the smallest size
   that drive 26 to 35 loads, and the estimate calls the clock met (3 to
   92 ps). None of these settings is kept.
-- On the release 1.3 tree three synthesis timing reports read negative,
-  and none of these paths has been mended in the RTL. The one-core top reads
-  -132.6 ps at 20 endpoints from the front end's group read pointer
+- On the release 1.3 tree two synthesis timing reports read negative, and
+  neither path has been mended in the RTL. The one-core top reads -132.6 ps
+  at 20 endpoints from the front end's group read pointer
   (``u_groups.held_rd_r``) into the stream packet buffer's byte window
-  (``u_stream.u_buffer.window_r``). The front end reads -45.1 ps from the
-  input reader's byte count into the group sequencer's owed count
-  (``u_in_reader.count_r`` into ``u_groups.in_owed_r``), and the job manager
-  -71.7 ps from the completion writer's outstanding queue into the
-  completion written flags (``u_cpl_writer.u_outstanding.rd_ptr_r`` into
-  ``u_cpl_flags.written_r``). The estimates read 3, 3 and 20 ps, and both
-  unit layouts meet setup at WC.
-- The job manager's own layout on the release 1.3 tree was not proved equal
-  to its RTL. The check ended without an answer, as its row in the results
-  says, so the build fails. The one-core top, which holds the same job
-  manager, was proved equivalent after its layout.
+  (``u_stream.u_buffer.window_r``), through the bytes consumed, the window's
+  count and its byte shift. The front end reads -45.1 ps from the input
+  reader's byte count into the group sequencer's owed count
+  (``u_in_reader.count_r`` into ``u_groups.in_owed_r``). The estimates read
+  3 ps each, the front end's layout meets setup at WC by 331.8 ps and the
+  one-core top's by 129.1 ps, and the full-size synthesis report reads
+  1.2 ps with neither path among its 20 worst. The job manager's -71.7 ps
+  came from its RTL with a rank for each queue, and its final RTL reads
+  14.4 ps.
+- The job manager's equivalence check on the RTL with a rank for each queue
+  gave no answer, because the RTL changed between that run's synthesis and
+  its check. The run on the final RTL was proved equivalent, and so was the
+  one-core top, which holds the same job manager.
 - The unit figures come from the synthesis that starts each layout, not from
   ``make synth SYNTH_TOPS=units``, which was not run on this RTL as a whole.
 - No timing of a netlist outside the flow is repeated by a make target. The
@@ -591,29 +593,24 @@ attempts that missed are named in their rows.
      - ``make pnr PNR_TOPS=hnl_encoder``
    * - ``hnl_job_mgr``
      - The release 1.3 tree, with the stream channel binding, the drop mark
-       checked at the choice of a slot and the changed record pick.
-       Synthesis: 69,365 cells, 9,693 µm², 15,241 flops, 0 macros, setup
-       slack 20 ps by the estimate and -71.7 ps in the timing report. Of the
-       20 reported endpoints 18 are negative: 17 from the read pointer of the
-       completion writer's outstanding queue
-       (``u_cpl_writer.u_outstanding.rd_ptr_r``) into the completion written
-       flags (``u_cpl_flags.written_r``, -71.7 to -8.4 ps), and the port path
-       from ``i_done_valid`` to ``o_done_ready`` (-19.7 ps). Layout: 81,969
-       cells, 10,770 µm² of cells on a die of 183.7 µm, setup and hold slack
-       247.2 and 35.8 ps at WC, 794.0 and 8.7 ps at BC, 85,169 routed nets, 0
-       unrouted nets, 0 router DRC violations. The worst WC setup path after
-       layout runs from ``i_slot_free`` to ``o_wake``. The equivalence check
-       ended without an answer, so the build fails. It found no relation
-       between the registers and left 391 registers of the reference without
-       a partner, 157 of them constant in the netlist and 25 merged. A second
-       check of the same netlists with the reset named (``i_rst_n`` low for
-       one cycle) had no answer after 27 min and was stopped. The run before,
-       with completion records at their own ring positions and ring
-       distances taken modulo the 16-bit index, read 98.8 ps in synthesis
-       and 190.0 ps at WC and was equivalent. The release RTL read 66.8 ps
-       and 213.9 ps.
-     - 1 min 14 s synthesis, 10 min 56 s layout, 18 min 12 s equivalence,
-       31 min in all, two threads, beside other runs
+       checked at the choice of a slot and the record pick with a rank
+       registered for each entry. Synthesis: setup slack 14.4 ps in the
+       timing report, port paths worst. Layout: 83,645 cells, setup and hold
+       slack 100.4 and 36.0 ps at WC, 718.8 and 4.3 ps at BC, 0 unrouted nets,
+       0 router DRC violations, equivalent. The worst WC register-to-register
+       path after layout is the record pick tree (359 ps). A run that
+       synthesized the RTL with a rank for each queue read -71.7 ps in the
+       synthesis report (the completion writer's outstanding queue pointer
+       into the written flags) and 247.2 ps at WC after layout, and its
+       equivalence check gave no answer, because the per-entry rank landed
+       between its synthesis and its check, so the check compared the netlist
+       with RTL it was not built from. With a rank for each queue the layout
+       read 297.6 ps at WC and was equivalent. The run before this release,
+       with completion records at their own ring positions and ring distances
+       taken modulo the 16-bit index, read 98.8 ps in synthesis and 190.0 ps
+       at WC and was equivalent.
+     - 31 min in all for the run with a rank for each queue, two threads,
+       beside other runs
      - ``make pnr PNR_TOPS=hnl_job_mgr``
    * - ``hnl_profile_store``
      - Synthesis: 24,033 cells, 5,821 flops, 15 macros, setup slack 36 ps by the
