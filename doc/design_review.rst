@@ -518,7 +518,7 @@ that is not written yet says so.
        whole and counted in ``STREAM_DROPPED<c>``.
      - Top-level case ``top_stream_ring`` (that ring, a source that sends as soon as
        a request rises, and unrequested packets on idle channels, every chain checked
-       against the model and the dropped counts). Not yet run.
+       against the model and the dropped counts).
    * - R48
      - After a job ended early, nothing told where the next chain began on its
        channel. A 20-block job took a bus error after nine transmissions and the next
@@ -532,11 +532,10 @@ that is not written yet says so.
        drops unmarked packets, counting them, until a marked one arrives, and a
        marked packet where a later transmission was asked for is a framing error.
        Software sets no discard count.
-     - Top-level cases ``top_stream_resync_framing``, ``top_stream_bus_error``,
+     - Top-level cases ``top_stream_framing``, ``top_stream_bus_error``,
        ``top_stream_abort`` and ``top_stream_reset`` (a framing error, a bus error,
        an abort and a reset in mid-chain, each followed by the rest of that chain and
-       the next chain, which must decode bit-exact, and the dropped count). Not yet
-       run.
+       the next chain, which must decode bit-exact, and the dropped count)
    * - R49
      - A stream load with HARQ combine waited for its memory read while it held a
        packet buffer. With combine on every stream job, each packet held its buffer
@@ -547,8 +546,9 @@ that is not written yet says so.
      - The rule holds for loads without combine only. A combining stream load issues
        its HARQ read once its packet is complete, and the rate with combine on every
        stream job is measured and reported.
-     - HARQ stream throughput run ``top_stream_harq_throughput``, reported beside the
-       memory HARQ run. Not yet run.
+     - HARQ stream throughput run ``top_harq_throughput_stream`` (``make
+       test-harq-throughput-stream``, 1.047 Gb/s), reported beside the memory HARQ
+       run (1.278 Gb/s)
    * - R50
      - A transmission with no bytes hung its job. Keep masks that keep no parity
        step give a parity-only tail column of zero bytes, which AXI4-Stream cannot
@@ -558,7 +558,7 @@ that is not written yet says so.
      - A transmission with no bytes takes no packet and raises no request, and it is
        loaded at once.
      - Top-level case ``top_stream_empty_tail`` (m_sc = 1 and keep masks of zero,
-       decoded bit-exact through the stream). Not yet run.
+       decoded bit-exact through the stream)
    * - R51
      - After a failed record write at position p, the entries above p were marked a
        cycle after the queue showed the failure. A job staged at p + 1 and chosen for a
