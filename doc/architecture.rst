@@ -782,7 +782,8 @@ discarded and takes no position.
 
 A failed record write latches the lowest failed position p and stops the fetch. Every
 entry compares its position with p in a registered flag, and an entry at or above p is
-dropped: its record is not written, a running job on it stops as for an abort, and a
+dropped. Its record is never shown, and is not written unless the writer issued it by
+the cycle of the failed response. A running job on it stops as for an abort, and a
 staged job on it is not dispatched. The entries also compare their positions with
 the failed response itself, so the flag is set in the cycle after the response and no
 job at or above p is picked from then on. A job picked in the response's own cycle

@@ -367,7 +367,8 @@ copies it with its permutation into the slot.
      - ``SH_PERM_DATA``
      - RW
      - [9:0] entry Π(index). A write stores the entry and increments the index;
-       a read returns the entry at the index and leaves it unchanged.
+       a read returns the entry at the index and leaves it unchanged. The entries are
+       not reset. Write the first T before a commit.
    * - 0x0150
      - ``COMMIT``
      - WO
@@ -405,9 +406,9 @@ A job therefore copies either the old or the new profile, never a mixture, and a
 committed profile never changes under a running job.
 
 Commit checks the shadow in the order of the codes below and reports the lowest
-failing code. A rejected commit leaves the slot unchanged. The permutation checks take
-about T/16 cycles, so a commit ends within T/16 + 64 cycles after any copies of its
-slot have ended.
+failing code. A rejected commit leaves the slot unchanged. A commit scans the
+permutation and then writes it into the slot, T/16 cycles each, so it ends within
+T/8 + 64 cycles after any copies of its slot have ended.
 
 .. list-table::
    :header-rows: 1
@@ -1011,8 +1012,12 @@ The block holds two packet buffers, each the size of the largest packet, so one
 packet can fill while the other loads into a slot's stores. A buffer is freed once
 the last byte of its packet has been loaded. Once the first beat of a packet has been
 taken, ``o_llr_tready`` is high in every cycle up to and including its TLAST beat,
-whether the packet is kept or dropped. Before a packet's first beat it is low only
-while both buffers hold a packet, and it rises again when a buffer is freed.
+whether the packet is kept or dropped. Before a packet's first beat it is high while
+a buffer is free. While both buffers hold a packet, a first beat that the table below
+drops whole or finds to be a misplaced mark (``i_llr_tuser[0]`` = 1 where t > 0 was
+asked for) is taken at once, and one that would fill a buffer waits until a buffer is
+freed, so ``o_llr_tready`` then depends on ``i_llr_tdest`` and ``i_llr_tuser[0]``. No
+packet is dropped for want of room.
 
 The first beat of a packet of channel c decides what happens to the whole packet,
 from ``o_llr_request[c]`` in the cycle in which the beat is taken and from the
@@ -1276,8 +1281,10 @@ Requests that meet
      - They are taken a beat a cycle, dropped and counted. The buffered packet loads
        unchanged, and a requested packet that follows is taken as usual.
    * - First beat of a packet while both packet buffers hold a packet
-     - ``o_llr_tready`` stays low until a buffer is freed, whatever the packet's channel
-       and whether it would be dropped. No packet is dropped for want of room.
+     - A first beat that Taking packets drops whole or finds to be a misplaced mark is
+       taken at once, and one that would fill a buffer waits until a buffer is freed,
+       so ``o_llr_tready`` then depends on ``i_llr_tdest`` and ``i_llr_tuser[0]``. No
+       packet is dropped for want of room.
    * - Framing error of a job that a bus error or an abort has already marked, or the
        reverse
      - Order free. The record reads ``STREAM_ERROR``, ``BUS_ERROR`` or ``ABORTED`` and
