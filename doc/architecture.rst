@@ -83,7 +83,9 @@ An information block u_t holds T bits. When the CRC length C is not 0, the last 
 positions carry the CRC of the first T−C. Each block is split into m_sc+1 sub-blocks
 on 16-bit group boundaries: with G = T/16, sub-block j starts at 16·floor(j·G/(m_sc+1)).
 Upper column t holds sub-block j of block t−j, and lower column t holds sub-block j of
-the permuted block t−j, whose position p is u_(t−j)[Π(p)]. Blocks outside 0..L−1 are
+the permuted block t−j, each at the sub-block's own positions, so upper column position
+p carries u_(t−j)[p] and lower column position p carries u_(t−j)[Π(p)], for the j whose
+sub-block holds p. Blocks outside 0..L−1 are
 zero, and a chain has L+m_sc columns. The permutation is applied to each block before
 coupling. Permuting the coupled column instead would leave every column a terminated
 PCC codeword of its own, and nothing would couple.

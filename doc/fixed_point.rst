@@ -148,9 +148,9 @@ Decision feedback. With the bit clear, every call runs as described above and
 every result is unchanged.
 
 A call decides its steps in groups of eight, one engine row each. Step n of the
-call (n = 0 to N-1, counted from the call's first step in either sweep
-direction) belongs to group floor(n/8). The bits of one group are decided
-together, and their decisions act only on bits of later groups.
+call (n = 0 to N-1) belongs to group floor(n/8). A call runs its steps upward in
+either sweep direction, which orders only the columns. The bits of one group are
+decided together, and their decisions act only on bits of later groups.
 
 Every information bit of the call that is not a known zero has the definite
 sign s = (r < 0) and, once its group is decided, its decision e-hat. Its flip

@@ -243,8 +243,9 @@ Registers
 ---------
 
 All registers are 32 bits at 4-byte aligned offsets. A write with partial ``wstrb``
-updates only the enabled bytes. An access to an address that holds no register is
-answered with SLVERR and has no effect (reads return 0). Reserved bits read 0 and
+updates only the enabled bytes. An access to an address that holds no register, or
+that is not a multiple of 4, is answered with SLVERR and has no effect (reads return 0).
+Reserved bits read 0 and
 ignore writes. Access types: RW read-write, RO read-only (writes are SLVERR), WO
 write-only (reads return 0), W1 write one to act.
 
@@ -366,9 +367,9 @@ copies it with its permutation into the slot.
    * - 0x0144
      - ``SH_PERM_DATA``
      - RW
-     - [9:0] entry Π(index). A write stores the entry and increments the index;
-       a read returns the entry at the index and leaves it unchanged. The entries are
-       not reset. Write the first T before a commit.
+     - [9:0] entry Π(index). A write stores the entry and increments the index, wrapping
+       from 1,023 to 0; a read returns the entry at the index and leaves it unchanged.
+       The entries are not reset. Write the first T before a commit.
    * - 0x0150
      - ``COMMIT``
      - WO
@@ -547,7 +548,7 @@ Each queue q = 0..3 has the block of registers below at 0x1000 + 0x100·q.
    * - 0x38
      - ``Q_IRQ_TIMEOUT``
      - RW
-     - Timeout in cycles (0 disables the timeout rule)
+     - [31:0] timeout in cycles (0 disables the timeout rule)
    * - 0x3C
      - ``Q_DROPPED``
      - RO
@@ -653,7 +654,7 @@ Interrupts
 - the queue is HALTED or ABORT_DONE is set.
 
 Acknowledging records clears the first two conditions. Enabling the queue again clears
-the third.
+the third. ``o_irq`` and ``IRQ_STATUS`` follow these conditions at most 8 cycles late.
 
 Descriptor
 ----------
@@ -670,8 +671,9 @@ A descriptor is 64 bytes, little-endian.
    * - 0x00
      - ``CONTROL``
      - [1:0] operation (1 encode, 2 decode), [6:4] profile slot, [8] early
-       termination, [9] HARQ combine, [10] HARQ store, [11] STREAM (decode input from
-       the stream), [15:12] CHANNEL (stream channel, read only with STREAM set),
+       termination, [9] HARQ combine, [10] HARQ store (decode only, ignored by an
+       encode), [11] STREAM (decode input from the stream), [15:12] CHANNEL (stream
+       channel, read only with STREAM set),
        [31:16] chain length L (1 to 65,535)
    * - 0x04
      - ``TAG``
@@ -751,16 +753,17 @@ A completion record is 32 bytes.
      - The descriptor's tag (0 for a descriptor that could not be read)
    * - 0x04
      - ``STATUS``
-     - [7:0] status code, [9:8] operation, [31:16] ring index of the descriptor
+     - [7:0] status code, [9:8] operation as read from the descriptor (0 for one that
+       could not be read), [31:16] ring index of the descriptor
    * - 0x08
      - ``BLOCKS``
      - Target blocks completed and written (encode: blocks read and encoded)
    * - 0x0C
      - ``CRC_PASSES``
-     - Blocks whose CRC passed
+     - Blocks whose CRC passed (encode: 0)
    * - 0x10
      - ``CALLS``
-     - Component decoder calls of the job
+     - Component decoder calls of the job (encode: 0)
    * - 0x14
      - ``MEM_ACCESSES``
      - Accesses of the job to the memories of its core (see below)
@@ -1133,7 +1136,9 @@ Abort
   queue therefore also ends. The queue stays disabled until you enable it again.
 
 Descriptor read error
-  The queue stops fetching at once. A descriptor read in flight behind the failed one is
+  The queue stops fetching at once. No descriptor read is requested after the stop. A
+  read requested before it can still appear on the bus, and is then treated as a read
+  in flight. A descriptor read in flight behind the failed one is
   discarded and takes no record position. Every job fetched before the failed
   descriptor completes normally, the failed entry's record is written with
   ``DESC_ERROR``, and the queue halts with cause 1 once ``Q_CPL_HEAD`` has passed that
@@ -1143,7 +1148,9 @@ Descriptor read error
 
 Completion write error
   A record write that gets SLVERR or DECERR at position p stops fetching at once, and
-  the queue keeps the lowest such position. Jobs below p run on, even those not yet
+  the queue keeps the lowest such position. A descriptor read in flight is discarded,
+  takes no record position and is not consumed, so ``Q_DESC_HEAD`` points at it and it
+  is read again after the enable. Jobs below p run on, even those not yet
   started and even if ENABLE was cleared before, their records are still written, and
   ``Q_CPL_HEAD`` still passes them, but it stops at p. The queue halts with cause 2,
   and clears ENABLE, when ``Q_CPL_HEAD`` reaches p. Every record at p or above is
@@ -1230,6 +1237,11 @@ Requests that meet
    * - Descriptor read error while a later descriptor read of the queue is in flight
      - The later descriptor is discarded, takes no record position and is not consumed,
        so ``Q_DESC_HEAD`` points at it.
+   * - Last beat of a descriptor of the queue that arrives within 2 cycles before a
+       failed record write response
+     - Order free. The descriptor either takes a position at or above p, which is
+       dropped and counted in ``Q_DROPPED``, or is discarded and read again after the
+       enable. ``Q_DESC_HEAD`` shows which.
    * - Abort while a descriptor fetch of the queue is in flight
      - The descriptor being fetched is discarded with the unfetched ones and counted in
        ``Q_ABORT_COUNT``, and ``Q_ABORT_FIRST`` names it.
