@@ -1099,6 +1099,19 @@ against the 10.2 that the target rate needs (about 1.1 Gb/s). That rate has no t
 The HARQ stream throughput run (``make test-harq-throughput-stream``) measured
 1.047 Gb/s while all slots were busy, with chains of 24 blocks on 16 channels.
 
+Each core has one load request port, which the loaders of its two slots share. A
+loader holds its request until the front end takes it, so the loads of one slot reach
+the front end in order. The core shows one slot's request at a time. When both slots
+ask, it keeps showing a request until the front end takes it or holds it back, and
+then shows the other slot's request. The setup stage holds back a stream load whose
+channel has a request outstanding, or a load on its way from the setup stage to the
+stream unit, because only the stream source decides when that request is answered. In
+that cycle it raises the core's wait (``o_load_req_wait``) instead of the ready, and
+the core shows the other slot's request in the next cycle. A memory load or a stream
+load of another channel therefore goes ahead while a packet is awaited, and a held-back
+load is shown again after at most one take of the other slot. The wait feeds only the
+core's turn register, on a path that is part of the one that the ready already takes.
+
 Dispatch
 ~~~~~~~~
 
