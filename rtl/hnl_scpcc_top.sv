@@ -193,6 +193,7 @@ module hnl_scpcc_top
   logic            [SLOT_ID_W-1:0] fe_ctx_slot[NUM_CORES_P];
   logic            load_req_valid   [NUM_CORES_P];
   logic            load_req_ready   [NUM_CORES_P];
+  logic            load_req_wait    [NUM_CORES_P];
   hnl_load_req_t   load_req         [NUM_CORES_P];
   logic            sys_wr_valid     [NUM_CORES_P];
   hnl_sys_write_t  sys_wr           [NUM_CORES_P];
@@ -428,6 +429,7 @@ module hnl_scpcc_top
       .i_fe_ctx_slot       (fe_ctx_slot),
       .i_load_req_valid    (load_req_valid),
       .o_load_req_ready    (load_req_ready),
+      .o_load_req_wait     (load_req_wait),
       .i_load_req          (load_req),
       .o_sys_wr_valid      (sys_wr_valid),
       .o_sys_wr            (sys_wr),
@@ -546,6 +548,7 @@ module hnl_scpcc_top
         .o_load_req_valid (load_req_valid[core]),
         .o_load_req       (load_req[core]),
         .i_load_req_ready (load_req_ready[core]),
+        .i_load_req_wait  (load_req_wait[core]),
         .i_load_done_valid(load_done_valid[core]),
         .i_load_done_slot (load_done_slot[core]),
         .i_load_done_error(load_done_error[core]),

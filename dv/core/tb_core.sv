@@ -42,6 +42,7 @@ module tb_core;
   logic load_req_valid;
   hnl_load_req_t load_req;
   logic load_req_ready;
+  logic load_req_wait;
   logic load_done_valid;
   logic load_done_slot;
   logic load_done_error;
@@ -93,6 +94,7 @@ module tb_core;
       .o_load_req_valid(load_req_valid),
       .o_load_req(load_req),
       .i_load_req_ready(load_req_ready),
+      .i_load_req_wait(load_req_wait),
       .i_load_done_valid(load_done_valid),
       .i_load_done_slot(load_done_slot),
       .i_load_done_error(load_done_error),
@@ -450,11 +452,18 @@ module tb_core;
   // ---------------------------------------------------------------------------
 
   hnl_load_req_t load_queue[$];
+  logic load_ready_draw;
+  logic [NUM_SLOTS-1:0] hold_loads;
+
+  // Hold back the shown load of a slot in hold_loads, as the front end holds a stream
+  // load whose channel still waits for its packet: wait instead of ready
+  assign load_req_wait  = load_req_valid && hold_loads[load_req.slot_id[0]];
+  assign load_req_ready = load_ready_draw && !load_req_wait;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fe_ctx_ready   <= 1'b0;
-      load_req_ready <= 1'b0;
+      fe_ctx_ready    <= 1'b0;
+      load_ready_draw <= 1'b0;
       load_queue.delete();
     end else begin
       if (fe_ctx_valid && fe_ctx_ready) begin
@@ -469,8 +478,8 @@ module tb_core;
       if (load_req_valid && load_req_ready) begin
         load_queue.push_back(load_req);
       end
-      fe_ctx_ready   <= chance(60);
-      load_req_ready <= chance(60) && (load_queue.size() < 4);
+      fe_ctx_ready    <= chance(60);
+      load_ready_draw <= chance(60) && (load_queue.size() < 4);
     end
   end
 
@@ -1143,6 +1152,7 @@ module tb_core;
     measuring = 1'b0;
     measured_calls = 0;
     hold_load_ends = 1'b0;
+    hold_loads = '0;
     dispatch_valid = '0;
     dispatch_job = '0;
     clk_en = 1'b1;

@@ -54,6 +54,7 @@ module tb_fe;
   logic [SLOT_ID_W-1:0] fe_ctx_slot[CORES];
   logic load_valid[CORES];
   logic load_ready[CORES];
+  logic load_wait[CORES];
   hnl_load_req_t load_req[CORES];
   logic sys_valid[CORES];
   hnl_sys_write_t sys_wr[CORES];
@@ -125,6 +126,7 @@ module tb_fe;
       .i_fe_ctx_slot(fe_ctx_slot),
       .i_load_req_valid(load_valid),
       .o_load_req_ready(load_ready),
+      .o_load_req_wait(load_wait),
       .i_load_req(load_req),
       .o_sys_wr_valid(sys_valid),
       .o_sys_wr(sys_wr),
@@ -391,6 +393,9 @@ module tb_fe;
       if (fe_ctx_valid[core] && fe_ctx_ready[core]) begin
         ctx_taken = 1'b1;
       end
+      if (load_wait[core] !== 1'b0) begin
+        fail($sformatf("core %0d: memory load of slot %0d held back", core, load_req[core].slot_id));
+      end
       if (load_valid[core] && load_ready[core]) begin
         done_item_t item;
         load_taken = 1'b1;
@@ -488,7 +493,8 @@ module tb_fe;
     logic busy;
     busy = 1'b0;
     for (int core = 0; core < CORES; core++) begin
-      busy |= fe_ctx_ready[core] || load_ready[core] || sys_valid[core] || par_valid[core] || done_valid[core];
+      busy |= fe_ctx_ready[core] || load_ready[core] || load_wait[core] || sys_valid[core] || par_valid[core]
+          || done_valid[core];
     end
     busy |= rd_data_ready[RD_CLIENT_FE_INPUT] || rd_data_ready[RD_CLIENT_FE_HARQ] || wr_req_ready[WR_DIRECT_FE_HARQ]
         || wr_data_ready[WR_DIRECT_FE_HARQ] || rd_req_ready[RD_CLIENT_FE_INPUT] || rd_req_ready[RD_CLIENT_FE_HARQ];

@@ -42,6 +42,7 @@ module hnl_core
     output logic                            o_load_req_valid,
     output hnl_load_req_t                   o_load_req,
     input  logic                            i_load_req_ready,
+    input  logic                            i_load_req_wait,
     input  logic                            i_load_done_valid,
     input  logic                            i_load_done_slot,
     input  logic                            i_load_done_error,
@@ -357,8 +358,11 @@ module hnl_core
       if (o_fe_ctx_valid) begin
         ctx_turn_r <= i_fe_ctx_ready ? !ctx_pick : ctx_pick;
       end
+
+      // Pass the turn on a load that the front end holds back for the stream source,
+      // because only the source decides when that load can go
       if (o_load_req_valid) begin
-        load_turn_r <= i_load_req_ready ? !load_pick : load_pick;
+        load_turn_r <= (i_load_req_ready || i_load_req_wait) ? !load_pick : load_pick;
       end
       if (issue) begin
         issue_turn_r <= !issue_pick;
@@ -616,10 +620,22 @@ module hnl_core
 
   a_load_req_held :
   assert property (@(posedge core_clk) disable iff (!i_rst_n)
-      o_load_req_valid && !i_load_req_ready |=> o_load_req_valid && $stable(
+      o_load_req_valid && !i_load_req_ready && !i_load_req_wait |=> o_load_req_valid && $stable(
       o_load_req
   ))
-  else $error("%m: load request changed before it was taken");
+  else $error("%m: load request changed before it was taken or held back");
+
+  a_load_wait_shown :
+  assert property (@(posedge core_clk) disable iff (!i_rst_n)
+      i_load_req_wait |-> o_load_req_valid && !i_load_req_ready)
+  else $error("%m: load held back while taken or not shown");
+
+  a_load_wait_turns :
+  assert property (@(posedge core_clk) disable iff (!i_rst_n)
+      (load_valid == '1) && i_load_req_wait |=> load_pick != $past(
+      load_pick
+  ))
+  else $error("%m: held-back load kept the port from the other slot");
 
   a_issue_one_slot :
   assert property (@(posedge core_clk) disable iff (!i_rst_n) $onehot0(call_grant))

@@ -15,6 +15,7 @@ module hnl_fe_setup
     // Load requests, one port per core
     input  logic          i_load_valid[NUM_CORES_P],
     output logic          o_load_ready[NUM_CORES_P],
+    output logic          o_load_wait [NUM_CORES_P],
     input  hnl_load_req_t i_load      [NUM_CORES_P],
 
     // Context of the requesting slot
@@ -148,7 +149,8 @@ module hnl_fe_setup
 
   // Pick a core's load, and move the whole pipeline when the issue stage is free. A stream
   // load waits outside the pipeline while its channel has a request outstanding or in setup,
-  // because the stream source decides when that request is answered.
+  // because the stream source decides when that request is answered. The core is told, so
+  // that it shows the load of its other slot meanwhile.
   for (genvar core = 0; core < NUM_CORES_P; core++) begin : g_request
     logic [SLOT_IDX_W-1:0] slot;
     logic [CHANNEL_W-1:0] channel;
@@ -157,6 +159,7 @@ module hnl_fe_setup
     assign waits[core] = i_slot_stream[slot] && (i_stream_pending[channel] || channel_busy_r[channel]);
     assign request[core] = i_load_valid[core] && !waits[core];
     assign o_load_ready[core] = accept && arb_grant[core];
+    assign o_load_wait[core] = i_load_valid[core] && waits[core];
   end
 
   assign arb_slot = SLOT_IDX_W'(int'(arb_index) * NUM_SLOTS) + SLOT_IDX_W'(i_load[arb_index].slot_id[0]);
@@ -418,6 +421,13 @@ module hnl_fe_setup
       (accept && i_slot_stream[arb_slot]) |-> !channel_busy_r[i_slot_channel[arb_slot]]
       && !i_stream_pending[i_slot_channel[arb_slot]])
   else $error("%m: stream load taken while its channel waits");
+
+  for (genvar core = 0; core < NUM_CORES_P; core++) begin : g_wait_checks
+    a_wait_not_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_load_wait[core] |-> !o_load_ready[core])
+    else $error("%m: load of core %0d taken while held back", core);
+  end
 
   a_treq_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

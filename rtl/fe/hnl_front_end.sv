@@ -19,6 +19,7 @@ module hnl_front_end
     // Load requests
     input  logic          i_load_req_valid[NUM_CORES_P],
     output logic          o_load_req_ready[NUM_CORES_P],
+    output logic          o_load_req_wait [NUM_CORES_P],
     input  hnl_load_req_t i_load_req      [NUM_CORES_P],
 
     // Store writes
@@ -266,6 +267,7 @@ module hnl_front_end
       .i_ctx_busy(ctx_busy),
       .i_load_valid(i_load_req_valid),
       .o_load_ready(o_load_req_ready),
+      .o_load_wait(o_load_req_wait),
       .i_load(i_load_req),
       .o_ctx_rd_en(ctx_rd_en),
       .o_ctx_rd_slot(ctx_rd_slot),
