@@ -14,6 +14,8 @@ module hnl_core_cover
     input logic      [NUM_SLOTS-1:0] perm_rd_valid,
     input logic                      i_load_done_valid,
     input logic                      i_load_done_error,
+    input logic      [NUM_SLOTS-1:0] load_valid,
+    input logic                      i_load_req_wait,
     input logic      [NUM_SLOTS-1:0] i_copy_head_valid,
     input hnl_copy_head_t            i_copy_head
 );
@@ -63,6 +65,9 @@ module hnl_core_cover
 
   c_core_load_error :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_load_done_valid && i_load_done_error);
+
+  c_core_load_wait_turn :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (load_valid == '1) && i_load_req_wait);
 
 endmodule
 

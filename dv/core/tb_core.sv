@@ -8,6 +8,7 @@ module tb_core;
 
   localparam int CORE_ID = 3;
   localparam int WATCHDOG_CYCLES = 400000;
+  localparam int HELD_LOAD_CYCLES = 30000;
   localparam longint OUT_BASE = 64'h10_0000_0000;
   localparam longint STATUS_BASE = 64'h20_0000_0000;
   localparam longint SLOT_STRIDE = 64'h0_0100_0000;
@@ -1027,6 +1028,30 @@ module tb_core;
     while (!done_seen[slot]) @(posedge clk);
   endtask
 
+  // Run a job on the free slot while every load of the held slot waits at the front end.
+  // The free slot must load, decode and complete, and the held slot make no call.
+  task automatic run_beside_held(int held, int cycles);
+    automatic int free = 1 - held;
+    automatic longint start = cycle;
+    while (!done_seen[free] && (cycle - start < cycles)) @(posedge clk);
+    if (!done_seen[free]) begin
+      $error("slot %0d: job not done %0d cycles after slot %0d's loads were held back (%0d of %0d calls, %0d blocks)",
+             free, cycles, held, calls_seen[free], call_component[free].size(), blocks_status[free]);
+      errors++;
+    end else begin
+      $display("[%0d] slot %0d: done %0d cycles after slot %0d's loads were held back", cycle, free,
+               cycle - start, held);
+    end
+    if (calls_seen[held] != 0) begin
+      $error("slot %0d: %0d calls while its loads were held back", held, calls_seen[held]);
+      errors++;
+    end
+    @(negedge clk);
+    hold_loads = '0;
+    wait_done(held);
+    wait_done(free);
+  endtask
+
   // Start a job on each slot and wait for both to complete
   task automatic run_jobs(hnl_job_status_e status0 = JOB_OK, hnl_job_status_e status1 = JOB_OK,
                           int slot1_shortfall = 0);
@@ -1210,6 +1235,43 @@ module tb_core;
     wait_done(0);
     wait_done(1);
     hold_load_ends = 1'b0;
+
+    // Hold back every load of one slot, as the front end does for a stream job whose
+    // packet has not come. The other slot's job is dispatched while the held slot's first
+    // load waits, then the other way round with the free slot already decoding, and last
+    // with both slots held until one is let go.
+    $display("[%0d] scenario: loads of one slot held back by the front end", cycle);
+    load_case(0, "pair_b");
+    load_case(1, "short_b");
+    @(negedge clk);
+    hold_loads = 2'b01;
+    start_job(0, JOB_OK, 0);
+    while (load_req_wait !== 1'b1) @(negedge clk);
+    start_job(1, JOB_OK, 0);
+    run_beside_held(0, HELD_LOAD_CYCLES);
+
+    load_case(0, "pair_a");
+    load_case(1, "abort_b");
+    start_job(0, JOB_OK, 0);
+    while (calls_seen[0] < 8) @(negedge clk);
+    hold_loads = 2'b10;
+    start_job(1, JOB_OK, 0);
+    run_beside_held(1, HELD_LOAD_CYCLES);
+
+    // Both slots held, as two stream jobs whose packets have not come, then slot 1's
+    // packet comes first
+    load_case(0, "short_a");
+    load_case(1, "abort_b");
+    @(negedge clk);
+    hold_loads = 2'b11;
+    fork
+      start_job(0, JOB_OK, 0);
+      start_job(1, JOB_OK, 0);
+    join
+    while (dut.load_valid !== 2'b11) @(negedge clk);
+    repeat (200) @(negedge clk);
+    hold_loads = 2'b01;
+    run_beside_held(0, HELD_LOAD_CYCLES);
 
     // Abort at a call boundary in the middle of a window, the other slot running
     $display("[%0d] scenario: abort with unfinished target blocks", cycle);
