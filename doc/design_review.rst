@@ -13,9 +13,10 @@ were reorganised before any review, and the review made after their RTL added R4
 and R41. A review of decision feedback and of completion records written at their
 own ring positions, made before their RTL, added R42 to R46, and a review of the
 stream input, made before its RTL, added R47 to R50. R51 was found by reading the
-job manager's timing after a failed record write. Each row gives the failing case,
-its severity, the fix now in the design, and the test or run that covers it. A test
-that is not written yet says so.
+job manager's timing after a failed record write. R52 was found in a top-level stream
+run, and the review of its fix, made before its RTL, found no new case. Each row
+gives the failing case, its severity, the fix now in the design, and the test or run
+that covers it. A test that is not written yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -573,3 +574,16 @@ that is not written yet says so.
      - Control-test case ``ctrl_drop_mark`` (a slot freed in the response's cycle and
        the two after it) and the job manager's assertion that no job at or above a
        failed position is chosen after the response
+   * - R52
+     - A stream job in slot 0 waits for its packet, and its loader shows the load of
+       its next transmission. The front end holds that load back, but the core kept
+       showing it, so slot 1's memory job loaded nothing and made no call until the
+       source sent the packet, and on the one-core build a stream job of another
+       channel in slot 1 never raised its request.
+     - Progress (a memory job waits for the stream source)
+     - The front end raises a wait for a load that it holds back, and the core then
+       shows the other slot's load. A loader still holds its own request until it
+       is taken, so a slot's loads stay in order.
+     - The ``core`` test's held-back loads (one slot held while the other's job runs,
+       both ways, and both held until one is let go) and the core's assertions on
+       the wait

@@ -96,7 +96,8 @@ the module signals that a covergroup names from one instance only.
      - ``hnl_core``
      - ``profile_run_cg``: the profile limits in profiles that a slot copied
        for a decode job. Both slots busy, abort and bus-error stops of a running
-       job at the core's stop port, a failed load. Three job-change points:
+       job at the core's stop port, a failed load, a held-back load while both
+       slots ask (``c_core_load_wait_turn``). Three job-change points:
        ``c_core_next_job`` (a dispatch to a slot that still holds a job),
        ``c_core_abort_next_job`` (an abort of a slot's next job) and
        ``c_core_copy_beside_lower_call`` (a slot's permutation copy in a cycle
@@ -365,6 +366,13 @@ model's, and ``STREAM_STATUS`` and ``STREAM_DROPPED<c>`` are read at the end. A
 check bound into the front end's record stage requires memory and stream records to
 take turns while both can go.
 
+A stream load that the front end holds back must not hold up the other slot of its
+core. The ``core`` test holds back every load of one slot, as the front end does for
+a stream job whose packet has not come, and requires the other slot's job to load,
+decode bit-exact and complete within 30,000 cycles while the held slot makes no
+call. It does so with the other job dispatched while the held load waits, with the
+other job already decoding, and with both slots held until one of them is let go.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -407,11 +415,12 @@ take turns while both can go.
        test-harq-throughput-stream``, reported without a target)
 
 - Tests: ``stream`` (Verilator with coverage, the simulator from a random start
-  state, the simulator with the macro models), and the ``top_stream_*`` cases in
-  both simulators.
+  state, the simulator with the macro models), the ``top_stream_*`` cases in
+  both simulators, and the held-back loads of ``core``.
 - Cover points: ``hnl_stream_cover``, ``hnl_axis_source``,
-  ``hnl_stream_top_cover`` and the front end's own points (a stream load admitted
-  while a memory load waits for read data, both buffers full, a framing error).
+  ``hnl_stream_top_cover``, the front end's own points (a stream load admitted
+  while a memory load waits for read data, both buffers full, a framing error) and
+  ``c_core_load_wait_turn`` (a held-back load while both slots of the core ask).
 
 Encoder
 ~~~~~~~
