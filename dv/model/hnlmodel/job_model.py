@@ -1350,9 +1350,16 @@ class JobModel:
         self._pump(d.channel)
 
     def _unbind(self, job):
+        """Free the channel of a stream job that ends. One that never bound ended before
+        its transmission 0 packet, so its channel has that job's chain to skip."""
+        d = job.descriptor
         if job.bound:
             self.stream.release(job.serial)
-            self._pump(job.descriptor.channel)
+            self._pump(d.channel)
+        elif (not job.desc_error and d is not None and d.stream and d.op == OP_DECODE
+              and not self._bad_descriptor(d)):
+            self.stream.skip_chain(d.channel)
+            self._pump(d.channel)
 
     def _intake(self, job):
         """("done", None), ("framing", t) or ("stall", t) for the next transmission t."""

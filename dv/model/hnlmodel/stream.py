@@ -25,9 +25,10 @@ KIND_NAMES = ("short", "long", "keep", "mark", "oversize")
 LOADED = "loaded"
 UNREQUESTED = "unrequested"
 RESYNC = "resync"
+SKIPPED = "skipped"
 FRAMING = "framing"
 CUT = "cut"
-COUNTED = (UNREQUESTED, RESYNC, CUT)
+COUNTED = (UNREQUESTED, RESYNC, SKIPPED, CUT)
 
 # Load status
 LOAD_DATA = 0
@@ -171,7 +172,10 @@ class StreamPort:
 
     Events are applied in the order the testbench sees them. The loader is taken to
     ask for a job's next transmission the moment the previous packet starts, and a
-    framing error stops its job at once. Use auto_request=False and request() to
+    framing error stops its job at once. A stream job that ends before the packet of
+    its transmission 0 has started, bound or not, leaves its channel one whole chain
+    to skip: the next marked packet of the channel and the unmarked rest behind it
+    are dropped and counted. Use auto_request=False and request() to
     raise requests where the testbench sees them instead. With auto_drain the front
     end empties a buffer as soon as its packet is complete, else drain() does.
     """
@@ -184,6 +188,7 @@ class StreamPort:
     def reset(self):
         self.bindings = [None] * STREAM_CHANNELS
         self.dropped = [0] * STREAM_CHANNELS
+        self.skips = [0] * STREAM_CHANNELS
         self.reception = None
         self.loads = []
         self.outcomes = []
@@ -218,12 +223,18 @@ class StreamPort:
         binding.request = binding.next
         return binding.request
 
+    def skip_chain(self, channel):
+        """A stream job of the channel ended before its transmission 0 packet started."""
+        self.skips[channel] += 1
+
     def stop(self, job):
         """The job stops: withdraw its request and cut its packet in reception."""
         channel = self.channel_of(job)
         if channel is None:
             return
         binding = self.bindings[channel]
+        if not binding.stopped and binding.next == 0:
+            self.skip_chain(channel)
         binding.stopped = True
         if binding.request is not None:
             self.loads.append(Load(job, channel, binding.request, LOAD_WITHDRAWN))
@@ -300,6 +311,13 @@ class StreamPort:
     def _start(self, channel, user):
         binding = self.bindings[channel]
         t = None if binding is None else binding.request
+
+        # A marked packet owed to a job that ended early starts a chain to skip, and any
+        # request stays high
+        if user and self.skips[channel]:
+            self.skips[channel] -= 1
+            self._count(channel)
+            return Reception(channel, SKIPPED, binding, t)
         if t is None:
             self._count(channel)
             return Reception(channel, UNREQUESTED)

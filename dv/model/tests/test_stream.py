@@ -516,3 +516,71 @@ def test_rest_of_chain_cut_and_unrequested():
     assert port.dropped[12] == 3
     assert b"".join(load.data for load in port.loads_of("new")) == st.chain_bytes(new)
     print("cut, unrequested and resynchronization drops all counted; next chain loaded whole")
+
+
+def early_end(bench, profile, channel, kind, tag):
+    """A stream job of the channel that ends before its transmission 0 packet, and its chain."""
+    descriptor, packets, _ = bench.stream_job(profile, 2, channel, tag)
+    if kind == "empty":
+        descriptor.profile = 5
+    elif kind == "length":
+        descriptor.out_len -= 1
+    return descriptor, packets
+
+
+@pytest.mark.parametrize("kinds", [("empty",), ("length",), ("empty", "length")])
+def test_chain_skipped_after_early_end(bench, kinds):
+    """Each job that ends before its chain start costs the channel one whole chain, mark included."""
+    profile = default_profile(t_len=128, ih=2)
+    assert bench.commit(0, profile) & 0xFF00 == 0
+    bench.queue(0, irq_count=0)
+    early = [early_end(bench, profile, 5, kind, 0x1A0 + i) for i, kind in enumerate(kinds)]
+    new, new_packets, new_llr = bench.stream_job(profile, 2, 5, 0x1AF)
+    old_packets = [packet for _, packets in early for packet in packets]
+    bench.model.stream_queue(5, old_packets + new_packets)
+    bench.post(0, [descriptor for descriptor, _ in early] + [new])
+    bench.model.settle()
+    codes = {"empty": jm.JOB_PROFILE_EMPTY, "length": jm.JOB_LENGTH_ERROR}
+    assert [bench.expect_of(0x1A0 + i).record.code for i in range(len(kinds))] == [codes[k] for k in kinds]
+    check_decoded(bench, 0x1AF, profile, 2, new_llr)
+    fates = [outcome.fate for outcome in bench.model.stream.outcomes]
+    skipped = [st.SKIPPED] + [st.RESYNC] * (len(early[0][1]) - 1)
+    assert fates == skipped * len(kinds) + [st.LOADED] * len(new_packets)
+    assert bench.dropped(5) == len(old_packets) and bench.model.stream.skips[5] == 0
+    print(f"{' and '.join(kinds)} before the chain start: {len(kinds)} chains skipped, next chain loaded")
+
+
+def test_chain_skipped_after_abort_at_start(bench):
+    profile = default_profile(t_len=128, ih=2)
+    assert bench.commit(0, profile) & 0xFF00 == 0
+    bench.queue(0, irq_count=0)
+    old, old_packets, new, new_packets, new_llr = old_then_new(bench, profile, 6, 2, 0x1B0)
+    bench.post(0, [old])
+    bench.model.settle()
+    assert bench.model.read(jm.REG_STREAM_STATUS)[0] == 1 << 6 | 1 << 22
+
+    # Abort the job while it waits for transmission 0
+    ctrl = jm.queue_reg(0, jm.Q_CTRL)
+    assert bench.model.write(ctrl, jm.Q_CTRL_ABORT) == jm.OKAY
+    bench.model.settle()
+    assert bench.expect_of(0x1B0).codes == (jm.JOB_ABORTED,)
+    assert bench.model.stream.skips[6] == 1
+    assert bench.model.write(ctrl, jm.Q_CTRL_ENABLE) == jm.OKAY
+    dropped = finish_with_next_chain(bench, profile, 6, old_packets, new, new_packets, new_llr, 0x1B1)
+    assert dropped == len(old_packets)
+    print(f"abort before the chain start: whole chain of {dropped} packets skipped, next chain loaded")
+
+
+def test_mark_skipped_with_request_high():
+    profile = default_profile()
+    old = st.packetize(profile, 2, chain_llr(profile, 2, 21), 13)
+    new = st.packetize(profile, 2, chain_llr(profile, 2, 22), 13)
+    port = st.StreamPort()
+    port.skip_chain(13)
+    port.bind(13, "new", st.transmission_lengths(profile, 2))
+    outcome = port.send(old[0])
+    assert outcome.fate == st.SKIPPED and port.requested(13) == 0
+    assert [port.send(packet).fate for packet in old[1:]] == [st.RESYNC] * (len(old) - 1)
+    assert [port.send(packet).fate for packet in new] == [st.LOADED] * len(new)
+    assert port.dropped[13] == len(old)
+    print("the owed chain's mark is dropped with the request still high")
