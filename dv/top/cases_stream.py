@@ -488,6 +488,272 @@ def case_harq_throughput_stream(case):
     return case_throughput_stream(case, length=24, tag_base=0x7900, harq=True)
 
 
+# ---------------------------------------------------------------------------
+# A stream request waiting beside other work, and chains owed by early job ends
+# ---------------------------------------------------------------------------
+
+SMALL = dict(t_len=128, ih=2)
+
+# Cycles the source holds a waiting channel's first packet after its request rises, and
+# the longest the harness then waits for the other slot's work. The gap between them
+# covers the steps between the request and the start of that wait.
+HOLD = 10_000
+BESIDE_TIMEOUT = 6_000
+FIRST_PACKET_TIMEOUT = 3_000
+
+
+def hold(case, channel, cycles):
+    case.emit(f"STREAM HOLD {channel:x} {cycles:x}")
+
+
+def requested(case, channel, timeout=5_000):
+    """Wait until the channel is bound and its request is high."""
+    bits = 1 << channel | 1 << (16 + channel)
+    case.poll(jm.REG_STREAM_STATUS, bits, bits, timeout)
+
+
+def owed(case, channel, chains):
+    """Tell the source how many marked packets of the channel start chains to be skipped."""
+    case.emit(f"STREAM OWED {channel:x} {chains:x}")
+
+
+def still_waiting(case, channel):
+    """The held packet has not been sent, and the channel still asks for it."""
+    case.emit(f"STREAM HELD {channel:x}")
+    case.check(jm.REG_STREAM_STATUS)
+    case.check(jm.stream_dropped_reg(channel))
+
+
+def compare_now(case, tags, name):
+    """Compare the records and outputs of the model's finished jobs with these tags now."""
+    lines = []
+    for expect in case.model.expects:
+        if expect.record.tag not in tags:
+            continue
+        assert expect.exact and expect.record_written, expect
+        spans = [(expect.record_addr, expect.record.to_bytes())]
+        spans += [(region.addr, region.expected) for region in expect.regions()]
+        for addr, data in spans:
+            for position in range(0, len(data), 32):
+                chunk = data[position:position + 32]
+                lines.append(f"{addr + position:x} {len(chunk):x} {(1 << len(chunk)) - 1:x} {chunk[::-1].hex()}")
+    assert lines, tags
+    case.files[name] = lines
+    case.emit(f"COMPARE {name}")
+
+
+def beside_wait(case, channel, wait_tag, queue, jobs, timeout):
+    """Require the posted jobs of the queue to end while the held stream job still waits."""
+    tags = {d.tag for d in jobs}
+    case.model.settle(running={wait_tag})
+    head = case.model.queues[queue].cpl_head
+    assert head == len(jobs), head
+    case.poll(jm.queue_reg(queue, jm.Q_CPL_HEAD), head, 0xFFFF, timeout)
+    compare_now(case, tags, f"beside{len(case.files)}.mem")
+    still_waiting(case, channel)
+
+
+def case_stream_memory_beside_wait(case):
+    profile, small = default_profile(), default_profile(**SMALL)
+    start(case, profiles=(profile, small), queues=(0, 1))
+    channel = 7
+
+    case.echo(f"stream job on channel 7 in core 0 slot 0, its first packet held {HOLD} cycles after the request")
+    d, packets, _ = stream_job(case, profile, 0, 2, channel, 0x5F100001)
+    hold(case, channel, HOLD)
+    case.post(0, [d])
+    send(case, packets)
+    case.model.settle(running={d.tag})
+    requested(case, channel)
+    case.poll(jm.REG_SLOT_BUSY, 1, 1, 2_000)
+
+    case.echo("three memory decodes on queue 1, the first in core 0 slot 1: each ends while channel 7 waits")
+    memory = [case.decode_job(small, 1, length, tag=0x5F100010 + length, skew=length) for length in (1, 2, 3)]
+    case.post(1, memory)
+    case.poll(jm.REG_SLOT_BUSY, 3, 3, 2_000)
+    beside_wait(case, channel, d.tag, 1, memory, BESIDE_TIMEOUT)
+
+    case.echo("the held packet, then the stream job to its end")
+    case.settle()
+    source_idle(case)
+    stream_checks(case)
+    case.check(jm.queue_reg(0, jm.Q_CPL_HEAD))
+    return 200_000
+
+
+def case_stream_memory_running_wait(case):
+    profile = default_profile()
+    start(case, queues=(0, 1))
+    channel = 9
+    held = 14_000
+
+    case.echo("a 6-block memory decode in core 0 slot 0")
+    running = case.decode_job(profile, 0, 6, tag=0x5F110001, skew=2)
+    case.post(1, [running])
+    top.wait_first_read(case, running)
+    case.poll(jm.REG_SLOT_BUSY, 1, 1, 2_000)
+
+    case.echo(f"stream job on channel 9 in core 0 slot 1, its first packet held {held} cycles after the request")
+    d, packets, _ = stream_job(case, profile, 0, 2, channel, 0x5F110002, skew=5)
+    hold(case, channel, held)
+    case.post(0, [d])
+    send(case, packets)
+    case.model.settle(running={d.tag})
+    requested(case, channel)
+    case.poll(jm.REG_SLOT_BUSY, 3, 3, 2_000)
+
+    case.echo("the memory decode ends while channel 9 waits")
+    case.poll(jm.queue_reg(1, jm.Q_CPL_HEAD), 1, 0xFFFF, 10_000)
+    compare_now(case, {running.tag}, "running.mem")
+    still_waiting(case, channel)
+
+    case.echo("the held packet, then the stream job to its end")
+    case.settle()
+    source_idle(case)
+    stream_checks(case)
+    return 200_000
+
+
+def case_stream_two_channels_wait(case):
+    profile = default_profile()
+    start(case, queues=(0, 1))
+    held, other = 3, 12
+
+    case.echo(f"stream job on channel 3 in core 0 slot 0, its first packet held {HOLD} cycles after the request")
+    d, packets, _ = stream_job(case, profile, 0, 2, held, 0x5F120001)
+    hold(case, held, HOLD)
+    case.post(0, [d])
+    send(case, packets)
+    case.model.settle(running={d.tag})
+    requested(case, held)
+    case.poll(jm.REG_SLOT_BUSY, 1, 1, 2_000)
+
+    case.echo("stream job on channel 12 in core 0 slot 1 on queue 1, whose packets the source has")
+    beside, beside_packets, _ = stream_job(case, profile, 0, 2, other, 0x5F120002, skew=6)
+    send(case, beside_packets)
+    case.post(1, [beside])
+    case.poll(jm.REG_SLOT_BUSY, 3, 3, 2_000)
+
+    # The source sends only on request, so a packet of channel 12 shows that its request rose
+    case.emit(f"STREAM SENT {other:x} 1 {FIRST_PACKET_TIMEOUT:x}")
+    beside_wait(case, held, d.tag, 1, [beside], BESIDE_TIMEOUT)
+
+    case.echo("the held packet, then the first stream job to its end")
+    case.settle()
+    source_idle(case)
+    stream_checks(case)
+    return 200_000
+
+
+# Jobs that end before their chain start: PROFILE_EMPTY names empty slot 5, LENGTH_ERROR
+# has an output buffer one byte short
+EMPTY_SLOT = 5
+
+
+def early_job(case, profile, channel, kind, tag, skew):
+    d, packets, _ = stream_job(case, profile, 0, 2, channel, tag, skew=skew)
+    if kind == "empty":
+        d.profile = EMPTY_SLOT
+    elif kind == "length":
+        d.out_len -= 1
+    return d, packets
+
+
+def skipped_chains(case, channel, early, next_job):
+    """Check that the channel dropped every packet of the early jobs' chains and no other."""
+    dropped = sum(len(packets) for _, packets in early)
+    names = {jm.JOB_PROFILE_EMPTY: "PROFILE_EMPTY", jm.JOB_LENGTH_ERROR: "LENGTH_ERROR", jm.JOB_ABORTED: "ABORTED"}
+    codes = [names[e.record.code] for e in case.model.expects if e.record.tag in {d.tag for d, _ in early}]
+    expect = next(e for e in case.model.expects if e.record.tag == next_job.tag)
+    assert expect.exact and expect.record.code == jm.JOB_OK
+    assert case.model.read(jm.stream_dropped_reg(channel))[0] == dropped
+    assert [o.fate for o in case.model.stream.outcomes if o.channel == channel].count(st.SKIPPED) == len(early)
+    case.echo(f"expected: {', '.join(codes)}, then OK on the next job's own chain, and {dropped} packets "
+              f"of {len(early)} skipped chains dropped on channel {channel}")
+    source_idle(case, 20_000)
+    stream_checks(case)
+
+
+def skip_case(case, kinds, tag_base):
+    small = default_profile(**SMALL)
+    start(case, profiles=(small,))
+    channel = 5
+    early = [early_job(case, small, channel, kind, tag_base + i, i) for i, kind in enumerate(kinds)]
+    d, packets, _ = stream_job(case, small, 0, 2, channel, tag_base + 0xF, skew=7)
+
+    case.echo(f"stream jobs on channel 5 that end before their chain start ({', '.join(kinds)}), then one "
+              "that decodes; the source holds every chain in order")
+    case.post(0, [job for job, _ in early] + [d])
+    owed(case, channel, len(early))
+    send(case, [packet for _, chain in early for packet in chain] + packets)
+    case.settle()
+    skipped_chains(case, channel, early, d)
+    return 200_000
+
+
+def case_stream_skip_chain(case):
+    return skip_case(case, ("empty",), 0x5F130000)
+
+
+def case_stream_skip_length(case):
+    return skip_case(case, ("length",), 0x5F140000)
+
+
+def case_stream_skip_two(case):
+    return skip_case(case, ("empty", "length"), 0x5F150000)
+
+
+def case_stream_skip_abort(case):
+    small = default_profile(**SMALL)
+    start(case, profiles=(small,))
+    channel = 5
+
+    case.echo("abort a stream job on channel 5 while it waits for transmission 0, before any packet")
+    old, old_packets, _ = stream_job(case, small, 0, 2, channel, 0x5F160001)
+    case.post(0, [old])
+    case.settle()
+    requested(case, channel)
+    top.abort_queue(case, 0)
+    stream_checks(case)
+    enable_again(case, 0)
+
+    case.echo("the next job of channel 5; the source holds the aborted job's chain, then its own")
+    d, packets, _ = stream_job(case, small, 0, 2, channel, 0x5F160002, skew=7)
+    case.post(0, [d])
+    owed(case, channel, 1)
+    send(case, old_packets + packets)
+    case.settle()
+    skipped_chains(case, channel, [(old, old_packets)], d)
+    return 200_000
+
+
+
+def case_stream_skip_abort_queued(case):
+    small = default_profile(**SMALL)
+    start(case, profiles=(small,))
+    channel = 5
+
+    case.echo("abort a stream job on channel 5 that waits for transmission 0, and the next job of the channel, "
+              "which waits for the channel and is never dispatched")
+    waiting, waiting_packets, _ = stream_job(case, small, 0, 2, channel, 0x5F170001)
+    queued, queued_packets, _ = stream_job(case, small, 0, 2, channel, 0x5F170002, skew=3)
+    case.post(0, [waiting, queued])
+    case.settle()
+    requested(case, channel)
+    case.model.hold(0)
+    top.abort_queue(case, 0)
+    stream_checks(case)
+    enable_again(case, 0)
+
+    case.echo("the next job of channel 5; the source holds both aborted jobs' chains, then its own")
+    d, packets, _ = stream_job(case, small, 0, 2, channel, 0x5F170003, skew=7)
+    case.post(0, [d])
+    owed(case, channel, 2)
+    send(case, waiting_packets + queued_packets + packets)
+    case.settle()
+    skipped_chains(case, channel, [(waiting, waiting_packets), (queued, queued_packets)], d)
+    return 200_000
+
 CASES = {
     "stream_decode_default": case_stream_decode_default,
     "stream_channels": case_stream_channels,
@@ -502,6 +768,14 @@ CASES = {
     "stream_harq": case_stream_harq,
     "stream_et": case_stream_et,
     "stream_reset": case_stream_reset,
+    "stream_memory_beside_wait": case_stream_memory_beside_wait,
+    "stream_memory_running_wait": case_stream_memory_running_wait,
+    "stream_two_channels_wait": case_stream_two_channels_wait,
+    "stream_skip_chain": case_stream_skip_chain,
+    "stream_skip_length": case_stream_skip_length,
+    "stream_skip_abort": case_stream_skip_abort,
+    "stream_skip_two": case_stream_skip_two,
+    "stream_skip_abort_queued": case_stream_skip_abort_queued,
     "throughput_stream": case_throughput_stream,
     "harq_throughput_stream": case_harq_throughput_stream,
 }

@@ -60,6 +60,13 @@ module hnl_axis_source #(
   // Request view
   int high_for[CHANNELS];
   int delay[CHANNELS];
+  int hold[CHANNELS];
+  bit held[CHANNELS];
+
+  // Marked packets that start chains owed to jobs that ended before their chain start.
+  // The channel drops such a mark, so its request need not fall.
+  int owed[CHANNELS];
+  bit mark_owed = 1'b0;
   int push_wait = 0;
   logic rst_seen = 1'b0;
 
@@ -73,6 +80,9 @@ module hnl_axis_source #(
     for (int c = 0; c < CHANNELS; c++) begin
       high_for[c] = 0;
       delay[c] = 0;
+      hold[c] = 0;
+      held[c] = 1'b0;
+      owed[c] = 0;
       sent[c] = 0;
     end
     o_tvalid = 1'b0;
@@ -170,8 +180,21 @@ module hnl_axis_source #(
     end
   endtask
 
+  // Hold back the next packet of a channel until its request has been high for the given cycles
+  function automatic void hold_back(int channel, int cycles);
+    hold[channel] = cycles;
+    held[channel] = 1'b1;
+    $display("stream source: next packet of channel %0d held until its request has been high %0d cycles",
+             channel, cycles);
+  endfunction
+
+  function automatic void check_held(int channel);
+    if (!held[channel]) fail($sformatf("the held packet of channel %0d has already been sent", channel));
+    else $display("stream source: channel %0d still held, request high for %0d cycles", channel, high_for[channel]);
+  endfunction
+
   // Script lines: STREAM LOAD file, GAP percent, DELAY cycles, IDLE timeout, PAUSED timeout,
-  // RESUME, SENT channel count timeout
+  // RESUME, SENT channel count timeout, HOLD channel cycles, HELD channel, OWED channel count
   task automatic script(string command, string folder, string file, longint unsigned a[3]);
     case (command)
       "LOAD": load({folder, "/", file});
@@ -181,6 +204,9 @@ module hnl_axis_source #(
       "PAUSED": wait_for(1, 0, 0, a[0], "a paused packet");
       "RESUME": resume();
       "SENT": wait_for(2, int'(a[0]), int'(a[1]), a[2], $sformatf("packet %0d of channel %0d", a[1], a[0]));
+      "HOLD": hold_back(int'(a[0]), int'(a[1]));
+      "HELD": check_held(int'(a[0]));
+      "OWED": owed[int'(a[0])] = int'(a[1]);
       default: fail({"unknown stream command ", command});
     endcase
   endtask
@@ -199,6 +225,16 @@ module hnl_axis_source #(
   endfunction
 
   function automatic void start(packet_t packet);
+    if (held[packet.channel]) begin
+      $display("stream source: held packet of channel %0d sent after its request was high %0d cycles",
+               packet.channel, high_for[packet.channel]);
+      held[packet.channel] = 1'b0;
+    end
+    mark_owed = packet.user && owed[packet.channel] > 0;
+    if (mark_owed) begin
+      owed[packet.channel]--;
+      $display("stream source: marked packet of channel %0d sent as the start of an owed chain", packet.channel);
+    end
     current = packet;
     active = 1'b1;
     beat_index = 0;
@@ -267,7 +303,9 @@ module hnl_axis_source #(
         start(after_reset.pop_front());
       end else if (gap_percent == 0 || $urandom_range(99) >= gap_percent) begin
         for (int c = 0; c < CHANNELS; c++) begin
-          if (queued[c].size() != 0 && i_request[c] === 1'b1 && high_for[c] > delay[c]) candidates.push_back(c);
+          if (queued[c].size() != 0 && i_request[c] === 1'b1 && high_for[c] > delay[c] &&
+              (!held[c] || high_for[c] > hold[c]))
+            candidates.push_back(c);
         end
         if (pushed.size() != 0 && push_wait == 0) candidates.push_back(CHANNELS);
         if (candidates.size() != 0) begin
@@ -297,7 +335,7 @@ module hnl_axis_source #(
       first_marked_r <= 1'b0;
     end else begin
       if (o_tvalid && i_tready) in_packet_r <= !o_tlast;
-      first_marked_r <= first_beat && o_tuser && i_request[o_tdest];
+      first_marked_r <= first_beat && o_tuser && i_request[o_tdest] && !mark_owed;
       if (first_beat) first_dest_r <= o_tdest;
     end
   end
