@@ -406,9 +406,67 @@ take turns while both can go.
      - The same with every job combining and storing (``make
        test-harq-throughput-stream``, reported without a target)
 
+The cases below run as tests of their own, ``top_<case>``, in the simulator on
+either build (``TOP_CORES=1`` or the default of eight cores). For them the source
+can hold back the next packet of a channel until the channel's request has been
+high for a given number of cycles, and report that the packet is still held. It
+can also be told how many marked packets of a channel start chains that the
+channel skips, so that the request check at the port leaves out those marks. A
+wait for an event that does not come ends in a failed check after a stated number
+of cycles, and the case goes on to its other checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Stimulus and check
+   * - ``stream_memory_beside_wait``
+     - A stream job on channel 7 in slot 0 of core 0, whose first packet the source
+       holds for 10,000 cycles after the request rises, and three memory decodes of
+       a small profile (T = 128, I_H = 2, L = 1 to 3) on queue 1, the first in slot
+       1 of core 0. Within 6,000 cycles ``Q_CPL_HEAD`` of queue 1 reaches 3 and the
+       three records and outputs are bit-exact, while the packet is still held and
+       channel 7 still asks for it. The stream job then decodes bit-exact.
+   * - ``stream_memory_running_wait``
+     - A 6-block memory decode runs in slot 0 of core 0 when a stream job on
+       channel 9 takes slot 1 and the source holds its first packet for 14,000
+       cycles. The memory decode ends bit-exact within 10,000 cycles of the
+       request, while the packet is still held.
+   * - ``stream_two_channels_wait``
+     - Stream jobs on channel 3 in slot 0, first packet held for 10,000 cycles,
+       and on channel 12 in slot 1 from queue 1, whose packets the source holds
+       ready. The source sends a packet of channel 12 within 3,000 cycles, which
+       shows that its request rose, and the job of channel 12 ends bit-exact
+       within 6,000 more, while channel 3 still waits.
+   * - ``stream_skip_chain``
+     - A job on channel 5 that names the empty profile slot 5, then the next job of
+       the channel, L = 2 each. The source holds both chains in order and sends one
+       packet for each request. The first job completes with ``PROFILE_EMPTY``, the
+       second decodes its own chain bit-exact, and the three packets of the first
+       chain, its marked first packet included, are dropped and counted in
+       ``STREAM_DROPPED5``.
+   * - ``stream_skip_length``
+     - The same with ``LENGTH_ERROR`` (an output buffer one byte short)
+   * - ``stream_skip_two``
+     - ``PROFILE_EMPTY`` and ``LENGTH_ERROR`` in a row before the job that decodes,
+       so two whole chains (six packets) are skipped
+   * - ``stream_skip_abort``
+     - An abort while the job's request for transmission 0 is high and no packet
+       has started, then the next job of the channel with the aborted job's chain
+       ahead of its own. The aborted chain is skipped whole.
+   * - ``stream_skip_abort_queued``
+     - An abort of a job that waits for transmission 0 and of the next job of its
+       channel, which waits for the channel and is never dispatched. Both chains
+       are skipped before the third job's chain loads.
+
+The skip cases take their records, bytes and dropped counts from the model, which
+owes a channel one whole chain for every stream job of the channel that ends before
+the packet of its transmission 0 has started, whether or not the job was dispatched.
+
 - Tests: ``stream`` (Verilator with coverage, the simulator from a random start
   state, the simulator with the macro models), and the ``top_stream_*`` cases in
-  both simulators.
+  both simulators, except the tests of their own above, which run in the simulator.
 - Cover points: ``hnl_stream_cover``, ``hnl_axis_source``,
   ``hnl_stream_top_cover`` and the front end's own points (a stream load admitted
   while a memory load waits for read data, both buffers full, a framing error).

@@ -32,6 +32,11 @@ TOP_SOLO_CASES := harq_store_raw encode_profiles et_operating_point et_msc2 et_o
 TOP_SOLO_CASES += cpl_flags_fill cpl_fail_ahead cpl_abort_failed cpl_enable_running \
 	cpl_desc_error_running cpl_fail_far_ahead cpl_stale_flag cpl_ring_wrap cpl_irq_ahead cpl_reset_ahead
 
+# A stream request that waits beside the other slot's work of its core, and channels that
+# skip the chains of jobs that ended before their chain start
+TOP_SOLO_CASES += stream_memory_beside_wait stream_memory_running_wait stream_two_channels_wait \
+	stream_skip_chain stream_skip_length stream_skip_abort stream_skip_two stream_skip_abort_queued
+
 # The one Verilator build of the top records coverage, so that its runs serve
 # both the Verilator test and coverage. The eight-core model is large: loops of
 # more than four passes stay loops (COVERAGE_FLAGS), which cuts the C++ to a
