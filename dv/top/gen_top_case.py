@@ -2179,7 +2179,7 @@ def case_profile_corners(case):
 
 def case_queue_limits(case):
     """A full descriptor ring, a doorbell past it, a queue at its share of the completion
-    buffer, and a third queue held off by the full buffer."""
+    buffer, a second queue up to the reserves of the others, and a third queue in its reserve."""
     profile = default_profile()
     bring_up(case)
     case.load_profile(0, profile)
@@ -2220,27 +2220,28 @@ def case_queue_limits(case):
     for offset in (jm.Q_DESC_HEAD, jm.Q_CPL_HEAD):
         case.check(jm.queue_reg(0, offset))
 
-    case.echo("queue 1 still fetches, up to the last of the 32 entries")
+    case.echo("queue 1 fetches until only the reserves of queues 2 and 3 are left")
     second = [case.decode_job(profile, 0, 4, tag=0x0F100, ebn0=3.5, skew=5)]
     second += [case.encode_job(profile, 0, 1, tag=0x0F101 + i, skew=i + 7) for i in range(13)]
     case.post(1, second)
-    fetched = jm.CPL_ENTRIES - jm.CPL_QUEUE_CAP
+    fetched = jm.CPL_ENTRIES - jm.CPL_QUEUE_CAP - 2 * jm.CPL_QUEUE_RESERVE
     queue1 = case.model.queues[1]
     assert queue1.desc_head == fetched < jm.CPL_QUEUE_CAP, queue1.desc_head
-    assert sum(len(queue.inflight) for queue in case.model.queues) == jm.CPL_ENTRIES
     case.poll(jm.queue_reg(1, jm.Q_DESC_HEAD), queue1.desc_head, 0xFFFF, 40_000)
     encode_ended_wait(case, second[fetched - 1])
     for q in range(2):
         for offset in (jm.Q_DESC_HEAD, jm.Q_CPL_HEAD):
             case.check(jm.queue_reg(q, offset))
 
-    case.echo("queue 2, under its own share, fetches nothing while the buffer is full")
+    # The jobs of queue 2 end and show their records, which the model leaves to the settle
+    case.echo("queue 2 fetches into its own reserve while queues 0 and 1 hold their entries")
     case.post(2, [case.encode_job(profile, 0, 1, tag=0x0F204 + i, skew=i) for i in range(2)])
-    assert case.model.queues[2].desc_head == 4
+    assert case.model.queues[2].desc_head == 6
     case.wait(3000)
     for q in range(3):
-        for offset in (jm.Q_DESC_HEAD, jm.Q_CPL_HEAD):
-            case.check(jm.queue_reg(q, offset))
+        case.check(jm.queue_reg(q, jm.Q_DESC_HEAD))
+    for q in range(2):
+        case.check(jm.queue_reg(q, jm.Q_CPL_HEAD))
 
     case.echo("release the record responses, and every queue runs to its tail")
     case.emit("RELEASE_RESP")

@@ -103,6 +103,7 @@ CAUSE_CPL_WRITE_ERROR = 2
 
 CPL_ENTRIES = 32
 CPL_QUEUE_CAP = 20
+CPL_QUEUE_RESERVE = 4
 CPL_FLAGS = 128
 INDEX_MASK = 0xFFFF
 
@@ -877,12 +878,15 @@ class JobModel:
 
     def _room(self, q):
         """Ring room for every fetched record, a written flag for the new position, and a
-        completion buffer entry, which a job holds until its record is written."""
+        completion buffer entry, which a job holds until its record is written. The fetch
+        also leaves free what each other queue lacks of its own 4 entries."""
         queue = self.queues[q]
         in_buffer = sum(len(other.inflight) for other in self.queues)
+        reserved = sum(max(0, CPL_QUEUE_RESERVE - len(other.inflight))
+                       for other in self.queues if other is not queue)
         return ((queue.cpl_next - queue.cpl_tail) & INDEX_MASK < 1 << queue.cpl_size
                 and queue.unpassed() < CPL_FLAGS
-                and len(queue.inflight) < CPL_QUEUE_CAP and in_buffer < CPL_ENTRIES)
+                and len(queue.inflight) < CPL_QUEUE_CAP and in_buffer + 1 + reserved <= CPL_ENTRIES)
 
     def _fetch(self, q):
         """Fetch descriptors while the rules let the queue take them."""

@@ -374,6 +374,24 @@ def test_completion_order_and_ring_room(bench):
     assert [bench.record(0, i).ring_idx for i in range(2)] == [4, 5]
 
 
+def test_completion_entries_kept_for_each_queue(bench):
+    for q in range(jm.NUM_QUEUES):
+        bench.queue(q, desc_log2=5, cpl_log2=5, irq_count=0)
+
+    # Jobs keep their entries until the next settle, as with late record responses
+    def bad(count, tag):
+        return [jm.Descriptor(op=3, profile=0, chain_length=1, tag=tag + i) for i in range(count)]
+
+    bench.post(0, bad(26, 0x100))
+    bench.post(1, bad(26, 0x200))
+    bench.post(2, bad(26, 0x300))
+    assert [bench.reg(q, jm.Q_DESC_HEAD) for q in range(3)] == [20, 4, 4]
+    bench.post(3, bad(1, 0x400))
+    assert bench.reg(3, jm.Q_DESC_HEAD) == 1
+    bench.model.settle()
+    assert [bench.reg(q, jm.Q_CPL_HEAD) for q in range(4)] == [26, 26, 26, 1]
+
+
 def test_doorbell_and_acknowledge_limits(bench):
     bench.queue(0, desc_log2=2, cpl_log2=4)
     assert bench.model.write(jm.queue_reg(0, jm.Q_DESC_TAIL), 5) == jm.SLVERR
