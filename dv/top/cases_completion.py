@@ -1,4 +1,4 @@
-"""Top-level cases of completion records written ahead of the head"""
+"""Top-level cases of completion entries and of records written ahead of the head"""
 
 from hnlmodel import job_model as jm
 from hnlmodel.profile import default_profile
@@ -523,6 +523,108 @@ def case_cpl_reset_ahead(case):
     return 600_000
 
 
+# AXI IDs of descriptor reads and record writes
+DESC_READ_ID = 0
+RECORD_WRITE_ID = 8
+
+# Record write responses come this late, so every job keeps its completion entry until
+# long after the last queue has rung its doorbell
+RECORD_DELAY = 6000
+
+# Cycles from a doorbell to the queue's first descriptor read. The memory answers reads
+# within 16 cycles, so only a fetch that waits for a freed entry comes near the record delay.
+FETCH_BOUND = 300
+
+RESERVE_JOBS = 26
+RESERVE_SPACING = 300
+
+# Cycles after the last doorbell at which the heads are read, well inside the record delay
+RESERVE_HOLD = 1000
+
+
+def bad_descriptors(count, tag):
+    """Descriptors of operation 3, which complete at once with BAD_DESCRIPTOR."""
+    return [jm.Descriptor(op=3, profile=0, chain_length=1, tag=tag + i) for i in range(count)]
+
+
+def reserve_run(case, busy, late, high=(), late_encode=False):
+    """The busy queues post RESERVE_JOBS bad descriptors each, RESERVE_SPACING cycles apart,
+    and the late queue one job after them, while every record write is answered late."""
+    profile = default_profile(t_len=64)
+    assert not jm.validate(profile)
+    top.bring_up(case, latency=(4, 16), stall=0)
+    case.load_profile(0, profile)
+    rings = []
+    for q in range(jm.NUM_QUEUES):
+        cpl_base = case.setup_queue(q, desc_log2=5, cpl_log2=5, high=q in high, irq_count=0, irq=False)
+        top.record_checks(case, q, cpl_base, 5)
+        queue = case.model.queues[q]
+        rings.append({"queue": q, "desc_base": queue.desc_base, "desc_bytes": jm.DESC_BYTES << 5,
+                      "cpl_base": cpl_base, "cpl_bytes": jm.CPL_BYTES << 5})
+    case.emit(f"WRITE_DELAY {RECORD_WRITE_ID:x} {RECORD_DELAY:x}")
+
+    # Post the busy queues, then the late one
+    posted = []
+    for number, q in enumerate(busy):
+        if number:
+            case.wait(RESERVE_SPACING)
+        case.echo(f"{RESERVE_JOBS} bad descriptors on queue {q}")
+        case.mark(f"doorbell {q}")
+        case.post(q, bad_descriptors(RESERVE_JOBS, 0x7000 + 0x100 * q))
+        posted.append(q)
+    case.wait(RESERVE_SPACING)
+    if late_encode:
+        case.echo(f"one encode job on queue {late}, the high-priority queue")
+        job = case.encode_job(profile, 0, 1, tag=0x7000 + 0x100 * late)
+    else:
+        case.echo(f"one bad descriptor on queue {late}")
+        job = bad_descriptors(1, 0x7000 + 0x100 * late)[0]
+    case.mark(f"doorbell {late}")
+    case.post(late, [job])
+    posted.append(late)
+
+    # Read the heads while every record response is still held back
+    heads = [case.model.queues[q].desc_head for q in range(jm.NUM_QUEUES)]
+    case.echo(f"descriptor heads while the records wait, from the model: {heads}")
+    case.wait(RESERVE_HOLD)
+    for q in range(jm.NUM_QUEUES):
+        case.check(jm.queue_reg(q, jm.Q_DESC_HEAD))
+
+    case.echo("the record responses arrive and every queue runs to its tail")
+    case.settle()
+    for q in range(jm.NUM_QUEUES):
+        for offset in (jm.Q_DESC_HEAD, jm.Q_CPL_HEAD, jm.Q_STATUS):
+            case.check(jm.queue_reg(q, offset))
+    assert all(case.model.queues[q].cpl_head == (RESERVE_JOBS if q in busy else 1) for q in posted)
+
+    case.checks.append({"type": "entries_held", "read_id": DESC_READ_ID, "write_id": RECORD_WRITE_ID,
+                        "entries": jm.CPL_ENTRIES, "cap": jm.CPL_QUEUE_CAP, "reserve": jm.CPL_QUEUE_RESERVE,
+                        "queues": rings})
+    for q in posted:
+        case.checks.append({"type": "fetch_bound", "queue": q, "mark": f"doorbell {q}", "read_id": DESC_READ_ID,
+                            "lo": rings[q]["desc_base"], "bytes": rings[q]["desc_bytes"], "bound": FETCH_BOUND})
+    if late_encode:
+        case.checks.append({"type": "first_input", "queue": late, "mark": f"doorbell {late}",
+                            "addr": job.in_addr, "bytes": job.in_len})
+    return 600_000
+
+
+def case_cpl_reserve(case):
+    """Two queues fill the completion buffer to their shares while their record responses are
+    held back, and a third queue still fetches at once into the entries kept for it."""
+    return reserve_run(case, busy=(0, 1), late=2)
+
+
+def case_cpl_reserve_high(case):
+    """The same with the third queue of high priority and an encode job on it."""
+    return reserve_run(case, busy=(0, 1), late=2, high=(2,), late_encode=True)
+
+
+def case_cpl_reserve_four(case):
+    """Three busy queues and a fourth that posts one job after them."""
+    return reserve_run(case, busy=(0, 1, 2), late=3)
+
+
 CASES = {
     "cpl_flags_fill": case_cpl_flags_fill,
     "cpl_fail_ahead": case_cpl_fail_ahead,
@@ -534,6 +636,9 @@ CASES = {
     "cpl_ring_wrap": case_cpl_ring_wrap,
     "cpl_irq_ahead": case_cpl_irq_ahead,
     "cpl_reset_ahead": case_cpl_reset_ahead,
+    "cpl_reserve": case_cpl_reserve,
+    "cpl_reserve_high": case_cpl_reserve_high,
+    "cpl_reserve_four": case_cpl_reserve_four,
 }
 
 

@@ -842,6 +842,66 @@ class Checker:
         cycles = [cycle for _, cycle, _, a, beats, _ in self.observed.of("AR") if overlaps(a, beats, addr, count)]
         return min(cycles) if cycles else None
 
+    @staticmethod
+    def ring_slots(addr, beats, base, count, size):
+        """Entries of size bytes of the ring [base, base+count) that a burst touches."""
+        lo, hi = max(addr, base), min(addr + 32 * beats, base + count)
+        return 0 if lo >= hi else (hi - 1 - base) // size - (lo - base) // size + 1
+
+    def entries_held(self, check):
+        """Completion entries of each queue, counted from its descriptor reads to its record
+        write responses: no queue above its share, and the reserve of every queue free."""
+        changes = []
+        for kind, cycle, ident, addr, beats, _ in self.observed.events:
+            for ring in check["queues"]:
+                if kind == "AR" and ident == check["read_id"]:
+                    count = self.ring_slots(addr, beats, ring["desc_base"], ring["desc_bytes"], jm.DESC_BYTES)
+                    if count:
+                        changes.append((cycle, 1, ring["queue"], count))
+                elif kind == "B" and ident == check["write_id"]:
+                    count = self.ring_slots(addr, beats, ring["cpl_base"], ring["cpl_bytes"], jm.CPL_BYTES)
+                    if count:
+                        changes.append((cycle, 0, ring["queue"], -count))
+
+        # Frees go first within a cycle, so the counts are never above what the block holds
+        held = [0] * jm.NUM_QUEUES
+        peak = [0] * jm.NUM_QUEUES
+        short = None
+        for cycle, _, q, count in sorted(changes):
+            held[q] += count
+            peak[q] = max(peak[q], held[q])
+            claimed = sum(max(entries, check["reserve"]) for entries in held)
+            if short is None and claimed > check["entries"]:
+                short = (cycle, list(held))
+        self.result("completion entries within each queue's share", max(peak) <= check["cap"],
+                    f"peaks {peak}, share {check['cap']}")
+        detail = (f"held {short[1]} at cycle {short[0]}, more than {check['entries']} entries with "
+                  f"{check['reserve']} kept for each queue" if short else f"{check['reserve']} kept for each queue")
+        self.result("completion entries kept for every queue", short is None, detail)
+
+    def fetch_bound(self, check):
+        """The queue's first descriptor read comes within the bound after its doorbell."""
+        name = f"descriptor fetch of queue {check['queue']}"
+        mark = self.observed.marks.get(check["mark"])
+        if mark is None:
+            self.result(name, False, f"no mark {check['mark']!r}")
+            return
+        reads = [cycle for _, cycle, ident, addr, beats, _ in self.observed.of("AR")
+                 if ident == check["read_id"] and cycle >= mark and overlaps(addr, beats, check["lo"], check["bytes"])]
+        if not reads:
+            self.result(name, False, "no descriptor read after the doorbell")
+            return
+        delay = min(reads) - mark
+        self.result(name, delay <= check["bound"],
+                    f"first read {delay} cycles after the doorbell, bound {check['bound']}")
+
+    def first_input(self, check):
+        """Report when the job's input is first read after its doorbell."""
+        mark = self.observed.marks.get(check["mark"])
+        cycle = self.first_read(check["addr"], check["bytes"])
+        delay = "no read" if mark is None or cycle is None else f"{cycle - mark} cycles"
+        print(f"queue {check['queue']}: job input first read after the doorbell: {delay}")
+
     def priority(self, check):
         started = []
         for job in check["jobs"]:

@@ -82,6 +82,7 @@ module hnl_axi_mem_bfm
   int latency_min = 1;
   int latency_max = 1;
   int stall_pct = 0;
+  int write_delay[int];
   bit reorder = 1'b0;
   longint unsigned wready_hold_until = 0;
   int log_fd = 0;
@@ -147,6 +148,11 @@ module hnl_axi_mem_bfm
 
   function automatic void set_reorder(bit enable);
     reorder = enable;
+  endfunction
+
+  // Answer the writes of one ID this many cycles later than the latency gives
+  function automatic void set_write_delay(int id, int cycles);
+    write_delay[id] = cycles;
   endfunction
 
   // Hold WREADY low until the given number of cycles from now, or longer if already held
@@ -369,7 +375,7 @@ module hnl_axi_mem_bfm
 
     entry.burst = burst;
     entry.burst.due = ((wlast_cycle > burst.accepted) ? wlast_cycle : burst.accepted) +
-        longint'(latency());
+        longint'(latency()) + (write_delay.exists(int'(burst.id)) ? write_delay[int'(burst.id)] : 0);
     entry.resp = resp;
     entry.lowest = any_strobe ? lowest : burst.addr;
     entry.highest = any_strobe ? highest : burst.addr;

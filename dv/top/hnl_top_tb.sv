@@ -430,6 +430,7 @@ module hnl_top_tb
         "LATENCY": u_mem.set_latency(int'(a[0]), int'(a[1]));
         "STALL": u_mem.set_stall(int'(a[0]));
         "REORDER": u_mem.set_reorder(a[0] != 0);
+        "WRITE_DELAY": u_mem.set_write_delay(int'(a[0]), int'(a[1]));
         "ENGINE_LOG": hnl_tb_call_pkg::engine_log = a[0] != 0;
         "AXIL_DELAY": set_axil_delay(int'(a[0]));
         "ALLOW": u_mem.allow_writes(a[0], a[1]);
