@@ -201,11 +201,51 @@ past its head and a full entry table.
   off and rings past it. The memory model then holds back the write responses
   of two completion rings, so every job of those queues keeps its entry after
   it ends. One queue stops at 20 entries with descriptors left, the other then
-  fetches up to the 32nd entry, and a third queue with descriptors posted
-  fetches nothing until the responses are released.
+  fetches until only the 4 entries of each of the two other queues are left,
+  and a third queue fetches two jobs into its own 4 while the responses are
+  still held back.
 - Cover points: ``c_desc_ring_full``, ``c_doorbell_refused``,
   ``c_fetch_cpl_ring_full``, ``c_fetch_queue_cap``, ``c_fetch_flag_window``,
   ``c_fetch_entries_full``, ``c_record_ahead``.
+
+Completion entries kept for each queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One queue holds at most 20 of the 32 entries of the completion buffer, and each
+queue keeps 4 entries that the others cannot take, so a queue with few jobs
+fetches at once however busy the others are. Each case below runs as a test of
+its own, ``top_<case>``, in the simulator. All four queues have rings of 32
+descriptors and 32 records. The memory answers record writes (ID 8) 6,000
+cycles late and every other transfer within 16 cycles, so every job keeps its
+entry long after it ends. Each busy queue posts 26 descriptors of operation 3,
+which end at once with ``BAD_DESCRIPTOR``, 300 cycles after the one before, and
+the last queue posts one job 300 cycles after the last busy queue.
+
+The checker counts the entries of each queue from its descriptor reads (ID 0)
+to its record write responses. No queue may hold more than 20, and in no cycle
+may the entries held, with each queue counted as holding at least 4, exceed
+32. The first descriptor read of every queue must come within 300 cycles of its
+doorbell, far below the record delay. 1,000 cycles after the last doorbell the
+testbench reads every ``Q_DESC_HEAD`` against the model, and once the
+responses have arrived it compares every record, ``Q_DESC_HEAD``,
+``Q_CPL_HEAD`` and ``Q_STATUS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - What it checks
+   * - ``cpl_reserve``
+     - Queues 0 and 1 are busy and queue 2 posts one job. While the records
+       wait, the descriptor heads read 20, 4 and 1.
+   * - ``cpl_reserve_high``
+     - The same with queue 2 of high priority and a one-block encode job on
+       it. The checker also reports how long after the doorbell the job's
+       input is first read.
+   * - ``cpl_reserve_four``
+     - Queues 0 to 2 are busy and queue 3 posts one job. While the records
+       wait, the descriptor heads read 20, 4, 4 and 1.
 
 Errors, aborts and halts
 ~~~~~~~~~~~~~~~~~~~~~~~~

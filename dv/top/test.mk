@@ -32,6 +32,9 @@ TOP_SOLO_CASES := harq_store_raw encode_profiles et_operating_point et_msc2 et_o
 TOP_SOLO_CASES += cpl_flags_fill cpl_fail_ahead cpl_abort_failed cpl_enable_running \
 	cpl_desc_error_running cpl_fail_far_ahead cpl_stale_flag cpl_ring_wrap cpl_irq_ahead cpl_reset_ahead
 
+# Completion entries kept for each queue while two or three queues hold theirs
+TOP_SOLO_CASES += cpl_reserve cpl_reserve_high cpl_reserve_four
+
 # The one Verilator build of the top records coverage, so that its runs serve
 # both the Verilator test and coverage. The eight-core model is large: loops of
 # more than four passes stay loops (COVERAGE_FLAGS), which cuts the C++ to a
