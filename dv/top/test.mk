@@ -37,6 +37,9 @@ TOP_SOLO_CASES += cpl_flags_fill cpl_fail_ahead cpl_abort_failed cpl_enable_runn
 TOP_SOLO_CASES += stream_memory_beside_wait stream_memory_running_wait stream_two_channels_wait \
 	stream_skip_chain stream_skip_length stream_skip_abort stream_skip_two stream_skip_abort_queued
 
+# Completion entries kept for each queue while two or three queues hold theirs
+TOP_SOLO_CASES += cpl_reserve cpl_reserve_high cpl_reserve_four
+
 # The one Verilator build of the top records coverage, so that its runs serve
 # both the Verilator test and coverage. The eight-core model is large: loops of
 # more than four passes stay loops (COVERAGE_FLAGS), which cuts the C++ to a
