@@ -734,29 +734,39 @@ Jobs and memory traffic
 
 Descriptor rings, completion rings and their registers are described in
 :doc:`interface`. The job manager fetches a descriptor only when the completion buffer
-has an entry for it within the queue's share, and when the queue's completion ring has
-room for every record in flight. Decode jobs go to free slots of awake cores first.
+has an entry for it that leaves every other queue its reserve, and when the queue's
+completion ring has room for every record in flight. Decode jobs go to free slots of
+awake cores first.
 A job copies its profile, permutation included, into its slot or the encoder when it
 starts, and checks its buffer lengths before any transfer.
 
 Completion records
 ~~~~~~~~~~~~~~~~~~
 
-The completion buffer has 32 entries, and one queue holds at most 20 of them, so each
-other queue keeps 4. A fetch allocates an entry, and the descriptor's return gives the
-job the next record position of its queue. The record's memory address, base +
+The completion buffer has 32 entries. Each queue has a reserve of 4, and no fetch
+takes an entry that the reserve of another queue still needs, so a queue that holds
+fewer than 4 entries can always fetch. One queue can therefore hold at most 20
+entries, and two busy queues together at most 24 while the other two hold none. A
+fetch allocates an entry, and the descriptor's return gives the job the next record
+position of its queue. The record's memory address, base +
 (position mod 2^S) · 32, is taken then from a registered copy of the queue's next
 address and kept with the entry, together with the position. Returns of one queue are
 at least two cycles apart, so the copy has always caught up. The ring mask is registered when ``Q_CPL_SIZE`` is
 written, so neither the mask nor the address add lies on the writer's path. A fetch
 needs all of these:
 
-- the queue holds fewer than 20 entries;
+- more entries are free than the other queues still lack of their reserves (for
+  each other queue, 4 less the entries it holds, or none once it holds 4);
 - the new position is below the ring tail + 2^S, so every record in flight has room;
 - the new position is below the head + 128, inside the written flags.
 
 The new position is the next one plus the descriptor reads of the queue still in
-flight, since each of them will take a position when it returns.
+flight, since each of them will take a position when it returns. A read in flight
+already holds its entry, which is allocated at the grant. The entry check works on
+the per-queue counts of held entries, and like the other checks it is registered,
+so a grant reads it a cycle late. Grants are at least two cycles apart, so each one
+sees the counts of all earlier grants. The only other change to a count is a freed
+entry, which can delay a fetch by a cycle but never lets one take a reserved entry.
 
 The writer takes the record of any job that has ended, not only the oldest. Every
 entry in the done state is a candidate, and a compare tree over the 32 entries picks
