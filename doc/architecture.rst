@@ -755,8 +755,8 @@ at least two cycles apart, so the copy has always caught up. The ring mask is re
 written, so neither the mask nor the address add lies on the writer's path. A fetch
 needs all of these:
 
-- more entries are free than the other queues still lack of their reserves (for
-  each other queue, 4 less the entries it holds, or none once it holds 4);
+- the free entries exceed what the other queues lack of their reserves, as Normal
+  operation in :doc:`interface` counts it;
 - the new position is below the ring tail + 2^S, so every record in flight has room;
 - the new position is below the head + 128, inside the written flags.
 

@@ -598,13 +598,16 @@ rules, and enable the queue. To post jobs, you write descriptors into ring entri
 
 The block fetches a descriptor only while the queue's completion ring has room for the
 record of that job on top of every record of the queue still in flight, while the
-job's record position lies within 128 positions of ``Q_CPL_HEAD``, and while the queue
-holds fewer than 20 jobs in the completion buffer (32 entries shared by the four
-queues, so that each other queue can always fetch). A job holds its entry from its
-fetch until its record's write response has arrived. Dispatch serves the high
-priority class first and goes round robin among the queues inside a class. A queue
-dispatches its own jobs in ring order. A queue whose next job waits for the busy
-encoder does not block the other queues.
+job's record position lies within 128 positions of ``Q_CPL_HEAD``, and while the
+completion buffer keeps every other queue its reserve. The buffer has 32 entries
+shared by the four queues, and each queue has a reserve of 4. A fetch needs more free
+entries than the other queues lack of their reserves, counting for each other queue 4
+less the entries it holds, or none once it holds 4 or more. A queue that holds fewer
+than 4 entries can therefore always fetch, and one queue holds at most 20. A job holds
+its entry from its fetch until its record's write response has arrived. Dispatch
+serves the high priority class first and goes round robin among the queues inside a
+class. A queue dispatches its own jobs in ring order. A queue whose next job waits for
+the busy encoder does not block the other queues.
 
 A job slot holds up to two decode jobs. It can take a job when it holds none, or when
 it holds one job whose input has been read in full (every transmission of it has
