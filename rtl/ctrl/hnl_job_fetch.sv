@@ -48,6 +48,8 @@ module hnl_job_fetch
 
   localparam int RETURN_W = QUEUE_W + JOB_ID_W + RING_IDX_W;
   localparam int JOB_W = $bits(hnl_job_t);
+  localparam int LACK_W = $clog2(CPL_QUEUE_RESERVE + 1);
+  localparam int CLAIM_W = PENDING_W + QUEUE_W + 1;
 
   typedef struct packed {
     logic [QUEUE_W-1:0] queue_id;
@@ -65,6 +67,9 @@ module hnl_job_fetch
   logic         [AXI_DATA_W-1:0]                  beat0_r;
   logic                                           beat_error_r;
   logic         [NUM_QUEUES-1:0]                  room_r;
+  logic         [NUM_QUEUES-1:0][     LACK_W-1:0] lack;
+  logic         [   CLAIM_W-1:0]                  held_total;
+  logic         [NUM_QUEUES-1:0]                  entry_room;
   logic         [NUM_QUEUES-1:0][ AXI_ADDR_W-1:0] next_addr_r;
 
   logic         [NUM_QUEUES-1:0]                  eligible;
@@ -104,12 +109,37 @@ module hnl_job_fetch
     end
   end
 
-  // A queue fetches only with room in its ring for every record it has in
-  // flight, and with the new record position inside its written flags. A
-  // descriptor takes its position when it returns, so the reads in flight
-  // count too. The room and the next address are registered: grants are at
-  // least two cycles apart, so each grant sees the effect of the one before,
-  // and every other change to them only adds room.
+  // Count the entries each queue lacks of its reserve
+  always_comb begin
+    held_total = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      lack[q] = (i_held_cnt[q] < PENDING_W'(CPL_QUEUE_RESERVE))
+          ? LACK_W'(PENDING_W'(CPL_QUEUE_RESERVE) - i_held_cnt[q]) : '0;
+      held_total = held_total + CLAIM_W'(i_held_cnt[q]);
+    end
+  end
+
+  // Leave a free entry for what every other queue lacks
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [CLAIM_W-1:0] claimed;
+      claimed = held_total;
+      for (int r = 0; r < NUM_QUEUES; r++) begin
+        if (r != q) begin
+          claimed = claimed + CLAIM_W'(lack[r]);
+        end
+      end
+      entry_room[q] = claimed < CLAIM_W'(CPL_ENTRIES);
+    end
+  end
+
+  // A queue fetches only with a completion entry outside the other queues'
+  // reserves, with room in its ring for every record it has in flight, and
+  // with the new record position inside its written flags. A descriptor takes
+  // its position when it returns, so the reads in flight count too. The room
+  // and the next address are registered: grants are at least two cycles apart,
+  // so each grant sees the effect of the one before, and every other change to
+  // them, a freed entry included, only adds room.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       room_r <= '0;
@@ -123,7 +153,7 @@ module hnl_job_fetch
         ahead = RING_ROOM_W'(RING_IDX_W'(i_view[q].cpl_alloc - i_view[q].cpl_head))
             + RING_ROOM_W'(fetch_cnt_r[q]);
         room_r[q] <= (i_view[q].fetch_ptr != i_view[q].desc_tail)
-            && (i_held_cnt[q] < PENDING_W'(CPL_QUEUE_CAP))
+            && entry_room[q]
             && (ring_used <= RING_ROOM_W'(i_view[q].cpl_mask))
             && (ahead < RING_ROOM_W'(CPL_FLAGS))
             && (32'(fetch_cnt_r[q]) + 32'(staged_cnt_r[q]) < STAGE_DEPTH);
@@ -347,9 +377,30 @@ module hnl_job_fetch
 
   a_grant_with_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant_valid |-> (i_view[grant_queue].fetch_ptr != i_view[grant_queue].desc_tail)
-                      && (i_held_cnt[grant_queue] < PENDING_W'(CPL_QUEUE_CAP)))
-  else $error("%m: fetch granted without posts or entries");
+      grant_valid |-> (i_view[grant_queue].fetch_ptr != i_view[grant_queue].desc_tail))
+  else $error("%m: fetch granted without posts");
+
+  // The registered room is a cycle old, so check the grant on the present counts
+  a_grant_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> entry_room[grant_queue])
+  else $error("%m: queue %0d granted an entry that another queue's reserve needs", grant_queue);
+
+  // Count the free entries against what all queues lack of their reserves
+  int reserve_lack;
+
+  always_comb begin
+    reserve_lack = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      reserve_lack += int'(lack[q]);
+    end
+  end
+
+  a_reserve_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(i_entry_free) >= reserve_lack)
+  else
+    $error(
+        "%m: %0d free entries for reserves that lack %0d", $countones(i_entry_free), reserve_lack
+    );
 
   a_grant_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
