@@ -193,19 +193,27 @@ Queue full
 ~~~~~~~~~~
 
 A descriptor ring holding all its entries, a doorbell past it, a completion ring
-with no room, the per-queue limit of the completion buffer, a queue 128 positions
-past its head and a full entry table.
+with no room, the per-queue limit of the completion buffer, the reserve of every
+queue, a queue 128 positions past its head and a full entry table.
 
 - Tests: ``ctrl`` (job testbench), top-level cases ``two_queues`` and
-  ``queue_limits``. The second fills a ring of four entries while fetching is
-  off and rings past it. The memory model then holds back the write responses
+  ``queue_limits``. In the job testbench the memory answers record writes 6,000
+  cycles late, so that each job keeps its entry, and every job is a descriptor
+  with no operation, which completes at once. Queue 0 posts 26 jobs, queue 1
+  posts 26 after 300 cycles, and they must hold 20 and 4 entries. Queue 2, of
+  the high priority class, posts one job 600 cycles later and must read its
+  descriptor within 50 cycles of its doorbell write. Queues 3 and 2 then take 4
+  entries each, which fills the buffer. The same testbench holds the
+  completion port while queue 0 stops at 20, and queue 1 must then fetch 4 of
+  its 6 posted jobs. The top-level case fills a ring of four entries while
+  fetching is off and rings past it. The memory model then holds back the write responses
   of two completion rings, so every job of those queues keeps its entry after
   it ends. One queue stops at 20 entries with descriptors left, the other then
   fetches up to the 32nd entry, and a third queue with descriptors posted
   fetches nothing until the responses are released.
 - Cover points: ``c_desc_ring_full``, ``c_doorbell_refused``,
-  ``c_fetch_cpl_ring_full``, ``c_fetch_queue_cap``, ``c_fetch_flag_window``,
-  ``c_fetch_entries_full``, ``c_record_ahead``.
+  ``c_fetch_cpl_ring_full``, ``c_fetch_queue_cap``, ``c_fetch_reserve``,
+  ``c_fetch_flag_window``, ``c_fetch_entries_full``, ``c_record_ahead``.
 
 Errors, aborts and halts
 ~~~~~~~~~~~~~~~~~~~~~~~~

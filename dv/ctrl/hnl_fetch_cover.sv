@@ -10,6 +10,7 @@ module hnl_fetch_cover
     input hnl_queue_view_t [ NUM_QUEUES-1:0]              i_view,
     input logic            [ NUM_QUEUES-1:0][PENDING_W-1:0] i_held_cnt,
     input logic                                           any_free,
+    input logic            [ NUM_QUEUES-1:0]              entry_room,
     input logic            [ NUM_QUEUES-1:0]              eligible,
     input logic            [ NUM_QUEUES-1:0]              high,
     input logic            [ NUM_QUEUES-1:0]              grant,
@@ -19,6 +20,7 @@ module hnl_fetch_cover
   logic [NUM_QUEUES-1:0] waiting;
   logic [NUM_QUEUES-1:0] cpl_ring_full;
   logic [NUM_QUEUES-1:0] held_full;
+  logic [NUM_QUEUES-1:0] reserve_held;
   logic [NUM_QUEUES-1:0] flags_full;
 
   // Queues with posted descriptors that are held back
@@ -31,6 +33,8 @@ module hnl_fetch_cover
       flags_full[q] = waiting[q] && (RING_ROOM_W'(i_view[q].cpl_alloc - i_view[q].cpl_head)
                                      >= RING_ROOM_W'(CPL_FLAGS));
       held_full[q] = waiting[q] && (i_held_cnt[q] >= PENDING_W'(CPL_QUEUE_CAP));
+      reserve_held[q] = waiting[q] && any_free && !entry_room[q]
+          && (i_held_cnt[q] < PENDING_W'(CPL_QUEUE_CAP));
     end
   end
 
@@ -57,6 +61,10 @@ module hnl_fetch_cover
 
   c_fetch_queue_cap :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) held_full != '0);
+
+  // A free entry is left for another queue's reserve
+  c_fetch_reserve :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) reserve_held != '0);
 
   c_fetch_entries_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) waiting != '0 && !any_free);

@@ -296,6 +296,7 @@ module tb_ctrl_jobs;
   } read_t;
 
   read_t read_queue[$];
+  longint requested_at[logic [AXI_ADDR_W-1:0]];
   longint fetched_at[logic [AXI_ADDR_W-1:0]];
   int unsigned descriptor_at[logic [AXI_ADDR_W-1:0]];
   logic desc_req_ready_q = 1'b0;
@@ -322,6 +323,7 @@ module tb_ctrl_jobs;
                          desc_req.addr));
         end
         desc_reads++;
+        requested_at[desc_req.addr] = cycle;
         read_queue.push_back('{addr: desc_req.addr,
                              due: cycle + $urandom_range(desc_latency_min, desc_latency_max)});
       end
@@ -359,6 +361,7 @@ module tb_ctrl_jobs;
   // Completion writes: check every record as it arrives
   // ---------------------------------------------------------------------------
 
+  int unsigned cpl_latency_min = 1;
   int unsigned cpl_latency_max = 30;
 
   typedef struct packed {
@@ -568,7 +571,7 @@ module tb_ctrl_jobs;
               memory[w.addr+AXI_ADDR_W'(b)] = cpl_wdata.data[8*b+:8];
             end
           end
-          response_queue.push_back('{due: cycle + $urandom_range(1, cpl_latency_max),
+          response_queue.push_back('{due: cycle + $urandom_range(cpl_latency_min, cpl_latency_max),
                                    error: failed, queue_id: w.queue_id, pos: 16'(pos)});
         end
       end
@@ -970,6 +973,7 @@ module tb_ctrl_jobs;
       for (int b = 0; b < desc_bytes; b++) memory[addr+AXI_ADDR_W'(b)] = bytes[8*b+:8];
       descriptor_at[addr] = key(q, index);
       if (fetched_at.exists(addr)) fetched_at.delete(addr);
+      if (requested_at.exists(addr)) requested_at.delete(addr);
       if (request.read_error) desc_error_at[addr] = 1'b1;
       else if (desc_error_at.exists(addr)) desc_error_at.delete(addr);
       descs[key(q, index)] = d;
@@ -1417,8 +1421,9 @@ module tb_ctrl_jobs;
     check_accounts(0, "ahead");
     check_accounts(1, "ahead");
 
-    // With the completion port held, ended jobs keep their entries: the queue
-    // stops at its cap, and the other queue still fetches
+    // With the completion port held, ended jobs keep their entries. The queue
+    // stops at its cap, and the other queue still fetches its own reserve, but
+    // no more, because queues 2 and 3 keep theirs.
     cpl_block = 1'b1;
     base = q_tail[0];
     ok_before = q_ok[0];
@@ -1438,7 +1443,14 @@ module tb_ctrl_jobs;
     for (int n = 0; n < 6; n++) post(1, OP_DECODE, 20);
     doorbell(1);
     repeat (500) @(posedge clk);
-    check_q(1, Q_DESC_HEAD, q_tail[1] & 16'hFFFF);
+    read_q(1, Q_DESC_HEAD, head);
+    if (((head - base) & 16'hFFFF) != CPL_QUEUE_RESERVE) begin
+      fail($sformatf(
+           "queue cap: the other queue fetched %0d of 6 with the first at its cap, expected %0d",
+           (head - base) & 16'hFFFF,
+           CPL_QUEUE_RESERVE
+           ));
+    end
     cpl_block = 1'b0;
     wait_ok(0, ok_before + 28, "queue cap");
     wait_ok(1, other_before + 6, "queue cap, other queue");
@@ -1468,6 +1480,90 @@ module tb_ctrl_jobs;
     wait_idle("flag window");
     acknowledge(0);
     check_accounts(0, "flag window");
+  endtask
+
+  // Two busy queues whose record writes are answered late fill the buffer up to
+  // the reserves of the other two, and the high-priority queue 2 then reads its
+  // descriptor at once. Descriptors with no operation complete at the fetch, so
+  // only their record writes hold their entries.
+  localparam int RESERVE_LATE = 6000;
+  localparam int RESERVE_READ_BOUND = 50;
+
+  task automatic check_fetched(input int q, input int unsigned base, input int unsigned want,
+                               input string what);
+    logic [31:0] head;
+    read_q(q, Q_DESC_HEAD, head);
+    if (((head - base) & 16'hFFFF) != want) begin
+      fail($sformatf("%s: queue %0d fetched %0d descriptors, expected %0d", what, q,
+                     (head - base) & 16'hFFFF, want));
+    end
+  endtask
+
+  task automatic test_queue_reserve();
+    int unsigned base[NUM_QUEUES];
+    int unsigned ok_before[NUM_QUEUES];
+    logic [AXI_ADDR_W-1:0] addr;
+    longint rung;
+    int unsigned others;
+    $display("test: every queue keeps its reserve of completion entries (cycle %0d)", cycle);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      setup_queue(q, 5, 5, q == 2, 1'b0);
+      base[q] = q_tail[q];
+      ok_before[q] = q_ok[q];
+    end
+    cpl_latency_min = RESERVE_LATE;
+    cpl_latency_max = RESERVE_LATE;
+
+    // Fill from queues 0 and 1
+    for (int n = 0; n < 26; n++) post(0, OP_NONE);
+    doorbell(0);
+    repeat (300) @(posedge clk);
+    for (int n = 0; n < 26; n++) post(1, OP_NONE);
+    doorbell(1);
+    repeat (600) @(posedge clk);
+    others = CPL_ENTRIES - CPL_QUEUE_CAP - 2 * CPL_QUEUE_RESERVE;
+    check_fetched(0, base[0], CPL_QUEUE_CAP, "reserve");
+    check_fetched(1, base[1], others, "reserve");
+    $display("  queues 0 and 1 checked with their records unanswered (cycle %0d)", cycle);
+
+    // Queue 2 must read its descriptor at once
+    addr = q_desc_base[2] + AXI_ADDR_W'(DESC_BYTES * (q_tail[2] % (1 << q_desc_size[2])));
+    post(2, OP_NONE);
+    rung = cycle;
+    doorbell(2);
+    while (!requested_at.exists(addr) && cycle - rung <= RESERVE_READ_BOUND) @(posedge clk);
+    if (!requested_at.exists(addr)) begin
+      fail($sformatf("reserve: queue 2 read no descriptor within %0d cycles of its doorbell write",
+                     RESERVE_READ_BOUND));
+    end
+
+    // Queues 3 and 2 fill their reserves, and the buffer is then full
+    for (int n = 0; n < CPL_QUEUE_RESERVE + 1; n++) post(3, OP_NONE);
+    doorbell(3);
+    for (int n = 0; n < CPL_QUEUE_RESERVE; n++) post(2, OP_NONE);
+    doorbell(2);
+    repeat (300) @(posedge clk);
+    check_fetched(0, base[0], CPL_QUEUE_CAP, "reserve, buffer full");
+    check_fetched(1, base[1], others, "reserve, buffer full");
+    check_fetched(2, base[2], CPL_QUEUE_RESERVE, "reserve, buffer full");
+    check_fetched(3, base[3], CPL_QUEUE_RESERVE, "reserve, buffer full");
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (q_ok[q] != ok_before[q]) fail("reserve: a record write was answered before the checks");
+    end
+
+    // Answer on time again, and every queue runs to its tail
+    cpl_latency_min = 1;
+    cpl_latency_max = 30;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      wait_ok(q, ok_before[q] + ((q_tail[q] - base[q]) & 16'hFFFF), "reserve");
+    end
+    wait_idle("reserve");
+    $display("  queue 2 read its first descriptor %0d cycles after its doorbell write",
+             requested_at[addr] - rung);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      acknowledge(q);
+      check_accounts(q, "reserve");
+    end
   endtask
 
   // Abort with jobs running, staged and posted but not fetched
@@ -2571,6 +2667,7 @@ module tb_ctrl_jobs;
       test_encoder_blocking();
       test_full_ring();
       test_queue_cap();
+      test_queue_reserve();
       test_abort();
       test_desc_error();
       test_cpl_error();
