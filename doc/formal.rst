@@ -5,7 +5,7 @@ SymbiYosys proves the ordering rules of the job manager and of the DMA at
 their own ports, with the environment free except for the protocol rules
 listed below. Each property is also written as a concurrent assertion, bound
 into the design in the top-level testbench, so that it runs in every
-top-level test. Twelve of the fifteen DMA and job proofs are unbounded: they
+top-level test. Thirteen of the sixteen DMA and job proofs are unbounded: they
 run by k-induction and hold for traces of any length. ``dma_wr_match`` is
 bounded, and the induction steps of ``job_once``, ``job_order`` and
 ``job_drop`` have not decided yet (see Results).
@@ -155,6 +155,13 @@ harnesses use.
        its pick and the check that the pick is still an ended job. The bound
        holds while the DMA takes each record at once and answers in the next
        cycle.
+   * - ``job_reserve``
+     - ``hnl_job_fetch``
+     - The free completion entries always cover what the four queues lack of
+       their reserves of 4 (``p_reserve_kept``), so every queue that holds
+       fewer than 4 entries finds a free one (``p_reserve_entry``). The proof
+       covers the registered entry check of the fetch, which a grant reads a
+       cycle late.
 
 The DMA proofs take the read and the write engine on their own. The block
 output multiplexer of ``hnl_dma`` and its one-cycle enable are outside them.
@@ -164,7 +171,11 @@ buffer to the write data channel. The realigner proof takes one realigner as
 a write client instantiates it, with no input error. The job proofs keep the
 full job manager with one core, so two decoder slots, each of which can hold
 a running job and a next one, and the encoder. Software reaches only queues
-0 and 1, so the rest of the design folds away.
+0 and 1, so the rest of the design folds away. ``job_reserve`` takes the
+fetch block alone, with all four queues and every field of their state free.
+Its harness keeps the held count of each queue as the job manager does, up at
+a grant and down at a free, and gives the block as many free entries as the
+counts leave.
 
 Sizes
 -----
@@ -249,6 +260,12 @@ the harness's own failed positions are those of the queue registers
 (``a_inv_failed``). The completion writer's round-robin ranks are left free,
 because they only order the queues' records against each other, which no
 job property reads.
+
+The reserve harness needs one invariant per queue (``a_inv_room``): while no
+descriptor request is held, a queue whose registered room is set still fits a
+fetch on the present counts. A grant sets the held request, so no grant
+follows in the next cycle, and the only other change to a count is a free,
+which never makes a fetch fit less.
 
 A concurrent assertion reaches the solver through a flip-flop that samples
 its expression, so it is checked a cycle late. The job proofs therefore run
@@ -431,6 +448,10 @@ steering described above.
        index of W bits (job proofs)
      - The size field stops at 15, so this always holds at the 16-bit index.
        It keeps the small copy's ring sizes inside its 8-bit index.
+   * - The writer frees up to two entries a cycle, and only entries that a
+       queue holds (``job_reserve`` only)
+     - The job manager frees an entry when its record is dropped or its write
+       is answered, and an entry in use is never free.
    * - An ended job stays ended, with its queue and position, until the
        writer issues or frees it, and its drop mark can only rise
        (``job_bound`` only)
@@ -659,6 +680,12 @@ time is the one that ``make formal`` prints.
      - smtbmc yices
      - 146 s
      - 364 s
+   * - ``job_reserve``
+     - pass
+     - unbounded
+     - smtbmc yices
+     - 9 s
+     - 10 s
 
 The job rows come from runs of the job proofs alone (``make
 build/formal/job_once.seconds`` and the like, with a longer limit), at a load
@@ -667,7 +694,11 @@ a listed proof was stopped by hand once its solver had gone on for the time
 given below. The ``job_once`` and ``job_order`` runs at the design's sizes
 were made on the tree just before the drop mark fix, the small runs on the
 tree with it, and the other job runs on the present tree, where
-``job_bound`` proved its bound by induction.
+``job_bound`` proved its bound by induction. ``job_reserve`` comes from a run
+of the five job proofs of ``make formal`` on the present tree, three at a
+time on a lightly loaded machine. In that run ``job_bound`` passed again in
+69 s, and the base cases of ``job_once`` and ``job_order`` passed before the
+listed limit stopped them.
 
 ``job_once`` and ``job_order`` need about 6 minutes of elaboration at that
 load (200 s of processor time) before the solver starts. Their base cases

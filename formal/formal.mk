@@ -2,7 +2,7 @@
 
 FORMAL_DIR := build/formal
 FORMAL_TASKS := dma_rd_page dma_rd_limit dma_rd_match dma_rd_inside dma_wr_page dma_wr_limit dma_wr_match dma_wr_room \
-	dma_wr_bounds dma_wr_strobe dma_wr_realign job_once job_order job_drop job_bound \
+	dma_wr_bounds dma_wr_strobe dma_wr_realign job_once job_order job_drop job_bound job_reserve \
 	stream_bind stream_request stream_admit stream_progress stream_cover
 # Cover runs that show a bounded proof's depth reaching the events it checks,
 # and the job manager reaching a failed write, a drop and a re-enable

@@ -7,6 +7,7 @@ job_order_small job_mgr prove
 job_cover job_mgr
 job_drop_fault job_mgr
 job_bound
+job_reserve
 
 [options]
 prove: mode prove
@@ -17,12 +18,15 @@ job_drop_fault: mode bmc
 job_drop_fault: depth 20
 job_bound: mode prove
 job_bound: depth 20
+job_reserve: mode prove
+job_reserve: depth 2
 
 [engines]
 prove: smtbmc bitwuzla
 job_cover: smtbmc yices
 job_drop_fault: smtbmc yices
 job_bound: smtbmc yices
+job_reserve: smtbmc yices
 
 [script]
 job_once: read_slang -D HNL_FV_JOB_ONCE -f job.f hnl_fv_job_props.sv hnl_fv_job_mgr.sv --top hnl_fv_job_mgr
@@ -33,8 +37,10 @@ job_order_small: read_slang -D HNL_FV_JOB_ORDER -f job_small.f hnl_fv_job_props.
 job_cover: read_slang -D HNL_FV_JOB_COVER -f job_small.f hnl_fv_job_props.sv hnl_fv_job_mgr.sv --top hnl_fv_job_mgr
 job_drop_fault: read_slang -D HNL_FV_JOB_DROP -f job_fault.f hnl_fv_job_props.sv hnl_fv_job_mgr.sv --top hnl_fv_job_mgr
 job_bound: read_slang -f job.f hnl_fv_cpl_writer.sv --top hnl_fv_cpl_writer
+job_reserve: read_slang -f job.f hnl_fv_job_fetch.sv --top hnl_fv_job_fetch
 job_mgr: prep -top hnl_fv_job_mgr
 job_bound: prep -top hnl_fv_cpl_writer
+job_reserve: prep -top hnl_fv_job_fetch
 
 # Data that no property reads is left free: the job counts and tags, which
 # only fill records, the descriptor's first beat, which the environment could
@@ -64,3 +70,4 @@ output(os.path.join(folder, "job_fault.f"))
 hnl_fv_job_props.sv
 hnl_fv_job_mgr.sv
 hnl_fv_cpl_writer.sv
+hnl_fv_job_fetch.sv
