@@ -13,7 +13,9 @@ were reorganised before any review, and the review made after their RTL added R4
 and R41. A review of decision feedback and of completion records written at their
 own ring positions, made before their RTL, added R42 to R46, and a review of the
 stream input, made before its RTL, added R47 to R50. R51 was found by reading the
-job manager's timing after a failed record write. Each row gives the failing case,
+job manager's timing after a failed record write. R52 was found when two busy queues
+held every completion-buffer entry, and the review of its fix, made before the RTL,
+moved the rule onto the interface page. Each row gives the failing case,
 its severity, the fix now in the design, and the test or run that covers it. A test
 that is not written yet says so.
 
@@ -136,7 +138,8 @@ that is not written yet says so.
      - A low-priority queue with one long job and many short ones held every
        completion-buffer entry, so a high-priority queue could not fetch.
      - Priority inversion
-     - Each queue may hold at most 20 of the 32 entries, so the others can always fetch.
+     - Each queue keeps a reserve of 4 of the 32 entries, so one queue holds at most
+       20 and the others can always fetch (R52).
      - ``make test-ctrl`` (per-queue cap)
    * - R14
      - After an abort, descriptors posted but not fetched had no defined fate.
@@ -573,3 +576,17 @@ that is not written yet says so.
      - Control-test case ``ctrl_drop_mark`` (a slot freed in the response's cycle and
        the two after it) and the job manager's assertion that no job at or above a
        failed position is chosen after the response
+   * - R52
+     - The cap of 20 per queue kept 4 entries for each other queue only while one
+       queue was busy. With queue 0 at 20 and record writes answered late, queue 1
+       took the other 12, and queue 2 read no descriptor for about 5,000 cycles, even
+       as the high-priority queue.
+     - Priority inversion
+     - A fetch needs more free entries than the other queues lack of their reserves
+       of 4, so a queue that holds fewer than 4 can always fetch. The fetch
+       registers the check, and a grant reads it a cycle late. Grants are two cycles
+       apart and the only other change is a freed entry, so the age can only delay
+       a fetch. Two busy queues hold at most 24 entries while the other two hold none.
+     - ``make test-ctrl`` (reserve phase, and the per-queue cap phase), proof
+       ``job_reserve``, and the fetch's assertions ``a_grant_reserve`` and
+       ``a_reserve_kept``
