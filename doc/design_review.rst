@@ -13,10 +13,11 @@ were reorganised before any review, and the review made after their RTL added R4
 and R41. A review of decision feedback and of completion records written at their
 own ring positions, made before their RTL, added R42 to R46, and a review of the
 stream input, made before its RTL, added R47 to R50. R51 was found by reading the
-job manager's timing after a failed record write. R52 was found in a top-level stream
-run, and the review of its fix, made before its RTL, found no new case. Each row
-gives the failing case, its severity, the fix now in the design, and the test or run
-that covers it. A test that is not written yet says so.
+job manager's timing after a failed record write. R52 to R54 are design faults
+found in top-level runs of release 1.3, and the review of their fixes, made before
+the RTL, added R55 to R57. Each row gives the failing case, its severity, the fix
+now in the design, and the test or run that covers it. A test that is not written
+yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -137,7 +138,8 @@ that covers it. A test that is not written yet says so.
      - A low-priority queue with one long job and many short ones held every
        completion-buffer entry, so a high-priority queue could not fetch.
      - Priority inversion
-     - Each queue may hold at most 20 of the 32 entries, so the others can always fetch.
+     - Each queue keeps a reserve of 4 of the 32 entries, so one queue holds at most
+       20 and the others can always fetch (R52).
      - ``make test-ctrl`` (per-queue cap)
    * - R14
      - After an abort, descriptors posted but not fetched had no defined fate.
@@ -585,5 +587,47 @@ that covers it. A test that is not written yet says so.
        shows the other slot's load. A loader still holds its own request until it
        is taken, so a slot's loads stay in order.
      - The ``core`` test's held-back loads (one slot held while the other's job runs,
-       both ways, and both held until one is let go) and the core's assertions on
-       the wait
+       both ways, and both held until one is let go), the core's assertions on the
+       wait, and the top-level cases ``stream_memory_beside_wait``,
+       ``stream_memory_running_wait`` and ``stream_two_channels_wait``
+   * - R53
+     - A stream job on channel c named an empty profile slot and completed with
+       ``PROFILE_EMPTY`` without a request. The next job of the channel asked for
+       transmission 0, the source sent the old chain's marked first packet, and the
+       job decoded the old chain with an ``OK`` record (with another profile it ended
+       with ``STREAM_ERROR``). An abort while the request for transmission 0 was
+       outstanding did the same, and so would ``LENGTH_ERROR`` or a job aborted or
+       dropped before dispatch.
+     - Data corruption
+     - Each channel counts the chains of its jobs that ended before their
+       transmission 0 packet started, dispatched or not. While the count is above
+       zero a marked packet for a first request is dropped as a resynchronization
+       drop, and every marked packet that the channel drops takes one off.
+     - CHAIN_TESTS
+   * - R54
+     - The cap of 20 per queue kept 4 entries for each other queue only while one
+       queue was busy. With queue 0 at 20 and record writes answered late, queue 1
+       took the other 12, and queue 2 read no descriptor for about 5,000 cycles, even
+       as the high-priority queue.
+     - Priority inversion
+     - A fetch needs more free entries than the other queues lack of their reserves
+       of 4, so a queue that holds fewer than 4 can always fetch. The fetch
+       registers the check, and a grant reads it a cycle late. Grants are two cycles
+       apart and the only other change is a freed entry, so the age can only delay
+       a fetch. Two busy queues hold at most 24 entries while the other two hold none.
+     - ``make test-ctrl`` (reserve phase, and the per-queue cap phase), proof
+       ``job_reserve``, the fetch's assertions ``a_grant_reserve`` and
+       ``a_reserve_kept``, and the top-level cases ``cpl_reserve``,
+       ``cpl_reserve_high`` and ``cpl_reserve_four``
+   * - R55
+     - With the reserve rule of R54, queue 1 stops at 4 entries while queue 0 holds
+       20, but the interface page gave only the cap of 20, so the model and the
+       top-level case expected queue 1 to read descriptors 5 to 12. A reserve of
+       "4 less the entries held" with no floor let a queue above 4 offset another's
+       reserve. With 20, 4, 4 and 0 held, queue 2 would fetch and leave queue 3
+       three entries.
+     - Documentation, wrong expected values
+     - Normal operation gives the rule, with each queue's shortfall counted as none
+       once it holds 4 or more. The guide points to it and does not restate it.
+     - Control-test reserve phase, the model's test of the kept entries, and the
+       top-level cases ``queue_limits`` and ``cpl_reserve_four``
