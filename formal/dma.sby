@@ -14,6 +14,12 @@ dma_wr_strobe
 dma_wr_realign
 
 [options]
+# Take the time limit that make gives
+--pycode-begin--
+import os
+if "HNL_FORMAL_TIMEOUT" in os.environ:
+    output("timeout " + os.environ["HNL_FORMAL_TIMEOUT"])
+--pycode-end--
 dma_rd_page: mode prove
 dma_rd_page: depth 2
 dma_rd_limit: mode prove

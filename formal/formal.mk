@@ -17,9 +17,10 @@ FORMAL_JOBS ?= $(JOBS)
 FORMAL_TIMEOUT ?= 900
 FORMAL_COVER_TIMEOUT ?= 3600
 FORMAL_KNOWN := formal/known_issues.txt
-# A proof listed as a known issue gets a shorter limit, so that it does not hold CI.
-# The listed induction proofs stayed undecided after 10 to 26 minutes outside CI, and
-# the bounded dma_wr_match reaches its depth in about 100 s on a loaded machine.
+# A proof listed as a known issue gets a shorter limit, so that it does not hold CI, and
+# formal/known_issues.txt gives the depth that it must reach within the limit. The listed
+# induction proofs stayed undecided after 10 to 26 minutes outside CI, and the bounded
+# dma_wr_match reaches its depth in 30 to 120 s.
 FORMAL_KNOWN_TIMEOUT ?= 180
 FORMAL_KNOWN_TASKS := $(shell awk '!/^\#/ && NF { print $$1 }' $(FORMAL_KNOWN))
 
@@ -78,13 +79,16 @@ formal-sources:
 
 formal-run: $(FORMAL_TASKS:%=$(FORMAL_DIR)/%.seconds)
 
-# Each proof runs in its own, new folder, and a time-out leaves no status, so it fails
+# Each proof runs in its own, new folder. Sby stops a proof at its limit with the
+# status TIMEOUT and its log up to the depth reached. The outer limit, a minute
+# later, ends a run that hangs, which then leaves no status, so it fails.
 $(FORMAL_DIR)/%.seconds: FORMAL_FORCE
 	@echo "formal $*: started"
 	@rm -rf $(FORMAL_DIR)/$*
 	@start=$$(date +%s); \
-	( cd formal && HNL_FORMAL_DIR=$(abspath $(FORMAL_DIR)) timeout $(if $(filter $*,$(FORMAL_KNOWN_TASKS)),$(FORMAL_KNOWN_TIMEOUT),$(FORMAL_TIMEOUT)) sby -f $(firstword $(subst _, ,$*)).sby $* \
-	  -d ../$(FORMAL_DIR)/$* > ../$(FORMAL_DIR)/$*.log 2>&1 ) || true; \
+	limit=$(if $(filter $*,$(FORMAL_KNOWN_TASKS)),$(FORMAL_KNOWN_TIMEOUT),$(FORMAL_TIMEOUT)); \
+	( cd formal && HNL_FORMAL_DIR=$(abspath $(FORMAL_DIR)) HNL_FORMAL_TIMEOUT=$$limit timeout $$((limit + 60)) \
+	  sby -f $(firstword $(subst _, ,$*)).sby $* -d ../$(FORMAL_DIR)/$* > ../$(FORMAL_DIR)/$*.log 2>&1 ) || true; \
 	echo $$(( $$(date +%s) - start )) > $@; \
 	echo "formal $*: finished, $$(cat $(FORMAL_DIR)/$*/status 2>/dev/null || echo 'no status')"
 

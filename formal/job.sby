@@ -9,6 +9,12 @@ job_drop_fault job_mgr
 job_bound
 
 [options]
+# Take the time limit that make gives
+--pycode-begin--
+import os
+if "HNL_FORMAL_TIMEOUT" in os.environ:
+    output("timeout " + os.environ["HNL_FORMAL_TIMEOUT"])
+--pycode-end--
 prove: mode prove
 prove: depth 2
 job_cover: mode cover

@@ -6,6 +6,12 @@ stream_progress
 stream_cover
 
 [options]
+# Take the time limit that make gives
+--pycode-begin--
+import os
+if "HNL_FORMAL_TIMEOUT" in os.environ:
+    output("timeout " + os.environ["HNL_FORMAL_TIMEOUT"])
+--pycode-end--
 stream_bind: mode prove
 stream_bind: depth 2
 stream_request: mode prove
