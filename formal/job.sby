@@ -10,6 +10,12 @@ job_bound
 job_reserve
 
 [options]
+# Take the time limit that make gives
+--pycode-begin--
+import os
+if "HNL_FORMAL_TIMEOUT" in os.environ:
+    output("timeout " + os.environ["HNL_FORMAL_TIMEOUT"])
+--pycode-end--
 prove: mode prove
 prove: depth 2
 job_cover: mode cover
