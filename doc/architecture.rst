@@ -1055,15 +1055,32 @@ the unit as a level for the job's number. It withdraws the job's outstanding req
 at once, returns its load as withdrawn, and cuts a packet in reception for it, which
 is then taken to its TLAST and counted as dropped.
 
+Each entry also counts the chains that the channel must skip. An owing flag is set at
+the bind and cleared when a stored packet starts for the job's first request. If the
+bound job stops or is released while the flag is set, the count steps up in that
+cycle, from the same inputs as the withdrawal. The job manager reports a stream job
+that it completes without dispatch (a staged job dropped by an abort or a dropped
+record position) with a registered channel number, ``i_skip_valid`` and
+``i_skip_channel``. While the bound job still owes its chain start, such a report goes
+to a held count, because that job's chain comes first, and the held count joins the
+skip count when the chain start begins or the job ends. Every marked first beat that
+the receiver drops takes one off the skip count, after the additions of its cycle and
+never below zero. Both counts are 8 bits and saturate at 255, the limit that
+:doc:`interface` sets (288 flops for the 16 channels with the flags). Reset clears
+them.
+
 Packets and framing checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The first beat of a packet is sorted by the channel's request bit, the first-request
-flag and TUSER into four kinds: unrequested, resynchronization, misplaced mark and
-stored. The first two are dropped and counted, the third is a framing error, and
-only the last is written to a buffer. While a stored packet arrives, the unit checks
-every beat's keep bits, counts its bytes against B_t at TLAST, and stops writing at
-200 beats, the size of a buffer. A packet that fails a check is taken to its TLAST,
+flag, TUSER and whether the skip count is above zero into four kinds: unrequested,
+resynchronization, misplaced mark and stored. A first request takes a resynchronization
+drop for an unmarked packet, and for a marked one while the count is above zero. The
+first two kinds are dropped and counted, the third is a framing error, and only the
+last is written to a buffer. The port's tready takes the same decision from registered
+bits only, so the skip count adds one gate to that path. While a stored packet
+arrives, the unit checks every beat's keep bits, counts its bytes against B_t at TLAST,
+and stops writing at 200 beats, the size of a buffer. A packet that fails a check is taken to its TLAST,
 its buffer is given back, and its load is returned as a framing error. The front end
 ends that load without store writes and marks the job as it would for a bus error.
 The unit also gives a one-cycle pulse and the kind of each framing error (short,
@@ -1108,7 +1125,9 @@ shows a bind one cycle late, the job manager treats the channel that it bound in
 previous cycle as bound too, so a channel is never bound twice. A queue whose staged
 job waits for its channel is passed over like one whose job waits for the busy
 encoder, and the other queues go on. The job manager releases the channel with the
-job's completion, which frees it if the unit has not done so already. Because the
+job's completion, which frees it if the unit has not done so already. When it drops a
+staged stream job from its queue's stage, it reports the job's channel to the unit in
+the next cycle, so that the channel skips that job's chain. Because the
 unit frees a channel at its last packet, the next job of the channel is dispatched
 while the old job still runs its last windows, and stream jobs keep the overlap of
 job changes described above.

@@ -1015,8 +1015,9 @@ whether the packet is kept or dropped. Before a packet's first beat it is low on
 while both buffers hold a packet, and it rises again when a buffer is freed.
 
 The first beat of a packet of channel c decides what happens to the whole packet,
-from ``o_llr_request[c]`` in the cycle in which the beat is taken and from the
-transmission that the request asks for:
+from ``o_llr_request[c]`` in the cycle in which the beat is taken, from the
+transmission that the request asks for and from the channel's count of chains to skip
+(Chain start, below):
 
 .. list-table::
    :header-rows: 1
@@ -1028,7 +1029,8 @@ transmission that the request asks for:
    * - ``o_llr_request[c]`` low, including a channel that is not bound
      - Dropped whole
      - +1
-   * - ``o_llr_request[c]`` high for transmission 0, ``i_llr_tuser[0]`` = 0
+   * - ``o_llr_request[c]`` high for transmission 0, and ``i_llr_tuser[0]`` = 0 or
+       the count of chains to skip above zero
      - Dropped whole, and the request stays high
      - +1
    * - ``o_llr_request[c]`` high for a transmission t > 0, ``i_llr_tuser[0]`` = 1
@@ -1072,6 +1074,19 @@ packet of the old chain that arrives after the stop is dropped and counted, as a
 unrequested packet while the old job holds the channel and as a resynchronization
 drop once the next job has asked for its first transmission.
 
+A job that ends before the packet of its transmission 0 has started, whether it was
+dispatched or not, leaves its whole chain, marked first packet included. Each channel
+counts these chains to skip. While its count is above zero, a marked packet that
+arrives for a first request is dropped like an unmarked one, and every marked packet
+that the channel drops, unrequested or for a first request, takes one off the count.
+The chains are skipped in the order of their jobs, so a job that is completed without
+dispatch while the job bound to the channel still waits for its transmission 0 packet
+leaves the chain after that job's chain. Descriptors that are discarded unread or
+complete with ``DESC_ERROR`` or ``BAD_DESCRIPTOR`` add nothing. A reset clears the
+counts, so after a reset a job's first request takes the first marked packet that
+arrives. A count holds at most 255, so you must not let more than 255 jobs of one
+channel end before their chain start while the source still holds their chains.
+
 Job stops
 ~~~~~~~~~
 
@@ -1097,7 +1112,9 @@ Dropped packets
 
 ``STREAM_DROPPED<c>`` counts every packet of channel c that was dropped whole
 (unrequested packets and resynchronization drops) and every packet cut by a job stop.
-It does not count framing errors, which show in the job's record.
+The marked first packet of a chain that the channel skips (Chain start) is counted with
+the rest of that chain. It does not count framing errors, which show in the job's
+record.
 
 Errors, aborts and halts
 ------------------------
@@ -1271,7 +1288,8 @@ Requests that meet
    * - First beat of a packet of channel c in the cycle in which a job stop withdraws
        the request of c
      - Order free. The packet is dropped whole, either as unrequested or as a cut
-       packet, and counted once. The withdrawn load writes no store rows.
+       packet, and counted once. The withdrawn load writes no store rows. Either way
+       the stopped job's chain adds nothing to the count of chains to skip.
    * - Unrequested packets while a packet buffer loads into the stores
      - They are taken a beat a cycle, dropped and counted. The buffered packet loads
        unchanged, and a requested packet that follows is taken as usual.
