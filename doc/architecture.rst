@@ -1057,8 +1057,10 @@ is then taken to its TLAST and counted as dropped.
 
 Each entry also counts the chains that the channel must skip. An owing flag is set at
 the bind and cleared when a stored packet starts for the job's first request. If the
-bound job stops or is released while the flag is set, the count steps up in that
-cycle, from the same inputs as the withdrawal. The job manager reports a stream job
+bound job stops or is released while the flag is set and no stored packet starts for
+it in that cycle, the count steps up in that cycle, from the same inputs as the
+withdrawal. The withdrawal already makes a first beat in the stop cycle unrequested, so
+the two never meet, and an assertion checks it. The job manager reports a stream job
 that it completes without dispatch (a staged job dropped by an abort or a dropped
 record position) with a registered channel number, ``i_skip_valid`` and
 ``i_skip_channel``. While the bound job still owes its chain start, such a report goes

@@ -1069,7 +1069,8 @@ rest of an earlier chain. It is dropped and counted, the request stays high, and
 channel picks up the next chain start by itself. A channel therefore recovers with
 no action by software after a job that ended before its last transmission (a framing
 error, a bus error, an abort, ``PROFILE_EMPTY`` or ``LENGTH_ERROR``) and after a
-reset, while the source sends the rest of the old chain and then the next one. Every
+reset in mid-chain, while the source sends the rest of the old chain and then the next
+one. Every
 packet of the old chain that arrives after the stop is dropped and counted, as an
 unrequested packet while the old job holds the channel and as a resynchronization
 drop once the next job has asked for its first transmission.
@@ -1083,9 +1084,11 @@ The chains are skipped in the order of their jobs, so a job that is completed wi
 dispatch while the job bound to the channel still waits for its transmission 0 packet
 leaves the chain after that job's chain. Descriptors that are discarded unread or
 complete with ``DESC_ERROR`` or ``BAD_DESCRIPTOR`` add nothing. A reset clears the
-counts, so after a reset a job's first request takes the first marked packet that
-arrives. A count holds at most 255, so you must not let more than 255 jobs of one
-channel end before their chain start while the source still holds their chains.
+counts, so chains left to skip at a reset are not skipped, and after it a job's first
+request takes the first marked packet that arrives. The source must then drop those
+chains, or you post jobs for them. A count holds at most 255, so you must not let
+more than 255 jobs of one channel end before their chain start while the source still
+holds their chains.
 
 Job stops
 ~~~~~~~~~
