@@ -144,6 +144,8 @@ module hnl_fv_job_mgr
       .o_release_valid(release_valid),
       .o_release_job(release_job),
       .o_job_stop(job_stop),
+      .o_skip_valid(),
+      .o_skip_channel(),
       .i_core_awake(i_core_awake),
       .i_core_waking(i_core_waking),
       .o_wake(wake),

@@ -117,6 +117,8 @@ module hnl_fv_stream
       .i_release_valid(i_release_valid),
       .i_release_job  (i_release_job),
       .i_job_stop     (i_job_stop),
+      .i_skip_valid   (1'b0),
+      .i_skip_channel ('0),
       .i_treq_valid   (i_treq_valid),
       .o_treq_ready   (treq_ready),
       .i_treq_channel (i_treq_channel),

@@ -214,6 +214,8 @@ module hnl_scpcc_top
   logic                                              release_valid;
   logic [        JOB_ID_W-1:0]                       release_job;
   logic [     CPL_ENTRIES-1:0]                       jm_job_stop;
+  logic                                              skip_valid;
+  logic [STREAM_CHANNEL_W-1:0]                       skip_channel;
   logic [      CORE_SLOTS-1:0]                       slot_stream_stop;
   logic [      CORE_SLOTS-1:0][        JOB_ID_W-1:0] slot_stream_job;
   logic [     CPL_ENTRIES-1:0]                       job_stop;
@@ -329,6 +331,8 @@ module hnl_scpcc_top
       .o_release_valid     (release_valid),
       .o_release_job       (release_job),
       .o_job_stop          (jm_job_stop),
+      .o_skip_valid        (skip_valid),
+      .o_skip_channel      (skip_channel),
       .i_core_awake        (core_awake),
       .i_core_waking       (core_waking),
       .o_wake              (core_wake),
@@ -453,6 +457,8 @@ module hnl_scpcc_top
       .i_release_valid     (release_valid),
       .i_release_job       (release_job),
       .i_job_stop          (job_stop),
+      .i_skip_valid        (skip_valid),
+      .i_skip_channel      (skip_channel),
       .o_stream_dropped    (stream_dropped),
       .o_in_req_valid      (rd_req_valid[RD_FE_INPUT]),
       .i_in_req_ready      (rd_req_ready[RD_FE_INPUT]),

@@ -167,6 +167,8 @@ module tb_ctrl_jobs;
       .o_release_valid(),
       .o_release_job(),
       .o_job_stop(),
+      .o_skip_valid(),
+      .o_skip_channel(),
       .i_core_awake(core_awake),
       .i_core_waking(core_waking),
       .o_wake(wake),

@@ -150,6 +150,8 @@ module tb_fe;
       .i_release_valid(1'b0),
       .i_release_job('0),
       .i_job_stop('0),
+      .i_skip_valid(1'b0),
+      .i_skip_channel('0),
       .o_stream_dropped(stream_dropped),
       .o_in_req_valid(rd_req_valid[RD_CLIENT_FE_INPUT]),
       .i_in_req_ready(rd_req_ready[RD_CLIENT_FE_INPUT]),

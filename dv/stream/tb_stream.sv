@@ -239,6 +239,8 @@ module tb_stream;
       .i_release_valid(release_valid),
       .i_release_job(release_job),
       .i_job_stop(job_stop),
+      .i_skip_valid(1'b0),
+      .i_skip_channel('0),
       .i_treq_valid(treq_valid),
       .o_treq_ready(treq_ready),
       .i_treq_channel(treq_channel),

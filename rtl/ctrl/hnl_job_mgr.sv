@@ -68,6 +68,8 @@ module hnl_job_mgr
     output logic                           o_release_valid,
     output logic [           JOB_ID_W-1:0] o_release_job,
     output logic [        CPL_ENTRIES-1:0] o_job_stop,
+    output logic                           o_skip_valid,
+    output logic [          CHANNEL_W-1:0] o_skip_channel,
 
     // Power controller
     input  logic [NUM_CORES_P-1:0] i_core_awake,
@@ -222,6 +224,8 @@ module hnl_job_mgr
   logic               [             JOB_ID_W-1:0]                            bind_job_r;
   logic                                                                      release_valid_r;
   logic               [             JOB_ID_W-1:0]                            release_job_r;
+  logic                                                                      skip_valid_r;
+  logic               [            CHANNEL_W-1:0]                            skip_channel_r;
 
   // ---------------------------------------------------------------------------
   // Queue registers, fetch and completion writer
@@ -713,6 +717,21 @@ module hnl_job_mgr
   assign o_release_valid = release_valid_r && i_rst_n;
   assign o_release_job = release_job_r;
 
+  // Report a stream job dropped from its stage, whose chain its channel must skip
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skip_valid_r   <= 1'b0;
+      skip_channel_r <= '0;
+    end else begin
+      skip_valid_r <= flush_pick != '0 && (stage_job[flush_queue].op == OP_DECODE)
+          && stage_job[flush_queue].flag_stream;
+      skip_channel_r <= stage_job[flush_queue].channel;
+    end
+  end
+
+  assign o_skip_valid   = skip_valid_r && i_rst_n;
+  assign o_skip_channel = skip_channel_r;
+
   // Completion ring bounds go out when no job bounds are being written
   always_comb begin
     bounds_queue_valid = 1'b0;
@@ -989,6 +1008,25 @@ module hnl_job_mgr
     $error(
         "%m: stream job dispatched on taken channel %0d", $sampled(stage_job[run_queue].channel)
     );
+
+  // A chain is reported exactly for a stream job popped from its stage without dispatch
+  logic                 flush_stream;
+  logic [CHANNEL_W-1:0] flush_channel;
+
+  assign flush_stream = flush_pick != '0 && (stage_job[flush_queue].op == OP_DECODE)
+      && stage_job[flush_queue].flag_stream;
+  assign flush_channel = stage_job[flush_queue].channel;
+
+  a_skip_flushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_stream |=> o_skip_valid && o_skip_channel == $past(
+      flush_channel
+  ))
+  else $error("%m: dropped stream job not reported to its channel");
+
+  a_skip_only_flushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !flush_stream |=> !o_skip_valid)
+  else $error("%m: chain reported with no stream job dropped");
 
   a_stop_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -52,6 +52,8 @@ module hnl_front_end
     input  logic                        i_release_valid,
     input  logic [        JOB_ID_W-1:0] i_release_job,
     input  logic [     CPL_ENTRIES-1:0] i_job_stop,
+    input  logic                        i_skip_valid,
+    input  logic [STREAM_CHANNEL_W-1:0] i_skip_channel,
 
     // Dropped packet counters
     output logic [STREAM_CHANNELS-1:0][STREAM_DROPPED_W-1:0] o_stream_dropped,
@@ -315,6 +317,8 @@ module hnl_front_end
       .i_release_valid(i_release_valid),
       .i_release_job(i_release_job),
       .i_job_stop(i_job_stop),
+      .i_skip_valid(i_skip_valid),
+      .i_skip_channel(i_skip_channel),
       .i_treq_valid(treq_valid),
       .o_treq_ready(treq_ready),
       .i_treq_channel(treq_channel),

@@ -27,6 +27,8 @@ module hnl_stream_in
     input  logic                        i_release_valid,
     input  logic [        JOB_ID_W-1:0] i_release_job,
     input  logic [     CPL_ENTRIES-1:0] i_job_stop,
+    input  logic                        i_skip_valid,
+    input  logic [STREAM_CHANNEL_W-1:0] i_skip_channel,
 
     // Load requests
     input  logic                        i_treq_valid,
@@ -67,6 +69,8 @@ module hnl_stream_in
   logic              [              REC_W-1:0] start_rec;
   logic              [    STREAM_CHANNELS-1:0] requested;
   logic              [    STREAM_CHANNELS-1:0] first;
+  logic              [    STREAM_CHANNELS-1:0] skip;
+  logic                                        start_mark;
   logic              [    STREAM_CHANNELS-1:0] hold;
   logic                                        drop_valid;
   logic              [   STREAM_CHANNEL_W-1:0] drop_channel;
@@ -116,6 +120,8 @@ module hnl_stream_in
       .i_release_valid(i_release_valid),
       .i_release_job  (i_release_job),
       .i_job_stop     (i_job_stop),
+      .i_skip_valid   (i_skip_valid),
+      .i_skip_channel (i_skip_channel),
       .i_treq_valid   (i_treq_valid),
       .o_treq_ready   (o_treq_ready),
       .i_treq_channel (i_treq_channel),
@@ -128,9 +134,11 @@ module hnl_stream_in
       .o_pending      (o_pending),
       .o_requested    (requested),
       .o_first        (first),
+      .o_skip         (skip),
       .i_start_valid  (start_valid),
       .i_start_channel(start_channel),
       .i_start_kind   (start_kind),
+      .i_start_mark   (start_mark),
       .o_start_job    (start_job),
       .o_start_bytes  (start_bytes),
       .o_start_rec    (start_rec),
@@ -162,9 +170,11 @@ module hnl_stream_in
       .i_request       (o_llr_request),
       .i_requested     (requested),
       .i_first         (first),
+      .i_skip          (skip),
       .o_start_valid   (start_valid),
       .o_start_channel (start_channel),
       .o_start_kind    (start_kind),
+      .o_start_mark    (start_mark),
       .i_start_job     (start_job),
       .i_start_bytes   (start_bytes),
       .o_hold          (hold),

@@ -26,6 +26,10 @@ package hnl_stream_pkg;
   localparam int STREAM_COUNT_W = $clog2(STREAM_BEAT_BYTES + 1);
   localparam int STREAM_DROPPED_W = 32;
 
+  // Chains a channel can count to skip, the interface's limit of 255
+  localparam int STREAM_SKIP_W = 8;
+  localparam int STREAM_SKIP_MAX = (1 << STREAM_SKIP_W) - 1;
+
   // Outcome of one load request
   typedef enum logic [1:0] {
     STREAM_LOAD_DATA = 2'd0,

@@ -25,9 +25,11 @@ module hnl_stream_rx
     input  logic              [ STREAM_CHANNELS-1:0] i_request,
     input  logic              [ STREAM_CHANNELS-1:0] i_requested,
     input  logic              [ STREAM_CHANNELS-1:0] i_first,
+    input  logic              [ STREAM_CHANNELS-1:0] i_skip,
     output logic                                     o_start_valid,
     output logic              [STREAM_CHANNEL_W-1:0] o_start_channel,
     output hnl_stream_start_e                        o_start_kind,
+    output logic                                     o_start_mark,
     input  logic              [        JOB_ID_W-1:0] i_start_job,
     input  logic              [  STREAM_BYTES_W-1:0] i_start_bytes,
     output logic              [ STREAM_CHANNELS-1:0] o_hold,
@@ -54,6 +56,8 @@ module hnl_stream_rx
   logic                                          tready_r;
   logic                                          started_r;
   logic                                          drop_start;
+  logic                [    STREAM_CHANNELS-1:0] drop_marked;
+  logic                [    STREAM_CHANNELS-1:0] drop_unmarked;
   logic                                          accept;
   logic                                          start;
   hnl_stream_start_e                             start_kind;
@@ -95,10 +99,12 @@ module hnl_stream_rx
 
   // Take the first beat of a packet that will be dropped even when no buffer is free, so that
   // a dropped packet never stalls the port. This makes tready follow tdest and tuser at a
-  // packet start. Only the registered request bits are read here, and a request withdrawn
-  // in the same cycle leaves the beat waiting a cycle.
+  // packet start. Only registered bits are read here, and a request withdrawn in the same
+  // cycle leaves the beat waiting a cycle.
+  assign drop_marked = ~i_request | ~i_first | i_skip;
+  assign drop_unmarked = ~i_request | i_first;
   assign drop_start = started_r && !mid_r &&
-      (!i_request[i_llr_tdest] || i_first[i_llr_tdest] != i_llr_tuser);
+      (i_llr_tuser ? drop_marked[i_llr_tdest] : drop_unmarked[i_llr_tdest]);
   assign o_llr_tready = tready_r || drop_start;
   assign accept = i_llr_tvalid && o_llr_tready;
   assign start = accept && !mid_r;
@@ -107,7 +113,7 @@ module hnl_stream_rx
   always_comb begin
     if (!i_requested[i_llr_tdest]) begin
       start_kind = STREAM_START_UNREQUESTED;
-    end else if (i_first[i_llr_tdest] && !i_llr_tuser) begin
+    end else if (i_first[i_llr_tdest] && (!i_llr_tuser || i_skip[i_llr_tdest])) begin
       start_kind = STREAM_START_RESYNC;
     end else if (!i_first[i_llr_tdest] && i_llr_tuser) begin
       start_kind = STREAM_START_MARK;
@@ -119,6 +125,7 @@ module hnl_stream_rx
   assign o_start_valid = start;
   assign o_start_channel = i_llr_tdest;
   assign o_start_kind = start_kind;
+  assign o_start_mark = i_llr_tuser;
   assign o_alloc_valid = start && start_kind == STREAM_START_STORE;
 
   // Derive the last beat index and its keep from the request's byte count
@@ -350,6 +357,12 @@ module hnl_stream_rx
   a_store_in_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (store_r || answer_r) |-> mid_r)
   else $error("%m: packet state outside a packet");
+
+  a_skip_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start && i_llr_tuser && i_requested[i_llr_tdest] && i_first[i_llr_tdest] && i_skip[i_llr_tdest] |->
+      start_kind == STREAM_START_RESYNC)
+  else $error("%m: marked packet of channel %0d taken with chains to skip", i_llr_tdest);
 
   a_write_in_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_write_valid |-> int'(o_write_word) < STREAM_WORDS_MAX)

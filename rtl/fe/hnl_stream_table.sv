@@ -17,6 +17,8 @@ module hnl_stream_table
     input  logic                        i_release_valid,
     input  logic [        JOB_ID_W-1:0] i_release_job,
     input  logic [     CPL_ENTRIES-1:0] i_job_stop,
+    input  logic                        i_skip_valid,
+    input  logic [STREAM_CHANNEL_W-1:0] i_skip_channel,
 
     // Load requests
     input  logic                        i_treq_valid,
@@ -33,9 +35,11 @@ module hnl_stream_table
     // Packet starts
     output logic              [ STREAM_CHANNELS-1:0] o_requested,
     output logic              [ STREAM_CHANNELS-1:0] o_first,
+    output logic              [ STREAM_CHANNELS-1:0] o_skip,
     input  logic                                     i_start_valid,
     input  logic              [STREAM_CHANNEL_W-1:0] i_start_channel,
     input  hnl_stream_start_e                        i_start_kind,
+    input  logic                                     i_start_mark,
     output logic              [        JOB_ID_W-1:0] o_start_job,
     output logic              [  STREAM_BYTES_W-1:0] o_start_bytes,
     output logic              [           REC_W-1:0] o_start_rec,
@@ -78,6 +82,25 @@ module hnl_stream_table
   logic                                                          drop_valid_r;
   logic             [STREAM_CHANNEL_W-1:0]                       drop_channel_r;
   logic             [STREAM_CHANNEL_W-1:0]                       slot_channel;
+
+  // Chains to skip
+  logic             [ STREAM_CHANNELS-1:0]                       owing_r;
+  logic             [ STREAM_CHANNELS-1:0]                       owing_nxt;
+  logic             [ STREAM_CHANNELS-1:0][   STREAM_SKIP_W-1:0] skip_r;
+  logic             [ STREAM_CHANNELS-1:0][   STREAM_SKIP_W-1:0] skip_nxt;
+  logic             [ STREAM_CHANNELS-1:0][   STREAM_SKIP_W-1:0] held_r;
+  logic             [ STREAM_CHANNELS-1:0][   STREAM_SKIP_W-1:0] held_nxt;
+  logic             [ STREAM_CHANNELS-1:0]                       skip_any_r;
+  logic             [ STREAM_CHANNELS-1:0]                       bound_ending;
+  logic             [ STREAM_CHANNELS-1:0]                       chain_start;
+  logic             [ STREAM_CHANNELS-1:0]                       mark_drop;
+
+  function automatic logic [STREAM_SKIP_W-1:0] saturate(logic [STREAM_SKIP_W+1:0] count);
+    if (count > (STREAM_SKIP_W + 2)'(STREAM_SKIP_MAX)) begin
+      return STREAM_SKIP_W'(STREAM_SKIP_MAX);
+    end
+    return count[STREAM_SKIP_W-1:0];
+  endfunction
 
   // Take a request of the bound job into a free slot
   assign o_treq_ready = bound_r[i_treq_channel] && bound_job_r[i_treq_channel] == i_treq_job &&
@@ -219,6 +242,73 @@ module hnl_stream_table
   assign o_request = request_r;
   assign o_pending = request_r;
 
+  // Find each channel's job end, chain start and dropped mark
+  always_comb begin
+    for (int channel = 0; channel < STREAM_CHANNELS; channel++) begin
+      bound_ending[channel] = bound_r[channel] && (i_job_stop[bound_job_r[channel]] ||
+          (i_release_valid && i_release_job == bound_job_r[channel]));
+      chain_start[channel] = i_start_valid && i_start_kind == STREAM_START_STORE &&
+          i_start_channel == STREAM_CHANNEL_W'(channel) && first_r[channel];
+      mark_drop[channel] = i_start_valid && i_start_mark && i_start_channel == STREAM_CHANNEL_W'(channel) &&
+          (i_start_kind == STREAM_START_UNREQUESTED || i_start_kind == STREAM_START_RESYNC);
+    end
+  end
+
+  // Count the chains to skip. The sums that do not depend on the port are formed first, so
+  // that a first beat only picks among them.
+  always_comb begin
+    for (int channel = 0; channel < STREAM_CHANNELS; channel++) begin
+      logic                     report;
+      logic                     keep;
+      logic [STREAM_SKIP_W+1:0] started_sum;
+      logic [STREAM_SKIP_W+1:0] other_sum;
+      logic [STREAM_SKIP_W+1:0] other_less;
+      logic [  STREAM_SKIP_W:0] held_sum;
+
+      report = i_skip_valid && i_skip_channel == STREAM_CHANNEL_W'(channel);
+      keep = owing_r[channel] && !bound_ending[channel];
+      started_sum = (STREAM_SKIP_W + 2)'(skip_r[channel]) + (STREAM_SKIP_W + 2)'(held_r[channel]) +
+          (STREAM_SKIP_W + 2)'(report);
+      other_sum = keep ? (STREAM_SKIP_W + 2)'(skip_r[channel]) :
+          started_sum + (STREAM_SKIP_W + 2)'(owing_r[channel]);
+      other_less = (other_sum == '0) ? '0 : other_sum - 1'b1;
+      held_sum = (STREAM_SKIP_W + 1)'(held_r[channel]) + (STREAM_SKIP_W + 1)'(report);
+
+      if (chain_start[channel]) begin
+        skip_nxt[channel] = saturate(started_sum);
+      end else if (mark_drop[channel]) begin
+        skip_nxt[channel] = saturate(other_less);
+      end else begin
+        skip_nxt[channel] = saturate(other_sum);
+      end
+
+      held_nxt[channel] = (keep && !chain_start[channel]) ?
+          saturate((STREAM_SKIP_W + 2)'(held_sum)) : '0;
+      owing_nxt[channel] = keep && !chain_start[channel];
+      if (i_bind_valid && i_bind_channel == STREAM_CHANNEL_W'(channel)) begin
+        owing_nxt[channel] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owing_r    <= '0;
+      skip_r     <= '0;
+      held_r     <= '0;
+      skip_any_r <= '0;
+    end else begin
+      owing_r <= owing_nxt;
+      skip_r  <= skip_nxt;
+      held_r  <= held_nxt;
+      for (int channel = 0; channel < STREAM_CHANNELS; channel++) begin
+        skip_any_r[channel] <= skip_nxt[channel] != '0;
+      end
+    end
+  end
+
+  assign o_skip = skip_any_r;
+
   // Count dropped packets a cycle late, each channel with its own adder, to keep them off the port
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -266,6 +356,10 @@ module hnl_stream_table
   ))
   else $error("%m: load request dropped or changed before it was taken");
 
+  a_first_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_treq_valid && i_treq_first |-> i_treq_bytes != '0)
+  else $error("%m: first request of job %0d without bytes", i_treq_job);
+
   a_bytes_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_treq_valid |-> int'(i_treq_bytes) <= STREAM_BYTES_MAX)
@@ -287,7 +381,37 @@ module hnl_stream_table
       bound_r[i_start_channel] && bound_job_r[i_start_channel] == job_r[i_start_channel])
   else $error("%m: packet of channel %0d taken for a job it is not bound to", i_start_channel);
 
+  // A marked packet is never a chain start while the channel has chains to skip
+  a_skip_no_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start_valid && i_start_kind == STREAM_START_STORE && first_r[i_start_channel] |->
+      !skip_any_r[i_start_channel])
+  else $error("%m: chain start taken on channel %0d with chains to skip", i_start_channel);
+
+  a_bind_not_owing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bind_valid |-> !owing_r[i_bind_channel])
+  else $error("%m: channel %0d bound while its last job owes a chain start", i_bind_channel);
+
   for (genvar channel = 0; channel < STREAM_CHANNELS; channel++) begin : g_checks
+    a_owing_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) owing_r[channel] |-> bound_r[channel])
+    else $error("%m: channel %0d owes a chain start while free", channel);
+
+    a_held_owing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r[channel] != '0 |-> owing_r[channel])
+    else $error("%m: channel %0d holds chains with no job before them", channel);
+
+    a_skip_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_any_r[channel] == (skip_r[channel] != '0))
+    else $error("%m: skip flag of channel %0d disagrees with its count", channel);
+
+    // The withdrawal makes a first beat in the stop cycle unrequested, so a chain start and
+    // the end of its job never meet
+    a_start_not_ending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        chain_start[channel] |-> owing_r[channel] && !bound_ending[channel])
+    else $error("%m: chain start of channel %0d in the cycle its job ends", channel);
+
     a_request_fall :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         request_r[channel] && !request_nxt[channel] |->
