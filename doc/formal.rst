@@ -728,8 +728,9 @@ can wait. The harness ``hnl_fv_stream`` instantiates the unit with a one-bit
 load record and leaves every input free except for the environment rules
 below. The properties are in ``hnl_stream_props``
 (``formal/hnl_stream_props.sv``), which reads only the unit's ports and keeps
-its own model of the bindings and requests, so that the same module also runs
-in simulation (see Stream properties in simulation).
+its own model of the bindings, the requests and each channel's count of chains
+to skip, so that the same module also runs in simulation (see Stream
+properties in simulation).
 
 The unit runs at its own sizes: 16 channels, 32 job IDs, two packet buffers
 of 200 beats and four packet records. The package sets these as constants,
@@ -757,7 +758,9 @@ through the fairness rules of its environment.
        packet of channel c is taken or after the job of its request stops or
        ends (``p_request_fall``). It rises only in the cycle after a load
        request with bytes is taken on channel c (``p_request_rise``), and a
-       channel holds one request at a time (``p_request_one``).
+       channel holds one request at a time (``p_request_one``). A marked packet
+       that meets a first request while the model's count of chains to skip is
+       above zero leaves the request high (``p_skip_kept``).
    * - ``stream_admit``
      - The load of a followed request carries the request's job
        (``p_admit_job``). A followed load with bytes comes only after a
@@ -773,14 +776,17 @@ through the fairness rules of its environment.
        drop (``c_resync``), a request withdrawn by a stop
        (``c_withdrawal``) and its load returned as withdrawn
        (``c_withdrawn_load``), a channel freed after its job's last request
-       and bound again (``c_rebound``) and a request that waits 4 cycles
-       (``c_progress_wait``).
+       and bound again (``c_rebound``), a marked packet dropped at a first
+       request because of the count (``c_skip_drop``), a job reported without
+       dispatch held behind the bound job's chain start (``c_skip_held``) and a
+       request that waits 4 cycles (``c_progress_wait``).
 
 The admission proof follows one load request, chosen by the solver. The
 front end gives the record bit 1 to that request only, and the harness finds
 its load when the record comes back. The request's packet is the first
 packet of its channel whose first beat is taken while the request is high
-and whose chain-start mark matches the request.
+and whose chain-start mark matches the request, and for a first request while
+the channel has no chains to skip.
 
 The three safety proofs close by k-induction at depth 2. The harness states
 invariants that tie the unit's channel table to the bindings and requests
@@ -790,7 +796,10 @@ load register holds it, the records keep a strict age order in which the
 older is ahead, and every packet end in the byte queue belongs to a draining
 record whose reads are done. The followed request's record bit sits in
 exactly one place (its channel's slot, a record that fills or waits, or the
-load register), with the job it was asked for.
+load register), with the job it was asked for. The model's owing flags and
+skip and held counts equal the table's, a bound job that has not asked yet has
+no request open and is not closing, and one that has asked while it still owes
+its chain start has its first request open.
 
 Progress
 ~~~~~~~~
@@ -884,6 +893,10 @@ Environment rules
        stops asking when the job ends.
    * - A load request asks for at most 3,198 bytes
      - The largest packet of the profile limits.
+   * - A bound job's first load request asks for its first transmission and has
+       bytes, and no later request does
+     - Transmission 0 carries the target block, so it always has bytes, and the
+       loader asks in order.
    * - The front end consumes no more bytes than the window shows
      - The byte window handshake.
    * - Fairness (``stream_progress`` and ``stream_cover`` only)
@@ -907,9 +920,9 @@ Stream results
 ~~~~~~~~~~~~~~
 
 The figures come from ``make formal FORMAL_TASKS="stream_bind stream_request
-stream_admit stream_cover" JOBS=2`` on the present tree, on a shared machine
-of eight cores whose load average stayed between 18 and 26. The progress
-proof was not part of the run (see Progress).
+stream_admit stream_cover" JOBS=4`` on the present tree, on a shared machine
+of eight cores whose load average stayed between 4 and 8. The progress proof
+was not part of the run (see Progress).
 
 .. list-table::
    :header-rows: 1
@@ -925,20 +938,20 @@ proof was not part of the run (see Progress).
      - pass
      - unbounded (depth 2)
      - smtbmc bitwuzla
-     - 51 s
-     - 102 s
+     - 47 s
+     - 40 s
    * - ``stream_request``
      - pass
      - unbounded (depth 2)
      - smtbmc bitwuzla
-     - 35 s
-     - 68 s
+     - 29 s
+     - 28 s
    * - ``stream_admit``
      - pass
      - unbounded (depth 2)
      - smtbmc bitwuzla
-     - 31 s
-     - 58 s
+     - 30 s
+     - 28 s
    * - ``stream_progress``
      - listed
      - none
@@ -949,12 +962,12 @@ proof was not part of the run (see Progress).
      - pass
      - cover, depth 30
      - smtbmc yices
-     - 31 s
-     - 45 s
+     - 29 s
+     - 28 s
 
-The cover run reached ``c_resync`` and ``c_rebound`` at step 4,
-``c_withdrawal`` and ``c_withdrawn_load`` at step 5, ``c_admitted`` at step 6
-and ``c_progress_wait`` at step 10.
+The cover run reached ``c_resync``, ``c_skip_drop`` and ``c_skip_held`` at
+step 4, ``c_rebound``, ``c_withdrawal`` and ``c_withdrawn_load`` at step 5,
+``c_admitted`` at step 6 and ``c_progress_wait`` at step 10.
 
 The unit testbench of the stream input, built with ``formal/hnl_stream_bind.sv``
 and run with seed 1, passed its 14 checks with no property failing. The

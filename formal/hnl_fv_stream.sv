@@ -24,6 +24,8 @@ module hnl_fv_stream
     input logic                        i_release_valid,
     input logic [        JOB_ID_W-1:0] i_release_job,
     input logic [     CPL_ENTRIES-1:0] i_job_stop,
+    input logic                        i_skip_valid,
+    input logic [STREAM_CHANNEL_W-1:0] i_skip_channel,
 
     // Front end, whose record bit marks the followed request
     input logic                        i_treq_valid,
@@ -117,8 +119,8 @@ module hnl_fv_stream
       .i_release_valid(i_release_valid),
       .i_release_job  (i_release_job),
       .i_job_stop     (i_job_stop),
-      .i_skip_valid   (1'b0),
-      .i_skip_channel ('0),
+      .i_skip_valid   (i_skip_valid),
+      .i_skip_channel (i_skip_channel),
       .i_treq_valid   (i_treq_valid),
       .o_treq_ready   (treq_ready),
       .i_treq_channel (i_treq_channel),
@@ -168,6 +170,8 @@ module hnl_fv_stream
       .i_release_valid   (i_release_valid),
       .i_release_job     (i_release_job),
       .i_job_stop        (i_job_stop),
+      .i_skip_valid      (i_skip_valid),
+      .i_skip_channel    (i_skip_channel),
       .i_treq_valid      (i_treq_valid),
       .o_treq_ready      (treq_ready),
       .i_treq_channel    (i_treq_channel),
@@ -202,6 +206,7 @@ module hnl_fv_stream
   logic [STREAM_CHANNEL_W-1:0] bind_channel_r;
   logic [     CPL_ENTRIES-1:0] live_r;
   logic [ STREAM_CHANNELS-1:0] last_asked_r;
+  logic [ STREAM_CHANNELS-1:0] asked_r;
   logic                        treq_valid_r;
   logic                        treq_ready_r;
   logic [STREAM_CHANNEL_W-1:0] treq_channel_r;
@@ -238,6 +243,7 @@ module hnl_fv_stream
     if (!rst_n) begin
       live_r       <= '0;
       last_asked_r <= '0;
+      asked_r      <= '0;
     end else begin
       if (i_release_valid) begin
         live_r[i_release_job] <= 1'b0;
@@ -245,9 +251,13 @@ module hnl_fv_stream
       if (i_bind_valid) begin
         live_r[i_bind_job]           <= 1'b1;
         last_asked_r[i_bind_channel] <= 1'b0;
+        asked_r[i_bind_channel]      <= 1'b0;
       end
       if (i_treq_valid && treq_ready && i_treq_last) begin
         last_asked_r[i_treq_channel] <= 1'b1;
+      end
+      if (i_treq_valid && treq_ready) begin
+        asked_r[i_treq_channel] <= 1'b1;
       end
     end
   end
@@ -288,6 +298,12 @@ module hnl_fv_stream
 
   a_env_request_bytes :
   assume property (@(posedge i_clk) !rst_n || !i_treq_valid || int'(i_treq_bytes) <= STREAM_BYTES_MAX);
+
+  // A job's first request asks for transmission 0, which always has bytes, and only its
+  // first request does
+  a_env_request_first :
+  assume property (@(posedge i_clk) !rst_n || !i_treq_valid ||
+      (i_treq_first == !asked_r[i_treq_channel] && (!i_treq_first || i_treq_bytes != '0)));
 
   // Only the followed request carries the record bit
   a_env_follow_once :
@@ -350,6 +366,15 @@ module hnl_fv_stream
   // A channel freed after its job's last transmission is bound to the next job
   c_rebound :
   cover property (@(posedge i_clk) rst_n && i_bind_valid && last_asked_r[i_bind_channel]);
+
+  // A marked packet meets a first request while its channel has chains to skip
+  c_skip_drop :
+  cover property (@(posedge i_clk) rst_n && u_props.skip_start);
+
+  // A job ended without dispatch is held behind the bound job's chain start
+  c_skip_held :
+  cover property (@(posedge i_clk) rst_n && i_skip_valid && u_props.owing_r[i_skip_channel] &&
+      asked_r[i_skip_channel]);
 
   // The followed channel waits while the port is busy
   c_progress_wait :
@@ -535,8 +560,36 @@ module hnl_fv_stream
     return (u_stream.u_table.request_r & u_stream.u_table.resolved_r) == '0;
   endfunction
 
+  // The port model's chains to skip are the table's. A bound job that has not asked yet has
+  // nothing open, and one that has asked and still owes its chain start waits for its
+  // first packet.
+  function automatic logic skips_agree();
+    for (int channel = 0; channel < STREAM_CHANNELS; channel++) begin
+      if (u_props.owing_r[channel] != u_stream.u_table.owing_r[channel] ||
+          u_props.skip_r[channel] != u_stream.u_table.skip_r[channel] ||
+          u_props.held_r[channel] != u_stream.u_table.held_r[channel] ||
+          u_stream.u_table.skip_any_r[channel] != (u_stream.u_table.skip_r[channel] != '0) ||
+          (u_stream.u_table.owing_r[channel] && !u_stream.u_table.bound_r[channel]) ||
+          (u_stream.u_table.held_r[channel] != '0 && !u_stream.u_table.owing_r[channel])) begin
+        return 1'b0;
+      end
+      if (u_stream.u_table.bound_r[channel] && !asked_r[channel] &&
+          (u_stream.u_table.request_r[channel] || u_stream.u_table.closing_r[channel])) begin
+        return 1'b0;
+      end
+      if (u_stream.u_table.owing_r[channel] && asked_r[channel] &&
+          !(u_stream.u_table.request_r[channel] && u_stream.u_table.first_r[channel])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   a_inv_follow :
   assert property (@(posedge i_clk) !rst_n || follow_placed());
+
+  a_inv_skips :
+  assert property (@(posedge i_clk) !rst_n || skips_agree());
 
   a_inv_queue_draining :
   assert property (@(posedge i_clk) !rst_n || queue_draining());

@@ -20,6 +20,8 @@ bind hnl_stream_in hnl_stream_props #(
     .i_release_valid   (i_release_valid),
     .i_release_job     (i_release_job),
     .i_job_stop        (i_job_stop),
+    .i_skip_valid      (i_skip_valid),
+    .i_skip_channel    (i_skip_channel),
     .i_treq_valid      (i_treq_valid),
     .o_treq_ready      (o_treq_ready),
     .i_treq_channel    (i_treq_channel),

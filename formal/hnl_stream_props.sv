@@ -34,6 +34,8 @@ module hnl_stream_props
     input logic                        i_release_valid,
     input logic [        JOB_ID_W-1:0] i_release_job,
     input logic [     CPL_ENTRIES-1:0] i_job_stop,
+    input logic                        i_skip_valid,
+    input logic [STREAM_CHANNEL_W-1:0] i_skip_channel,
 
     // Load requests
     input logic                        i_treq_valid,
@@ -88,6 +90,7 @@ module hnl_stream_props
   logic                                              accept_r;
   logic [STREAM_CHANNEL_W-1:0]                       accept_channel_r;
   logic                                              accept_bytes_r;
+  logic                                              skip_start_r;
 
   assign beat = i_llr_tvalid && o_llr_tready;
   assign start = beat && !in_packet_r;
@@ -128,6 +131,78 @@ module hnl_stream_props
     end
   end
 
+  // Count the chains each channel must skip: the bound job adds its own chain when it stops
+  // or ends before its first request is answered, a reported job adds one behind the bound
+  // job's chain while that has not started, and a dropped marked packet takes one off
+  logic [STREAM_CHANNELS-1:0]                    owing_r;
+  logic [STREAM_CHANNELS-1:0]                    owing_nxt;
+  logic [STREAM_CHANNELS-1:0][STREAM_SKIP_W-1:0] skip_r;
+  logic [STREAM_CHANNELS-1:0][STREAM_SKIP_W-1:0] skip_nxt;
+  logic [STREAM_CHANNELS-1:0][STREAM_SKIP_W-1:0] held_r;
+  logic [STREAM_CHANNELS-1:0][STREAM_SKIP_W-1:0] held_nxt;
+  logic [STREAM_CHANNELS-1:0]                    skipping;
+  logic                                          answers;
+  logic                                          skip_start;
+
+  function automatic logic [STREAM_SKIP_W-1:0] skip_limit(int count);
+    return (count > STREAM_SKIP_MAX) ? STREAM_SKIP_W'(STREAM_SKIP_MAX) : STREAM_SKIP_W'(count);
+  endfunction
+
+  always_comb begin
+    for (int channel = 0; channel < STREAM_CHANNELS; channel++) begin
+      skipping[channel] = skip_r[channel] != '0;
+    end
+  end
+
+  // A first beat answers its channel's request unless the request is withdrawn in its cycle
+  // or the packet resynchronizes the channel
+  assign answers = o_llr_request[i_llr_tdest] && !stopping[i_llr_tdest] &&
+      !(request_first_r[i_llr_tdest] && (!i_llr_tuser || skipping[i_llr_tdest]));
+  assign skip_start = start && i_llr_tuser && o_llr_request[i_llr_tdest] && request_first_r[i_llr_tdest] &&
+      skipping[i_llr_tdest] && !stopping[i_llr_tdest];
+
+  always_comb begin
+    for (int channel = 0; channel < STREAM_CHANNELS; channel++) begin
+      logic ending;
+      logic began;
+      logic report;
+      logic dropped;
+      int   count;
+      ending = o_bound[channel] && (i_job_stop[bind_job_r[channel]] ||
+          (i_release_valid && i_release_job == bind_job_r[channel]));
+      began = start && answers && i_llr_tdest == STREAM_CHANNEL_W'(channel) && request_first_r[channel];
+      report = i_skip_valid && i_skip_channel == STREAM_CHANNEL_W'(channel);
+      dropped = start && i_llr_tuser && !answers && i_llr_tdest == STREAM_CHANNEL_W'(channel);
+      count = int'(skip_r[channel]);
+      owing_nxt[channel] = owing_r[channel] && !ending && !began;
+      held_nxt[channel] = '0;
+      if (owing_nxt[channel]) begin
+        held_nxt[channel] = skip_limit(int'(held_r[channel]) + int'(report));
+      end else begin
+        count += int'(held_r[channel]) + int'(report) + int'(owing_r[channel] && ending && !began);
+      end
+      if (dropped && count != 0) begin
+        count--;
+      end
+      skip_nxt[channel] = skip_limit(count);
+      if (i_bind_valid && i_bind_channel == STREAM_CHANNEL_W'(channel)) begin
+        owing_nxt[channel] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owing_r <= '0;
+      skip_r  <= '0;
+      held_r  <= '0;
+    end else begin
+      owing_r <= owing_nxt;
+      skip_r  <= skip_nxt;
+      held_r  <= held_nxt;
+    end
+  end
+
   // Remember the previous cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -137,6 +212,7 @@ module hnl_stream_props
       request_r       <= '0;
       start_r         <= 1'b0;
       accept_r        <= 1'b0;
+      skip_start_r    <= 1'b0;
     end else begin
       bind_valid_r    <= i_bind_valid;
       release_valid_r <= i_release_valid;
@@ -144,6 +220,7 @@ module hnl_stream_props
       request_r       <= o_llr_request;
       start_r         <= start;
       accept_r        <= accept;
+      skip_start_r    <= skip_start;
     end
   end
 
@@ -249,6 +326,12 @@ module hnl_stream_props
     assert property (@(posedge i_clk) !i_rst_n || request_rose_for_cause())
     else $error("%m: request rose with no load request");
 
+    // A marked packet that meets a first request while the channel has chains to skip is
+    // dropped, and the request stays
+    p_skip_kept :
+    assert property (@(posedge i_clk) !i_rst_n || !skip_start_r || o_llr_request[start_channel_r])
+    else $error("%m: marked packet of channel %0d taken with chains to skip", start_channel_r);
+
     // A channel holds one request at a time
     p_request_one :
     assert property (@(posedge i_clk) !i_rst_n || !accept || !o_llr_request[i_treq_channel])
@@ -271,7 +354,7 @@ module hnl_stream_props
   assign follow_pick = accept && i_follow_pick && !follow_r;
   assign follow_start = follow_r && !follow_started_r && start && i_llr_tdest == follow_channel_r &&
       o_llr_request[follow_channel_r] && i_llr_tuser == follow_first_r &&
-      !stopping[follow_channel_r];
+      !stopping[follow_channel_r] && !(follow_first_r && skipping[follow_channel_r]);
   assign follow_load = follow_r && load_take && o_load_rec == follow_rec_r;
 
   always_ff @(posedge i_clk) begin
@@ -368,7 +451,7 @@ module hnl_stream_props
 
     // The source offers the first beat of a packet that answers the request
     assign offer = i_llr_tvalid && !in_packet_r && i_llr_tdest == channel &&
-        i_llr_tuser == request_first_r[channel];
+        i_llr_tuser == request_first_r[channel] && !(request_first_r[channel] && skipping[channel]);
 
     // Count the cycles in which the port could take the answer but the source did not offer it
     always_ff @(posedge i_clk) begin
