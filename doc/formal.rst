@@ -970,9 +970,9 @@ step 4, ``c_rebound``, ``c_withdrawal`` and ``c_withdrawn_load`` at step 5,
 ``c_admitted`` at step 6 and ``c_progress_wait`` at step 10.
 
 The unit testbench of the stream input, built with ``formal/hnl_stream_bind.sv``
-and run with seed 1, passed its 14 checks with no property failing. The
-properties followed 5 loads and checked 14 fair request waits, the longest of
-408 cycles.
+and run with seed 1, passed its 16 checks with no property failing. The
+properties followed 2 loads and checked 16 fair request waits, the longest of
+343 cycles.
 
 Before the induction invariants were
 written, ``abc pdr`` proved ``stream_bind`` in 244 s of processor time and

@@ -354,6 +354,19 @@ rest of the old chain and a new chain, both buffers full with the port stalled, 
 reset in mid-packet and mid-chain with a beat in the first cycle after it, and the
 rate of the port with the consumer at full speed.
 
+The chain skip phase sends the whole chain of each job that ends before its chain
+start ahead of the next job's chain, and checks that every packet of it is dropped
+and counted and that the next job takes its own chain: a job released before it
+asks for anything (as after ``PROFILE_EMPTY``), jobs stopped with their first
+request open whose packet then comes unrequested or meets the next job's first
+request, a job stopped in the cycle of its marked first beat, jobs reported as
+ended without dispatch on a free channel and while the bound job still waits for
+its chain start (which then takes its own chain, or is stopped so that both
+chains go), two one-beat chains skipped back to back, and a chain start cut in
+mid-packet, which adds nothing. A second phase fills a channel's count to its
+limit of 255 and checks that 255 chains are skipped, and the reset phase checks
+that a reset clears a count.
+
 At the top level a stream source model in the testbench (``hnl_axis_source``)
 holds the packets of each chain, cut from the same LLR bytes as memory input by the
 model, and sends a packet of a channel only after it has seen the channel's request
@@ -409,7 +422,8 @@ take turns while both can go.
 - Tests: ``stream`` (Verilator with coverage, the simulator from a random start
   state, the simulator with the macro models), and the ``top_stream_*`` cases in
   both simulators.
-- Cover points: ``hnl_stream_cover``, ``hnl_axis_source``,
+- Cover points: ``hnl_stream_cover`` (``c_skip_drop`` is a marked packet dropped at a
+  first request while its channel has chains to skip), ``hnl_axis_source``,
   ``hnl_stream_top_cover`` and the front end's own points (a stream load admitted
   while a memory load waits for read data, both buffers full, a framing error).
 

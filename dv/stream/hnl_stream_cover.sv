@@ -26,11 +26,12 @@ module hnl_stream_cover
     input logic [  CHANNEL_W-1:0] i_treq_channel,
     input logic [    BYTES_W-1:0] i_treq_bytes,
     input logic                   i_treq_first,
+    input logic [   CHANNELS-1:0] i_skip_any,
     input logic                   o_framing_error,
     input logic [            2:0] o_framing_kind
 );
 
-  localparam int POINTS = 9;
+  localparam int POINTS = 10;
 
   // Point indices, also used by the testbench to report the counts
   localparam int BOTH_FULL = 0;
@@ -42,6 +43,7 @@ module hnl_stream_cover
   localparam int RESYNC_DROP = 6;
   localparam int UNREQUESTED_DROP = 7;
   localparam int WITHDRAWN_MID_PACKET = 8;
+  localparam int SKIP_DROP = 9;
 
   logic beat;
   logic first;
@@ -72,7 +74,8 @@ module hnl_stream_cover
         in_packet_r <= !i_llr_tlast;
         if (first) begin
           packet_channel_r <= i_llr_tdest;
-          answering_r <= o_llr_request[i_llr_tdest] && !(request_first_r[i_llr_tdest] && !i_llr_tuser);
+          answering_r <= o_llr_request[i_llr_tdest]
+              && !(request_first_r[i_llr_tdest] && (!i_llr_tuser || i_skip_any[i_llr_tdest]));
         end
       end
       if (beat && i_llr_tlast) answering_r <= 1'b0;
@@ -93,6 +96,8 @@ module hnl_stream_cover
   assign hit[FRAMING_OVERSIZE] = o_framing_error && o_framing_kind == 3'd4;
   assign hit[RESYNC_DROP] = first && o_llr_request[i_llr_tdest] && request_first_r[i_llr_tdest] && !i_llr_tuser;
   assign hit[UNREQUESTED_DROP] = first && !o_llr_request[i_llr_tdest];
+  assign hit[SKIP_DROP] = first && o_llr_request[i_llr_tdest] && request_first_r[i_llr_tdest] && i_llr_tuser
+      && i_skip_any[i_llr_tdest];
   assign hit[WITHDRAWN_MID_PACKET] = answering_r && !(beat && i_llr_tlast)
       && (i_job_stop[packet_owner] || (i_release_valid && i_release_job == packet_owner));
 
@@ -118,6 +123,7 @@ module hnl_stream_cover
       FRAMING_OVERSIZE: return "c_framing_oversize";
       RESYNC_DROP: return "c_resync_drop";
       UNREQUESTED_DROP: return "c_unrequested_drop";
+      SKIP_DROP: return "c_skip_drop";
       default: return "c_withdrawn_mid_packet";
     endcase
   endfunction
@@ -140,5 +146,7 @@ module hnl_stream_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[UNREQUESTED_DROP]);
   c_withdrawn_mid_packet :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[WITHDRAWN_MID_PACKET]);
+  c_skip_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) hit[SKIP_DROP]);
 
 endmodule

@@ -34,6 +34,9 @@ module tb_stream;
   localparam int MAX_PRINTS = 12;
   localparam int UNLIMITED = -1;
 
+  // Chains a channel can count to skip
+  localparam int SKIP_MAX = 255;
+
   // The specification fixes the bind latency but not the latency of a free
   // channel or buffer, so each may lag its cause by up to this many cycles
   localparam int FREE_GRACE = 2;
@@ -109,6 +112,8 @@ module tb_stream;
   logic release_valid;
   logic [JOB_ID_W-1:0] release_job;
   logic [JOBS-1:0] job_stop;
+  logic skip_valid;
+  logic [CHANNEL_W-1:0] skip_channel;
 
   // Front end side
   logic treq_valid;
@@ -142,6 +147,7 @@ module tb_stream;
   // Job manager and front-end state
   bind_t bind_todo[$];
   int release_todo[$];
+  int skip_todo[$];
   request_t fe_todo[CHANNELS][$];
   request_t treq_current;
   bit treq_taken;
@@ -193,6 +199,10 @@ module tb_stream;
   longint free_cycles[$];
   longint busy_since;
   int dropped_expected[CHANNELS];
+  int skip_count[CHANNELS];
+  int held_count[CHANNELS];
+  int owing_job[CHANNELS];
+  int mark_drop_channel;
   int framing_expected[$];
   int framing_seen[$];
 
@@ -208,6 +218,7 @@ module tb_stream;
   int stall_free_cycles;
   int packets_answered;
   int packets_dropped;
+  int packets_skipped;
   int loads_checked;
   int bytes_checked;
   int drain_cycles;
@@ -239,8 +250,8 @@ module tb_stream;
       .i_release_valid(release_valid),
       .i_release_job(release_job),
       .i_job_stop(job_stop),
-      .i_skip_valid(1'b0),
-      .i_skip_channel('0),
+      .i_skip_valid(skip_valid),
+      .i_skip_channel(skip_channel),
       .i_treq_valid(treq_valid),
       .o_treq_ready(treq_ready),
       .i_treq_channel(treq_channel),
@@ -304,6 +315,13 @@ module tb_stream;
       .i_treq_bytes(treq_bytes)
   );
 
+  // Channels that the model says still have chains to skip, for the cover points
+  logic [CHANNELS-1:0] skip_any;
+
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) skip_any[channel] = skip_count[channel] != 0;
+  end
+
   hnl_stream_cover #(
       .CHANNELS (CHANNELS),
       .CHANNEL_W(CHANNEL_W),
@@ -328,6 +346,7 @@ module tb_stream;
       .i_treq_channel(treq_channel),
       .i_treq_bytes(treq_bytes),
       .i_treq_first(treq_first),
+      .i_skip_any(skip_any),
       .o_framing_error(framing_error),
       .o_framing_kind(framing_kind)
   );
@@ -359,7 +378,11 @@ module tb_stream;
       bind_grace[channel] = 0;
       bound_job[channel] = -1;
       dropped_expected[channel] = 0;
+      skip_count[channel] = 0;
+      held_count[channel] = 0;
+      owing_job[channel] = -1;
     end
+    mark_drop_channel = -1;
     rx_active = 1'b0;
     rx_hold = 1'b0;
     buffers_held = 0;
@@ -406,6 +429,29 @@ module tb_stream;
     loads[id].status = status;
   endfunction
 
+  function automatic void add_skips(int channel, int chains);
+    skip_count[channel] = (skip_count[channel] + chains > SKIP_MAX) ? SKIP_MAX : skip_count[channel] + chains;
+  endfunction
+
+  // The bound job's chain start has begun or the job has ended, so the chains held behind it come next
+  function automatic void end_owing(int channel, bit ended);
+    if (owing_job[channel] < 0) return;
+    if (trace) $display("trace %0d: channel %0d job %0d %s its chain start", cycle, channel, owing_job[channel],
+                        ended ? "ended before" : "began");
+    add_skips(channel, held_count[channel] + int'(ended));
+    held_count[channel] = 0;
+    owing_job[channel] = -1;
+  endfunction
+
+  // A stream job completed without dispatch leaves its chain after that of a bound job that owes its chain start
+  function automatic void take_skip(int channel);
+    if (owing_job[channel] >= 0) begin
+      held_count[channel] = (held_count[channel] == SKIP_MAX) ? SKIP_MAX : held_count[channel] + 1;
+    end else begin
+      add_skips(channel, 1);
+    end
+  endfunction
+
   // Withdraw the job's outstanding request and cut its packet in reception
   function automatic void withdraw(int job);
     for (int channel = 0; channel < CHANNELS; channel++) begin
@@ -418,6 +464,9 @@ module tb_stream;
       rx_kind = RX_CUT;
       dropped_expected[rx_channel]++;
       resolve(rx_load, STATUS_WITHDRAWN);
+    end
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      if (owing_job[channel] == job) end_owing(channel, 1'b1);
     end
   endfunction
 
@@ -453,15 +502,23 @@ module tb_stream;
       rx_kind = RX_DROP;
       dropped_expected[channel]++;
       packets_dropped++;
+      if (llr_tuser) mark_drop_channel = channel;
     end else if (loads[request_load[channel]].request.first && !llr_tuser) begin
       rx_kind = RX_DROP;
       dropped_expected[channel]++;
       packets_dropped++;
+    end else if (loads[request_load[channel]].request.first && skip_count[channel] != 0) begin
+      rx_kind = RX_DROP;
+      dropped_expected[channel]++;
+      packets_dropped++;
+      packets_skipped++;
+      mark_drop_channel = channel;
     end else begin
       rx_load = request_load[channel];
       rx_request = loads[rx_load].request;
       request_open[channel] = 1'b0;
       packets_answered++;
+      if (rx_request.first && owing_job[channel] == rx_request.job) end_owing(channel, 1'b0);
 
       // A marked packet is known bad at its first beat, so it may be dropped without a buffer
       if (!rx_request.first && llr_tuser) begin
@@ -597,6 +654,7 @@ module tb_stream;
     bind_state[channel] = BIND_BOUND;
     bound_job[channel] = job;
     job_channel[job] = channel;
+    owing_job[channel] = job;
   endfunction
 
   function automatic void take_load();
@@ -754,8 +812,15 @@ module tb_stream;
     for (int job = 0; job < JOBS; job++) begin
       if (job_stop[job]) withdraw(job);
     end
+    if (skip_valid) take_skip(int'(skip_channel));
     if (bind_valid) take_bind(int'(bind_channel), int'(bind_job));
     if (framing_error === 1'b1) framing_seen.push_back(int'(framing_kind));
+
+    // A dropped marked packet takes a chain off the count after the additions of its cycle
+    if (mark_drop_channel >= 0) begin
+      if (skip_count[mark_drop_channel] != 0) skip_count[mark_drop_channel]--;
+      mark_drop_channel = -1;
+    end
 
     // Count down the channels whose free state may lag
     for (int channel = 0; channel < CHANNELS; channel++) begin
@@ -886,6 +951,11 @@ module tb_stream;
       @(negedge clk);
       bind_valid = 1'b0;
       release_valid = 1'b0;
+      skip_valid = 1'b0;
+      if (skip_todo.size() > 0) begin
+        skip_valid = 1'b1;
+        skip_channel = CHANNEL_W'(skip_todo.pop_front());
+      end
       if (bind_todo.size() > 0) begin
         bind_t item;
         item = bind_todo.pop_front();
@@ -1013,6 +1083,15 @@ module tb_stream;
     next_plan++;
   endfunction
 
+  // Queue the chain of a job that the job manager completes without dispatch, and report it
+  task automatic plan_unrun_chain(int channel, int bytes[$]);
+    foreach (bytes[t]) begin
+      if (bytes[t] != 0) void'(u_source.add_packet(channel, bytes[t], t == 0, KEEP_GOOD, 1'b0));
+    end
+    skip_todo.push_back(channel);
+    `STREAM_WAIT(skip_todo.size() == 0, $sformatf("report of a job on channel %0d", channel))
+  endtask
+
   function automatic void random_chain(int channel, int transmissions, int bytes_min, int bytes_max);
     int bytes[$];
     for (int t = 0; t < transmissions; t++) bytes.push_back($urandom_range(bytes_max, bytes_min));
@@ -1035,6 +1114,8 @@ module tb_stream;
     release_valid = 1'b0;
     release_job = '0;
     job_stop = '0;
+    skip_valid = 1'b0;
+    skip_channel = '0;
     treq_valid = 1'b0;
     treq_channel = '0;
     treq_job = '0;
@@ -1051,6 +1132,7 @@ module tb_stream;
     plan_bytes.delete();
     bind_todo.delete();
     release_todo.delete();
+    skip_todo.delete();
     for (int channel = 0; channel < CHANNELS; channel++) begin
       channel_plans[channel].delete();
       fe_todo[channel].delete();
@@ -1083,7 +1165,7 @@ module tb_stream;
   // ---------------------------------------------------------------------------
 
   function automatic bit all_done();
-    if (bind_todo.size() != 0 || release_todo.size() != 0 || treq_valid) return 1'b0;
+    if (bind_todo.size() != 0 || release_todo.size() != 0 || skip_todo.size() != 0 || treq_valid) return 1'b0;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       if (channel_plans[channel].size() != 0 || fe_todo[channel].size() != 0 || channel_loads[channel].size() != 0)
         return 1'b0;
@@ -1112,6 +1194,7 @@ module tb_stream;
     stall_free_cycles = 0;
     packets_answered = 0;
     packets_dropped = 0;
+    packets_skipped = 0;
     loads_checked = 0;
     bytes_checked = 0;
     first_beat_cycle = -1;
@@ -1391,6 +1474,141 @@ module tb_stream;
     end_phase("release in mid-chain", TIMEOUT_CYCLES);
   endtask
 
+  // End the job bound to a channel before it asks for anything, as after PROFILE_EMPTY
+  task automatic end_unasked(int channel);
+    int job;
+    fe_hold[channel] = 1'b1;
+    `STREAM_WAIT(bind_state[channel] == BIND_BOUND, $sformatf("bind of channel %0d", channel))
+    job = bound_job[channel];
+    release_job_now(job);
+    `STREAM_WAIT(job_released[job], $sformatf("release of the job on channel %0d", channel))
+  endtask
+
+  // Jobs that end before their chain start leave whole chains, marked packets included,
+  // which the channel skips before the next job's chain
+  task automatic phase_chain_skip();
+    int job;
+    start_phase("chain skip");
+    configure(10, 5, 100, 100, 100, 1'b0);
+
+    // Stopped in the cycle of its marked first beat: the packet is dropped either way, and
+    // the chain counts once
+    u_source.allow[10] = 0;
+    plan_chain(10, '{100, 50});
+    plan_chain(10, '{80});
+    `STREAM_WAIT(request_open[10], "first request on channel 10")
+    job = bound_job[10];
+    job_stopping[job] = 1'b1;
+
+    // Let the source go and look for its beat just after each falling edge, once the
+    // source has stepped, whatever the order of the processes at the edge
+    @(negedge clk);
+    #1;
+    u_source.allow[10] = UNLIMITED;
+    for (int waited = 0; waited <= WAIT_CYCLES; waited++) begin
+      @(negedge clk);
+      #1;
+      if (llr_tvalid === 1'b1 && llr_tdest == 4'd10 && !rx_active) break;
+      if (waited == WAIT_CYCLES) report("chain skip: no first beat on channel 10");
+    end
+    job_stop[job] = 1'b1;
+    job_cut[job] = 1'b1;
+    drop_requests(job);
+    @(posedge clk);
+    $display("chain skip: job stopped in the cycle of its first beat, which was %s", llr_tready ? "taken" : "held");
+    if (!llr_tready) report("chain skip: first beat on channel 10 not taken in the stop cycle");
+    wait_all_done("chain skip, stop at the first beat", 20000);
+
+    // Released with no request: the next job takes the chain after
+    u_source.allow[1] = 0;
+    plan_chain(1, '{120, 90, 60});
+    plan_chain(1, '{100, 70});
+    end_unasked(1);
+    fe_hold[1] = 1'b0;
+    u_source.allow[1] = UNLIMITED;
+
+    // Stopped with its first request open: the source sends the packet afterwards,
+    // unrequested on one channel and for the next job's first request on the other
+    u_source.allow[2] = 0;
+    u_source.allow[3] = 0;
+    plan_chain(2, '{150, 60});
+    plan_chain(2, '{80, 30});
+    plan_chain(3, '{140, 50, 40});
+    plan_chain(3, '{90});
+    `STREAM_WAIT(request_open[2] && request_open[3], "first requests on channels 2 and 3")
+    job = bound_job[2];
+    fe_hold[2] = 1'b1;
+    stop_job(job);
+    stop_job(bound_job[3]);
+    `STREAM_WAIT(job_released[job], "release of the job on channel 2")
+    u_source.push_unasked(2);
+    `STREAM_WAIT(u_source.idle(), "unrequested packet on channel 2")
+    fe_hold[2] = 1'b0;
+    u_source.allow[2] = UNLIMITED;
+    u_source.allow[3] = UNLIMITED;
+
+    // Completed without dispatch on a free channel
+    plan_unrun_chain(4, '{110, 20});
+    plan_chain(4, '{64, 48});
+
+    // Completed without dispatch while the bound job waits for its chain start: the bound
+    // job takes its own chain, and the next job skips the other one
+    u_source.allow[5] = 0;
+    plan_chain(5, '{130, 40});
+    `STREAM_WAIT(request_open[5], "first request on channel 5")
+    plan_unrun_chain(5, '{70, 50});
+    plan_chain(5, '{96});
+    repeat (10) @(negedge clk);
+    u_source.allow[5] = UNLIMITED;
+
+    // The same, but the bound job is stopped before its chain start, so both chains go
+    u_source.allow[6] = 0;
+    plan_chain(6, '{130, 40});
+    `STREAM_WAIT(request_open[6], "first request on channel 6")
+    plan_unrun_chain(6, '{70, 50});
+    plan_chain(6, '{112, 16});
+    repeat (10) @(negedge clk);
+    stop_job(bound_job[6]);
+    u_source.allow[6] = UNLIMITED;
+
+    // Two one-beat chains skipped back to back
+    u_source.gap_percent = 0;
+    u_source.delay_max = 0;
+    plan_chain(7, '{16});
+    plan_chain(7, '{16});
+    plan_chain(7, '{16, 33});
+    end_unasked(7);
+    end_unasked(7);
+    fe_hold[7] = 1'b0;
+
+    // A chain start cut in mid-packet adds nothing
+    plan_chain(8, '{2000, 100});
+    plan_chain(8, '{64, 80});
+    `STREAM_WAIT(rx_active && rx_channel == 8 && rx_kind == RX_ANSWER && rx_beats >= 10, "10 beats on channel 8")
+    stop_job(bound_job[8]);
+    wait_all_done("chain skip", TIMEOUT_CYCLES);
+    $display("chain skip: %0d marked packets skipped", packets_skipped);
+    if (packets_skipped != 8) report($sformatf("chain skip: %0d marked packets skipped, expected 8", packets_skipped));
+    check_end("chain skip");
+    close("chain skip");
+    if (!all_done()) recover("chain skip");
+
+    // The count holds 255 chains
+    start_phase("chain skip limit");
+    configure(0, 0, 100, 100, 100, 1'b0);
+    u_source.allow[9] = 0;
+    for (int chain = 0; chain < SKIP_MAX; chain++) plan_unrun_chain(9, '{16});
+    plan_chain(9, '{16, 40});
+    u_source.allow[9] = UNLIMITED;
+    wait_all_done("chain skip limit", TIMEOUT_CYCLES);
+    if (packets_skipped != SKIP_MAX) begin
+      report($sformatf("chain skip limit: %0d marked packets skipped, expected %0d", packets_skipped, SKIP_MAX));
+    end
+    check_end("chain skip limit");
+    close("chain skip limit");
+    if (!all_done()) recover("chain skip limit");
+  endtask
+
   // Both buffers hold a complete packet while the consumer waits; the port stalls
   task automatic phase_full_buffers();
     int taken_before;
@@ -1445,6 +1663,9 @@ module tb_stream;
     start_phase("reset");
     configure(20, 5, 80, 80, 80, 1'b0);
     for (int index = 0; index < 8; index++) random_chain(index, 4, 100, 900);
+
+    // A chain to skip on channel 12, which the reset forgets
+    skip_todo.push_back(12);
     repeat (300 + $urandom_range(500)) @(negedge clk);
     `STREAM_WAIT(u_source.busy && u_source.beat_index >= 2
                  && u_source.beats[u_source.current.id].size() - u_source.beat_index >= 3, "a packet in mid-flight")
@@ -1469,6 +1690,7 @@ module tb_stream;
     configure(20, 5, 80, 80, 80, 1'b0);
     for (int index = 0; index < 4; index++) random_chain(index, 3, 20, 400);
     random_chain(channel, 2, 50, 60);
+    plan_chain(12, '{48, 20});
     end_phase("reset", TIMEOUT_CYCLES);
   endtask
 
@@ -1515,6 +1737,7 @@ module tb_stream;
     phase_framing();
     phase_withdrawal();
     phase_release_mid_chain();
+    phase_chain_skip();
     phase_full_buffers();
     run_throughput("throughput, 30 % gaps", 30);
     run_throughput("throughput, no gaps", 0);
