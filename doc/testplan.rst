@@ -185,7 +185,11 @@ waking a sleeping one, records written at their own positions as jobs end, the
 head passing them in ring order, and interrupt coalescing.
 
 - Tests: ``ctrl`` (job testbench), top-level cases ``two_queues``,
-  ``decode_default`` and ``power_waves``.
+  ``decode_default`` and ``power_waves``. The job testbench also checks the
+  channels that the job manager reports for stream jobs that it ends without
+  dispatch: two staged stream jobs dropped by an abort, a stream job staged behind
+  a failed record write, and none for a refused stream descriptor (L = 0), a staged
+  memory job or dispatched stream jobs.
 - Cover points: ``hnl_fetch_cover`` and ``hnl_dispatch_cover`` priority points,
   ``c_dispatch_wake``.
 

@@ -21,6 +21,8 @@ module tb_ctrl_jobs;
     logic flag_et;
     logic flag_harq_combine;
     logic flag_harq_store;
+    logic flag_stream;
+    logic [DESC_CHANNEL_W-1:0] channel;
     logic [CHAIN_W-1:0] chain_len;
     logic [AXI_ADDR_W-1:0] in_addr;
     logic [AXI_ADDR_W-1:0] out_addr;
@@ -94,6 +96,8 @@ module tb_ctrl_jobs;
   hnl_job_result_t enc_done_result;
   logic enc_done_ready;
   hnl_stop_e enc_stop;
+  logic skip_valid;
+  logic [DESC_CHANNEL_W-1:0] skip_channel;
 
   logic [NUM_CORES-1:0] core_busy;
   logic [NUM_CORES-1:0] core_awake;
@@ -167,8 +171,8 @@ module tb_ctrl_jobs;
       .o_release_valid(),
       .o_release_job(),
       .o_job_stop(),
-      .o_skip_valid(),
-      .o_skip_channel(),
+      .o_skip_valid(skip_valid),
+      .o_skip_channel(skip_channel),
       .i_core_awake(core_awake),
       .i_core_waking(core_waking),
       .o_wake(wake),
@@ -911,6 +915,8 @@ module tb_ctrl_jobs;
     logic [31:0] duration;
     logic read_error;
     logic [CHAIN_W-1:0] chain;
+    logic stream;
+    logic [DESC_CHANNEL_W-1:0] channel;
   } post_t;
 
   post_t post_pending[$];
@@ -936,6 +942,8 @@ module tb_ctrl_jobs;
       d.flag_harq_combine = 1'($urandom);
       d.flag_harq_store = 1'($urandom);
       d.chain_len = request.chain;
+      d.flag_stream = request.stream;
+      d.channel = request.channel;
       d.in_addr = {8'h50, 32'($urandom)};
       d.out_addr = {8'h60, 32'($urandom)};
       d.status_addr = {8'h70, 32'($urandom)};
@@ -949,7 +957,8 @@ module tb_ctrl_jobs;
       bytes = '0;
       bytes[DESC_CONTROL*8+:32] = {
         d.chain_len,
-        5'b0,
+        d.channel,
+        d.flag_stream,
         d.flag_harq_store,
         d.flag_harq_combine,
         d.flag_et,
@@ -983,11 +992,13 @@ module tb_ctrl_jobs;
 
   // Write one descriptor at the tail; the doorbell is separate
   task automatic post(input int q, input hnl_op_e op, input int duration = 40,
-                      input bit read_error = 1'b0, input int chain = 3);
+                      input bit read_error = 1'b0, input int chain = 3, input bit stream = 1'b0,
+                      input int channel = 0);
     int unsigned ticket;
     ticket = post_ticket++;
     post_pending.push_back('{queue_id: QUEUE_W'(q), op: op, duration: duration,
-                           read_error: read_error, chain: CHAIN_W'(chain)});
+                           read_error: read_error, chain: CHAIN_W'(chain), stream: stream,
+                           channel: DESC_CHANNEL_W'(channel)});
     while (post_served <= ticket) @(posedge clk);
   endtask
 
@@ -1125,6 +1136,34 @@ module tb_ctrl_jobs;
       if (!irq[q] && irq_q[q]) irq_fall[q] = cycle;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Channels reported for stream jobs ended without dispatch
+  // ---------------------------------------------------------------------------
+
+  int skip_seen[$];
+
+  always @(posedge clk) begin
+    if (rst_n && skip_valid !== 1'b0) begin
+      if ($isunknown({skip_valid, skip_channel})) fail("chain report unknown");
+      else skip_seen.push_back(int'(skip_channel));
+    end
+  end
+
+  // Compare the reports with the channels of the given jobs, in order
+  function automatic void check_skips(string what, int expected[$]);
+    string seen_list;
+    string expected_list;
+    seen_list = "";
+    expected_list = "";
+    foreach (skip_seen[n]) seen_list = {seen_list, $sformatf(" %0d", skip_seen[n])};
+    foreach (expected[n]) expected_list = {expected_list, $sformatf(" %0d", expected[n])};
+    $display("  %s: channels reported:%s (expected:%s)", what, seen_list, expected_list);
+    if (seen_list != expected_list) begin
+      fail($sformatf("%s: channels reported:%s, expected:%s", what, seen_list, expected_list));
+    end
+    skip_seen.delete();
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Tests
@@ -1523,6 +1562,94 @@ module tb_ctrl_jobs;
     check_q(2, Q_STATUS, 32'h1);
     auto_ack[2] = 1'b0;
     acknowledge(2);
+  endtask
+
+  // Staged stream jobs that an abort or a dropped record position ends without dispatch
+  // are reported to their channels in ring order, and no other job is. It leaves positions
+  // dropped and descriptors discarded, so it runs last before the reset.
+  task automatic test_stream_skip();
+    logic [31:0] value;
+    logic [31:0] head;
+    logic [AXI_ADDR_W-1:0] bad_addr;
+    int unsigned start;
+    int unsigned first;
+    int unsigned dispatches_before;
+    int unsigned ok_before;
+    int expected[$];
+    int none[$];
+    desc_t d;
+    $display("test: chains reported for stream jobs ended without dispatch (cycle %0d)", cycle);
+    skip_seen.delete();
+
+    // Abort with every slot held, so the fetched jobs wait in staging. A stream descriptor
+    // with L = 0 is refused and reports nothing.
+    setup_queue(1, 5, 5, 1'b0, 1'b0);
+    auto_ack[1] = 1'b1;
+    slot_hold <= '1;
+    start = q_tail[1];
+    post(1, OP_DECODE, 40, 1'b0, 0, 1'b1, 2);
+    post(1, OP_DECODE, 40, 1'b0, 3, 1'b1, 5);
+    post(1, OP_DECODE, 40, 1'b0, 3, 1'b1, 9);
+    post(1, OP_DECODE, 40, 1'b0, 3, 1'b0, 0);
+    post(1, OP_DECODE, 40, 1'b0, 3, 1'b1, 12);
+    doorbell(1);
+    repeat (400) @(posedge clk);
+    unstarted_records = 0;
+    q_aborting[1] = 1'b1;
+    write_q(1, Q_CTRL, 32'h5);
+    wait_status(1, Q_STATUS_ABORT_DONE_BIT, 1'b1, "stream abort");
+    wait_idle("stream abort");
+    read_q(1, Q_ABORT_FIRST, value);
+    first = value;
+    for (int unsigned index = start; index != first; index = (index + 1) & 16'hFFFF) begin
+      d = descs[key(1, index)];
+      if (d.flag_stream && !bad_descriptor(d)) expected.push_back(int'(d.channel));
+    end
+    $display("  %0d never started, %0d discarded", unstarted_records, (q_tail[1] - first) & 16'hFFFF);
+    if (unstarted_records == 0) fail("stream abort: no staged job completed as aborted");
+    check_skips("stream abort", expected);
+    expected.delete();
+    q_discarded[1] += (q_tail[1] - first) & 16'hFFFF;
+    check_accounts(1, "stream abort");
+    q_next_record[1] = q_tail[1];
+    resync_positions(1);
+    q_aborting[1] = 1'b0;
+    auto_ack[1] = 1'b0;
+
+    // A failed record write of a running job drops the jobs staged behind it. The job
+    // behind those is not fetched until the queue is enabled again, and then runs.
+    setup_queue(3, 5, 4, 1'b0, 1'b1);
+    bad_addr = q_cpl_base[3] + AXI_ADDR_W'(32 * (q_ack[3] % 16));
+    cpl_error_at[bad_addr] = 1'b1;
+    slot_hold <= ~SLOT_UNITS'(1);
+    dispatches_before = q_dispatches[3];
+    post(3, OP_DECODE, 600);
+    post(3, OP_DECODE, 40, 1'b0, 3, 1'b0, 0);
+    post(3, OP_DECODE, 40, 1'b0, 3, 1'b1, 4);
+    post(3, OP_DECODE, 40, 1'b0, 3, 1'b1, 6);
+    doorbell(3);
+    while (q_dispatches[3] == dispatches_before) @(posedge clk);
+    slot_hold <= '1;
+    wait_status(3, Q_STATUS_HALTED_BIT, 1'b1, "stream record error");
+    wait_idle("stream record error");
+    expected = '{4};
+    check_skips("stream record error", expected);
+    read_q(3, Q_DESC_HEAD, head);
+    cpl_error_at.delete(bad_addr);
+    acknowledge(3);
+    ok_before = q_ok[3];
+    restart_after_failure(3, head);
+    q_next_record[3] = head;
+
+    // Dispatched stream jobs report nothing
+    slot_hold <= '0;
+    write_q(3, Q_CTRL, 32'h1);
+    post(3, OP_DECODE, 40, 1'b0, 3, 1'b1, 8);
+    post(3, OP_DECODE, 40, 1'b0, 3, 1'b1, 11);
+    doorbell(3);
+    wait_ok(3, ok_before + 3, "stream jobs dispatched");
+    acknowledge(3);
+    check_skips("stream jobs dispatched", none);
   endtask
 
   // A descriptor read fails while earlier jobs of its queue run
@@ -2204,7 +2331,8 @@ module tb_ctrl_jobs;
       last = post_ticket++;
       post_pending.push_back('{queue_id: QUEUE_W'(q),
                              op: ($urandom_range(7) == 0) ? OP_ENCODE : OP_DECODE,
-                             duration: $urandom_range(2, 6), read_error: 1'b0, chain: CHAIN_W'(3)});
+                             duration: $urandom_range(2, 6), read_error: 1'b0, chain: CHAIN_W'(3),
+                             stream: 1'b0, channel: '0});
     end
     while (post_served <= last) @(posedge clk);
   endtask
@@ -2584,6 +2712,7 @@ module tb_ctrl_jobs;
       test_interrupts();
       test_power();
       test_next_jobs();
+      test_stream_skip();
       test_reset();
     end else begin
       fail($sformatf("no case %s", case_name));
