@@ -13,7 +13,8 @@ were reorganised before any review, and the review made after their RTL added R4
 and R41. A review of decision feedback and of completion records written at their
 own ring positions, made before their RTL, added R42 to R46, and a review of the
 stream input, made before its RTL, added R47 to R50. R51 was found by reading the
-job manager's timing after a failed record write. Each row gives the failing case,
+job manager's timing after a failed record write. R52 was found in the released
+design, and the review of its fix, made before the RTL, added R53 and R54. Each row gives the failing case,
 its severity, the fix now in the design, and the test or run that covers it. A test
 that is not written yet says so.
 
@@ -573,3 +574,39 @@ that is not written yet says so.
      - Control-test case ``ctrl_drop_mark`` (a slot freed in the response's cycle and
        the two after it) and the job manager's assertion that no job at or above a
        failed position is chosen after the response
+   * - R52
+     - A stream job that ended before its transmission 0 packet started left its whole
+       chain at the source. Job A named an empty profile slot and ended with
+       ``PROFILE_EMPTY`` before asking for anything. Job B of the same channel asked
+       for transmission 0, the source sent chain A's marked first packet, and B took it
+       as its chain start and decoded chain A with an OK record. An abort while the
+       first request waited, ``LENGTH_ERROR``, and an abort or a dropped record
+       position before dispatch did the same.
+     - Data corruption
+     - Each channel counts the chains to skip. A bound job that stops or is released
+       before its chain start adds one, the job manager reports a stream job that it
+       drops from its stage, and that report is held behind a bound job that still
+       waits for its own chain start. While the count is above zero, a marked packet
+       at a first request is dropped, and every dropped marked packet takes one off.
+     - Stream unit phases ``chain skip`` and ``chain skip limit``, the job testbench's
+       reports of dropped stream jobs, and the stream proofs with the count in their
+       port model (``p_skip_kept``)
+   * - R53
+     - A job stop in the cycle of its marked first beat. The interface leaves it free
+       whether the beat is dropped as unrequested or taken and cut. Taken, the start
+       cleared nothing in the planned count, which still added the job's chain, so the
+       next job would have dropped its own chain start and taken the chain after it.
+     - Data corruption or hang
+     - The count steps up only for a job that ends with no stored packet starting for
+       it in that cycle. The withdrawal makes such a beat unrequested, and an
+       assertion checks that a chain start and its job's end never meet.
+     - Stream unit phase ``chain skip`` (a stop in the cycle of the first beat) and
+       the table's assertion ``a_start_not_ending``
+   * - R54
+     - A reset with a count above zero. The interface promised recovery after any
+       reset, but a reset clears the counts, so a chain left to skip became the next
+       job's chain.
+     - Documentation
+     - The interface limits the promise to a reset in mid-chain, and says that the
+       source must drop chains left to skip at a reset, or that you post jobs for them.
+     - Stream unit phase ``reset`` (a count cleared by the reset)
