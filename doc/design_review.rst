@@ -599,11 +599,16 @@ yet says so.
        outstanding did the same, and so would ``LENGTH_ERROR`` or a job aborted or
        dropped before dispatch.
      - Data corruption
-     - Each channel counts the chains of its jobs that ended before their
-       transmission 0 packet started, dispatched or not. While the count is above
-       zero a marked packet for a first request is dropped as a resynchronization
-       drop, and every marked packet that the channel drops takes one off.
-     - CHAIN_TESTS
+     - Each channel counts the chains to skip. A bound job that stops or is released
+       before its chain start adds one, the job manager reports a stream job that it
+       drops from its stage, and that report is held behind a bound job that still
+       waits for its own chain start. While the count is above zero, a marked packet
+       at a first request is dropped, and every dropped marked packet takes one off.
+     - Stream unit phases ``chain skip`` and ``chain skip limit``, the job testbench's
+       reports of dropped stream jobs, and the stream proofs with the count in their
+       port model (``p_skip_kept``), and the top-level cases
+       ``stream_skip_chain``, ``stream_skip_length``, ``stream_skip_abort``,
+       ``stream_skip_two`` and ``stream_skip_abort_queued``
    * - R54
      - The cap of 20 per queue kept 4 entries for each other queue only while one
        queue was busy. With queue 0 at 20 and record writes answered late, queue 1
@@ -631,3 +636,22 @@ yet says so.
        once it holds 4 or more. The guide points to it and does not restate it.
      - Control-test reserve phase, the model's test of the kept entries, and the
        top-level cases ``queue_limits`` and ``cpl_reserve_four``
+   * - R56
+     - A job stop in the cycle of its marked first beat. The interface leaves it free
+       whether the beat is dropped as unrequested or taken and cut. Taken, the start
+       cleared nothing in the planned count, which still added the job's chain, so the
+       next job would have dropped its own chain start and taken the chain after it.
+     - Data corruption or hang
+     - The count steps up only for a job that ends with no stored packet starting for
+       it in that cycle. The withdrawal makes such a beat unrequested, and an
+       assertion checks that a chain start and its job's end never meet.
+     - Stream unit phase ``chain skip`` (a stop in the cycle of the first beat) and
+       the table's assertion ``a_start_not_ending``
+   * - R57
+     - A reset with a count above zero. The interface promised recovery after any
+       reset, but a reset clears the counts, so a chain left to skip became the next
+       job's chain.
+     - Documentation
+     - The interface limits the promise to a reset in mid-chain, and says that the
+       source must drop chains left to skip at a reset, or that you post jobs for them.
+     - Stream unit phase ``reset`` (a count cleared by the reset)

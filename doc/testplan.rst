@@ -186,7 +186,11 @@ waking a sleeping one, records written at their own positions as jobs end, the
 head passing them in ring order, and interrupt coalescing.
 
 - Tests: ``ctrl`` (job testbench), top-level cases ``two_queues``,
-  ``decode_default`` and ``power_waves``.
+  ``decode_default`` and ``power_waves``. The job testbench also checks the
+  channels that the job manager reports for stream jobs that it ends without
+  dispatch: two staged stream jobs dropped by an abort, a stream job staged behind
+  a failed record write, and none for a refused stream descriptor (L = 0), a staged
+  memory job or dispatched stream jobs.
 - Cover points: ``hnl_fetch_cover`` and ``hnl_dispatch_cover`` priority points,
   ``c_dispatch_wake``.
 
@@ -403,6 +407,19 @@ rest of the old chain and a new chain, both buffers full with the port stalled, 
 reset in mid-packet and mid-chain with a beat in the first cycle after it, and the
 rate of the port with the consumer at full speed.
 
+The chain skip phase sends the whole chain of each job that ends before its chain
+start ahead of the next job's chain, and checks that every packet of it is dropped
+and counted and that the next job takes its own chain: a job released before it
+asks for anything (as after ``PROFILE_EMPTY``), jobs stopped with their first
+request open whose packet then comes unrequested or meets the next job's first
+request, a job stopped in the cycle of its marked first beat, jobs reported as
+ended without dispatch on a free channel and while the bound job still waits for
+its chain start (which then takes its own chain, or is stopped so that both
+chains go), two one-beat chains skipped back to back, and a chain start cut in
+mid-packet, which adds nothing. A second phase fills a channel's count to its
+limit of 255 and checks that 255 chains are skipped, and the reset phase checks
+that a reset clears a count.
+
 At the top level a stream source model in the testbench (``hnl_axis_source``)
 holds the packets of each chain, cut from the same LLR bytes as memory input by the
 model, and sends a packet of a channel only after it has seen the channel's request
@@ -524,7 +541,8 @@ the packet of its transmission 0 has started, whether or not the job was dispatc
   state, the simulator with the macro models), the ``top_stream_*`` cases in
   both simulators, except the tests of their own above, which run in the simulator,
   and the held-back loads of ``core``.
-- Cover points: ``hnl_stream_cover``, ``hnl_axis_source``,
+- Cover points: ``hnl_stream_cover`` (``c_skip_drop`` is a marked packet dropped at a
+  first request while its channel has chains to skip), ``hnl_axis_source``,
   ``hnl_stream_top_cover``, the front end's own points (a stream load admitted
   while a memory load waits for read data, both buffers full, a framing error) and
   ``c_core_load_wait_turn`` (a held-back load while both slots of the core ask).
