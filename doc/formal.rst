@@ -801,8 +801,9 @@ off the list.
      - none, because elaboration did not finish
    * - ``stream_progress``
      - 26, base case
-     - 12
-     - 12 to 17, depending on the load
+     - 8
+     - 11 to 17, depending on the load, and 8 after 41 s in a ``make ci`` run
+       beside two layouts
 
 The listed depths of the three job proofs and of ``stream_progress`` are
 misses against their stated depths. They give what is reached under load,
@@ -965,7 +966,7 @@ The progress proof does not close, and it is listed in
 These runs were made before the packet buffer moved to four packet records.
 On the present design, k-induction at depth 26 with N = 0 fails its induction
 step on ``p_progress`` again, after 70 to 105 s, and within the 180 s limit of
-a listed proof the base case reaches depth 12 to 17 without a failure (see
+a listed proof the base case reaches depth 11 to 17 without a failure (see
 Listed proofs in CI). The cover run reaches a wait of 4 cycles.
 
 Environment rules
