@@ -60,3 +60,9 @@ ifeq ($(DESIGN_NAME),hnl_dma)
 export CORE_UTILIZATION = 22
 export PLACE_DENSITY = 0.50
 endif
+
+# The one-core top at 30 % placed a parity buffer macro 24 um from the bottom
+# edge, below which its pins and the port pins left 1,398 router violations
+ifeq ($(DESIGN_NAME),hnl_scpcc_top_1core)
+export CORE_UTILIZATION = 27
+endif
