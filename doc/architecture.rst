@@ -1129,7 +1129,7 @@ job, a packet then holds its buffer for its fill, a read of about 240 cycles and
 drain, about 320 cycles in all, so the two buffers carry about 5 bytes a cycle
 against the 10.2 that the target rate needs (about 1.1 Gb/s). That rate has no target.
 The HARQ stream throughput run (``make test-harq-throughput-stream``) measured
-1.047 Gb/s while all slots were busy, with chains of 24 blocks on 16 channels.
+1.040 Gb/s while all slots were busy, with chains of 24 blocks on 16 channels.
 
 Each core has one load request port, which the loaders of its two slots share. A
 loader holds its request until the front end takes it, so the loads of one slot reach

@@ -550,7 +550,7 @@ yet says so.
        its HARQ read once its packet is complete, and the rate with combine on every
        stream job is measured and reported.
      - HARQ stream throughput run ``top_harq_throughput_stream`` (``make
-       test-harq-throughput-stream``, 1.047 Gb/s), reported beside the memory HARQ
+       test-harq-throughput-stream``, 1.040 Gb/s), reported beside the memory HARQ
        run (1.278 Gb/s)
    * - R50
      - A transmission with no bytes hung its job. Keep masks that keep no parity

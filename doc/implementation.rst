@@ -439,19 +439,18 @@ What was not run
   each of these runs the worst path passes inverters of the smallest size
   that drive 26 to 35 loads, and the estimate calls the clock met (3 to
   92 ps). None of these settings is kept.
-- On the release 1.3 tree two synthesis timing reports read negative, and
-  neither path has been mended in the RTL. The one-core top reads -132.6 ps
-  at 20 endpoints from the front end's group read pointer
-  (``u_groups.held_rd_r``) into the stream packet buffer's byte window
-  (``u_stream.u_buffer.window_r``), through the bytes consumed, the window's
-  count and its byte shift. The front end reads -45.1 ps from the input
-  reader's byte count into the group sequencer's owed count
-  (``u_in_reader.count_r`` into ``u_groups.in_owed_r``). The estimates read
-  3 ps each, the front end's layout meets setup at WC by 331.8 ps and the
-  one-core top's by 129.1 ps, and the full-size synthesis report reads
-  1.2 ps with neither path among its 20 worst. The job manager's -71.7 ps
-  came from its RTL with a rank for each queue, and its final RTL reads
-  14.4 ps.
+- On the present tree the front end's own timing report reads -184.1 ps at
+  all 20 reported endpoints, from the load request port's slot number
+  (``i_load_req``) through the stream wait, the load arbiter and the context
+  read address into the context read data
+  (``u_context.u_contexts.g_registers.rd_data_r``), behind the port's 470 ps
+  input delay. The path has not been mended in the RTL. Its estimate reads
+  27 ps, the front end's layout meets setup at WC by 232.6 ps, and the
+  one-core top's timing report reads 53.1 ps with no front-end endpoint among
+  its 20 worst. The release 1.3 RTL read -45.1 ps in the front end's report
+  (the input reader's byte count into the group sequencer's owed count) and
+  -132.6 ps in the one-core top's (the group read pointer into the stream
+  buffer's byte window), and neither path is among the 20 worst now.
 - The job manager's equivalence check on the RTL with a rank for each queue
   gave no answer, because the RTL changed between that run's synthesis and
   its check. The run on the final RTL was proved equivalent, and so was the
@@ -468,7 +467,7 @@ Every row is of the release 1.0 RTL unless it says otherwise, with the
 constraints of ``syn/`` and the settings of ``pnr/config.mk`` as they stand:
 the macros turned and moved for their pins, rows 5 µm from their sides and
 M5 blocked over the register files' pin gaps. The layouts ran with three
-threads (``PNR_JOBS``), and those of the release 1.3 tree with two, on a
+threads (``PNR_JOBS``), and those of the present tree with two to four, on a
 shared machine whose eight processors also ran tests, so run times are
 wall-clock times on that machine. A layout's time counts its synthesis, the
 flow, the sign-off and the equivalence check. The target for every layout is
@@ -522,14 +521,21 @@ attempts that missed are named in their rows.
        release RTL)
      - ``make pnr PNR_TOPS=hnl_engine``
    * - ``hnl_core``
-     - Present RTL, with the decision-feedback stage and the select copies of
-       the engine, the gearboxes and the output unit. Synthesis: 335,328
-       cells, 41,414 flops, 58 macros, setup slack 32 ps by the estimate and
-       107.3 ps in the timing report. Layout: 399,346 cells, 72,726 µm² of
-       cells on a die of 476.2 µm, setup and hold slack 319.3 and 50.4 ps at
-       WC, 998.1 and 4.4 ps at BC, 0 unrouted nets, 0 router DRC violations,
-       equivalent. The worst WC setup path after layout is the engine's
-       feedback loop (``u_engine.u_vote.u_feedback.syndrome_r`` into itself).
+     - Present RTL, with the stream error mark and stop of a slot and the
+       load port that passes its turn on a held-back load. Synthesis: 335,081
+       cells, 41,429 flops, 58 macros, setup slack 144.3 ps by the estimate
+       and 115.6 ps in the timing report (a slot's call count into its access
+       count). Layout: 408,691 cells, 73,297 µm² of cells on a die of
+       476.2 µm, setup and hold slack 272.3 and 40.0 ps at WC, 937.9 and
+       8.9 ps at BC, 418,756 routed nets, 0 unrouted nets, 0 router DRC
+       violations, equivalent. The worst WC setup path after layout is the
+       engine's feedback loop (``u_engine.u_vote.u_feedback.syndrome_r`` into
+       itself), and the least BC hold slack is at an E2 bank from the write
+       unit's address. The release 1.2 RTL, with the decision-feedback stage:
+       synthesis 335,328 cells, 41,414 flops, setup slack 32 ps by the
+       estimate and 107.3 ps in the timing report. Layout 399,346 cells,
+       setup and hold slack 319.3 and 50.4 ps at WC, 998.1 and 4.4 ps at BC,
+       equivalent.
        Release 1.0: synthesis 310,130 cells, 37,235 flops, setup slack 16 ps
        by the estimate and 117.8 ps in the timing report. Layout, second
        attempt, with the macros turned and moved for their pins, rows 5 µm
@@ -542,8 +548,9 @@ attempts that missed are named in their rows.
        select copies, left 9 DRC violations (end-of-line and metal spacing,
        and one short to a power stripe) at the M4 pins of the E1 banks 6 and
        8 and the E2 bank 11.
-     - 3 min 56 s synthesis, 35 min in all, three threads, beside other runs
-       (release 1.0: 30 min 37 s, and 81 min for its first attempt)
+     - 1 min 6 s synthesis, 14 min in all, three threads, beside other runs
+       (release 1.2: 35 min, release 1.0: 30 min 37 s, and 81 min for its
+       first attempt)
      - ``make pnr PNR_TOPS=hnl_core``
    * - ``hnl_dma``
      - Synthesis of the release RTL: 106,286 cells, 26,211 flops, 22 macros,
@@ -563,25 +570,26 @@ attempts that missed are named in their rows.
      - 22 s synthesis, 7 min 3 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_dma``
    * - ``hnl_front_end``
-     - The release 1.3 tree, with the stream unit and its packet buffer.
-       Synthesis: 95,790 cells, 16,285 µm², 20,755 flops, 1 macro
-       (``fakeram7_256x256``, as budgeted), setup slack 3 ps by the estimate
-       and -45.1 ps in the timing report. Two of the 20 reported endpoints
-       are negative, both from the input reader's byte count
-       (``u_in_reader.count_r``) into the group sequencer's owed count
-       (``u_groups.in_owed_r``, -45.1 and -42.8 ps), and the next reads
-       16.8 ps on the same path. Layout: 118,373 cells, 18,226 µm² of cells
-       on a die of 237.3 µm, setup and hold slack 331.8 and 50.8 ps at WC,
-       816.7 and 11.8 ps at BC, 122,808 routed nets, 0 unrouted nets, 0
-       router DRC violations, equivalent. The worst WC setup path after
-       layout runs from the stream port (``i_llr_tdest``) into the packet
-       buffer's status register. Release 1.0: synthesis 54,290 cells, 11,087
-       flops, 0 macros, 137 ps by the estimate and 259.7 ps in the timing
-       report. Layout 63,840 cells, 8,215 µm² of cells on a die of 161.3 µm,
-       setup and hold slack 526.9 and 40.0 ps at WC, 996.7 and 13.9 ps at
-       BC, equivalent.
-     - 1 min 2 s synthesis, 25 min in all, two threads, beside other runs
-       (release 1.0: 2 min 46 s, three threads)
+     - Present RTL, with the stream unit, its packet buffer and count of
+       chains to skip, and the wait of a held-back load. Synthesis: 98,587
+       cells, 16,638 µm², 21,043 flops, 1 macro (``fakeram7_256x256``, as
+       budgeted), setup slack 27 ps by the estimate and -184.1 ps in the
+       timing report. Every one of the 20 reported endpoints is negative
+       (-184.1 to -177.0 ps), each from the load request port's slot number
+       (``i_load_req``) through the stream wait, the load arbiter and the
+       context read address into the context read data
+       (``u_context.u_contexts.g_registers.rd_data_r``), behind the port's
+       470 ps input delay. Layout: 121,694 cells, 18,732 µm² of cells on a
+       die of 239.8 µm, setup and hold slack 232.6 and 56.6 ps at WC, 769.9
+       and 11.7 ps at BC, 126,258 routed nets, 0 unrouted nets, 0 router DRC
+       violations, equivalent. The worst WC setup path after layout runs from
+       the stream port (``i_llr_tdest``) into the packet buffer's status
+       register. The release 1.3 RTL read 3 ps by the estimate and -45.1 ps
+       in the timing report (the input reader's byte count into the group
+       sequencer's owed count), with the same port path at 67.9 ps, and
+       331.8 ps at WC after layout.
+     - 23 s synthesis, 7 min in all, two threads, beside other runs
+       (release 1.3: 25 min)
      - ``make pnr PNR_TOPS=hnl_front_end``
    * - ``hnl_encoder``
      - Synthesis: 77,118 cells, 13,505 flops, 1 macro, setup slack 18 ps by the
@@ -592,25 +600,20 @@ attempts that missed are named in their rows.
      - 3 min 45 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_encoder``
    * - ``hnl_job_mgr``
-     - The release 1.3 tree, with the stream channel binding, the drop mark
-       checked at the choice of a slot and the record pick with a rank
-       registered for each entry. Synthesis: setup slack 14.4 ps in the
-       timing report, port paths worst. Layout: 83,645 cells, setup and hold
-       slack 100.4 and 36.0 ps at WC, 718.8 and 4.3 ps at BC, 0 unrouted nets,
-       0 router DRC violations, equivalent. The worst WC register-to-register
-       path after layout is the record pick tree (359 ps). A run that
-       synthesized the RTL with a rank for each queue read -71.7 ps in the
-       synthesis report (the completion writer's outstanding queue pointer
-       into the written flags) and 247.2 ps at WC after layout, and its
-       equivalence check gave no answer, because the per-entry rank landed
-       between its synthesis and its check, so the check compared the netlist
-       with RTL it was not built from. With a rank for each queue the layout
-       read 297.6 ps at WC and was equivalent. The run before this release,
-       with completion records at their own ring positions and ring distances
-       taken modulo the 16-bit index, read 98.8 ps in synthesis and 190.0 ps
-       at WC and was equivalent.
-     - 31 min in all for the run with a rank for each queue, two threads,
-       beside other runs
+     - Present RTL, with the stream channel binding, the drop mark checked
+       at the choice of a slot, the record pick with a rank registered for
+       each entry, the completion-buffer reserve of each queue and the report
+       of stream jobs dropped before dispatch. Synthesis: 70,384 cells,
+       9,788 µm², 15,304 flops, setup slack 10 ps by the estimate (a port
+       path, ``i_done_valid`` to ``o_done_ready``) and 77.6 ps in the timing
+       report (an entry's position into the record pick's group register).
+       Layout: 82,636 cells, 10,842 µm² of cells on a die of 184.6 µm, setup
+       and hold slack 210.1 and 40.1 ps at WC, 769.4 and 3.0 ps at BC, 85,864
+       routed nets, 0 unrouted nets, 0 router DRC violations, equivalent. The
+       worst WC setup path after layout runs from ``i_done_valid`` into the
+       done report register. The release 1.3 RTL read 14.4 ps in the timing
+       report and 100.4 ps at WC after layout.
+     - 5 min in all, two threads, beside other runs (release 1.3: 31 min)
      - ``make pnr PNR_TOPS=hnl_job_mgr``
    * - ``hnl_profile_store``
      - Synthesis: 24,033 cells, 5,821 flops, 15 macros, setup slack 36 ps by the
@@ -637,58 +640,55 @@ attempts that missed are named in their rows.
      - 56 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_power_ctrl``
    * - ``hnl_scpcc_top_1core``
-     - Layout of the release 1.3 tree, from the synthesis in the next row:
-       732,425 cells, 133,728 µm² of cells on a die of 655.1 µm, 97 macros,
-       setup and hold slack 129.1 and 51.2 ps at WC, 609.2 and 1.9 ps at BC,
-       746,125 routed nets, 0 unrouted nets, 0 router DRC violations,
+     - Layout of the present tree, second attempt, at 27 % utilization:
+       729,798 cells, 134,112 µm² of cells on a die of 691.5 µm, 97 macros,
+       setup and hold slack 206.5 and 40.6 ps at WC, 686.3 and 10.4 ps at BC,
+       743,655 routed nets, 0 unrouted nets, 0 router DRC violations,
        equivalent. The worst WC setup path runs from the stream port's
-       ``i_llr_tdest`` to its ``o_llr_tready``, and the least BC hold slack
-       is at a permutation memory of the core, from the profile store's
-       ``perm_beat_row_r``. Release 1.0, second attempt, with the macro
-       settings of ``hnl_core``'s second: 651,066 cells, 119,837 µm² of cells
-       on a die of 619.1 µm, setup and hold slack 189.3 and 49.2 ps at WC,
-       661 and 8.2 ps at BC, 0 unrouted nets, 0 router DRC violations,
-       equivalent. The first attempt, with the earlier macro settings and on
-       the earlier RTL, left 24 DRC violations, 21 of them (4 shorts among
-       them) at the pins and power stripes of four register files: two SYS
-       banks of the core, read client 2's data FIFO in the DMA and the
-       profile store's permutation memory.
-     - 10 min synthesis, 53 min layout, 7 min 26 s equivalence, 72 min in
-       all, two threads, 11.1 GB, beside other runs (release 1.0: 29 min
-       52 s on three threads, and 78 min for its first attempt)
+       ``i_llr_tdest`` into the packet buffer's status register, and the
+       least BC hold slack is at the packet buffer macro, from the stream
+       receiver's write data. The first attempt, at the common 30 %, placed a
+       parity buffer macro of the core 24 µm above the die's bottom edge.
+       Global routing ended with 12,267 tracks of overflow around it, and the
+       router left 1,398 violations within 100 µm of that edge (DeadEnd,
+       end-of-line keep-out and shorts, most against the M4 supply stripes).
+       Release 1.3: 732,425 cells at 30 %, setup and hold slack 129.1 and
+       51.2 ps at WC, 609.2 and 1.9 ps at BC, equivalent. Release 1.0,
+       second attempt, with the macro settings of ``hnl_core``'s second:
+       651,066 cells, setup and hold slack 189.3 and 49.2 ps at WC, 661 and
+       8.2 ps at BC, equivalent. Its first attempt, with the earlier macro
+       settings, left 24 DRC violations at the pins and power stripes of four
+       register files.
+     - 1 min 45 s synthesis, 19 min in all, four threads, 11.5 GB, beside
+       other runs (first attempt: 33 min to the failed route; release 1.3:
+       72 min on two threads)
      - ``make pnr PNR_TOPS=hnl_scpcc_top_1core``
    * - ``hnl_scpcc_top_1core``, synthesis
-     - The release 1.3 tree: 656,333 cells, 126,453 µm², 114,408 flops, 97
+     - The present tree: 659,955 cells, 126,904 µm², 114,701 flops, 97
        macros (58 in its core and 39 outside it, as budgeted), setup slack
-       3 ps by the estimate and -132.6 ps in the timing report. All 20
-       reported endpoints are negative (-132.6 to -82.6 ps), each from the
-       front end's group read pointer (``u_front_end.u_groups.held_rd_r``)
-       into the stream packet buffer's byte window
-       (``u_front_end.u_stream.u_buffer.window_r``). The held group's
-       consumed byte count (``i_byte_consume`` of the buffer) is subtracted
-       from the bytes left for the next byte count, which masks the window,
-       and selects the window's shift. On the way the path passes an
-       inverter with 135 loads and an AND with 173. The worst estimate path
-       (3.5 ps) runs from the same pointer into the window offset
-       (``offset_r``). Release 1.0
-       read -15.8 ps in the timing report and 27 ps by the estimate, with
-       578,414 cells, 98,691 flops and 96 macros.
-     - 7 min 55 s on two threads, 2.6 GB, beside other runs (release 1.0:
-       3 min 32 s on three threads)
+       3 ps by the estimate and 53.1 ps in the timing report. The 20 worst
+       reported endpoints run from an entry's position in the job manager
+       (``u_job_mgr.ent_pos_r``) into the record pick's group register
+       (``u_cpl_writer.group_r``), and the worst estimate path (3.0 ps) from
+       ``i_rst_n`` into a slot status register of the core. The release 1.3
+       tree read -132.6 ps in the timing report, from the front end's group
+       read pointer into the stream packet buffer's byte window, and release
+       1.0 -15.8 ps.
+     - 1 min 34 s on two threads, beside other runs (release 1.3: 7 min
+       55 s)
      - ``make synth SYNTH_TOPS=hnl_scpcc_top_1core``
    * - ``hnl_scpcc_top_1core``, netlist from reset
-     - Pass on the netlist of the release 1.3 tree: every valid, ready and
+     - Pass on the netlist of the present tree: every valid, ready and
        interrupt output, the stream port's ``tready`` and the sixteen stream
        request lines among them, known through 200 cycles after 8 cycles of
        reset from unknown values.
      - 14 s
      - ``make netlist-reset``
    * - ``hnl_scpcc_top_1core``, netlist decode
-     - Pass on the netlist of the release 1.3 tree, with the memory model that
+     - Pass on the netlist of the present tree, with the memory model that
        refuses unknown write bytes: three decode jobs of ``decode_default`` in
        10,448 cycles, 12,088 output bytes, the records and the interrupt as the
        model gives. The case sends no stream packet, so the stream unit is
-       idle. The per-call monitor is off on a netlist. Release 1.0 took
-       10,604 cycles.
-     - 2 min 2 s
+       idle. The per-call monitor is off on a netlist.
+     - 21 s
      - ``make netlist-decode``
