@@ -406,10 +406,14 @@ What was not run
 - The full-size top is synthesized but neither laid out nor proved whole,
   because its netlist is too large. Its units and the one-core top are laid
   out instead, with the results below.
-- On the release 1.3 tree the full-size timing report reads 1.2 ps and no
-  endpoint is negative, while the reports of the front end, the job manager
-  and the one-core top read negative (see below). Every earlier full-size
-  run missed. The release 1.2 tree read -45.2 ps at 20
+- On the present tree the full-size timing report reads -210.8 ps at all 20
+  reported endpoints, from the register block's request (``u_regs.req_r``)
+  through the decode of a ``Q_CTRL`` write into the job manager's next record
+  position (``u_queue_regs.alloc_r``, 16 endpoints) and its written flags
+  (``u_cpl_flags.written_r``, 4, down to -84.0 ps). The path passes four
+  cells of about 200 ps each on high-fanout nets. It has not been mended in
+  the RTL. The estimate reads 1 ps. The release 1.3 tree read 1.2 ps with no
+  negative endpoint, the only full-size run that met. The release 1.2 tree read -45.2 ps at 20
   endpoints of the job manager's record pick (``u_cpl_writer.last_queue_r``
   into ``u_cpl_writer.group_r``), before the ring distances were taken
   modulo the 16-bit index. The first attempt with the decision-feedback
@@ -484,7 +488,11 @@ attempts that missed are named in their rows.
      - Run time
      - Make target
    * - ``hnl_scpcc_top``
-     - Synthesis of the release 1.3 tree: 3,055,209 cells, 595,208 µm²,
+     - Synthesis of the present tree: 3,060,808 cells, 595,529 µm², 407,058
+       flops, 503 macros (58 in each core and 39 outside them, as
+       budgeted), setup slack 1 ps by the estimate and -210.8 ps in the
+       timing report (see What was not run), 4 min 37 s on six threads.
+       The release 1.3 tree: 3,055,209 cells, 595,208 µm²,
        406,761 flops, 503 macros (58 in each core and 39 outside them, the
        stream packet buffer among them, as budgeted), setup slack 2 ps by
        the estimate and 1.2 ps in the timing report. No reported endpoint is
