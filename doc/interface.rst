@@ -674,9 +674,9 @@ A descriptor is 64 bytes, little-endian.
    * - 0x00
      - ``CONTROL``
      - [1:0] operation (1 encode, 2 decode), [6:4] profile slot, [8] early
-       termination, [9] HARQ combine, [10] HARQ store (decode only, ignored by an
-       encode), [11] STREAM (decode input from the stream), [15:12] CHANNEL (stream
-       channel, read only with STREAM set),
+       termination, [9] HARQ combine and [10] HARQ store (all three decode only,
+       ignored by an encode), [11] STREAM (decode input from the stream), [15:12]
+       CHANNEL (stream channel, read only with STREAM set),
        [31:16] chain length L (1 to 65,535)
    * - 0x04
      - ``TAG``
