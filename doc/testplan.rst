@@ -159,6 +159,13 @@ profile copies of the same slot.
 - Tests: ``ctrl`` (profile testbench), top-level cases ``commit_errors``,
   ``commit_race`` and ``profile_corners``, and ``regs_header``, which compares
   every define of the C register header with the package.
+- The job testbench of ``ctrl`` writes every writable queue register but the two
+  tails, on every queue, with full strobes, each single byte lane and no lane,
+  and reads each back as the next access. It checks that read-only registers
+  refuse writes, that base and size writes are refused while a queue is
+  enabled, has a job in flight or aborts, that every ``Q_CTRL`` write is refused
+  during an abort, and that reads and writes at the port's fastest rate see
+  every write taken before them.
 - Cover points: ``commit_code_cg``, ``profile_commit_cg``.
 
 Profiles in use

@@ -2767,6 +2767,8 @@ module tb_ctrl_jobs;
     for (int delay = 0; delay < 3; delay++) drop_mark_once(delay);
   endtask
 
+  `include "hnl_tb_jobs_registers.svh"
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -2809,6 +2811,7 @@ module tb_ctrl_jobs;
       test_interrupts();
       test_power();
       test_next_jobs();
+      test_register_writes();
       test_stream_skip();
       test_reset();
     end else begin
