@@ -2768,10 +2768,17 @@ module tb_ctrl_jobs;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Q_CTRL write races
+  // ---------------------------------------------------------------------------
+
+  `include "hnl_tb_jobs_races.svh"
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
-  // +case=wrap or +case=drop_mark runs that case alone, and no case runs the rest
+  // +case=wrap, +case=drop_mark or +case=ctrl_races runs that case alone, and no
+  // case runs the rest
   initial begin
     int seed;
     string case_name;
@@ -2791,6 +2798,8 @@ module tb_ctrl_jobs;
       test_wrap();
     end else if (case_name == "drop_mark") begin
       test_drop_mark();
+    end else if (case_name == "ctrl_races") begin
+      test_ctrl_races();
     end else if (case_name == "") begin
       test_basic();
       test_priority();

@@ -7,10 +7,11 @@ CTRL_JOBS_TB := -f dv/ctrl/tb_ctrl_jobs.f
 # with the RAM macros' models, since its permutations go behind them. The ring
 # index wrap case passes over a million cycles and has parts of its own. Its
 # Verilator run takes minutes, but it reaches a line of the queue registers
-# that the other runs of the job testbench miss.
+# that the other runs of the job testbench miss. The Q_CTRL write races run in
+# the simulator only, as a case of their own.
 TESTS += ctrl
 ctrl_PARTS := ctrl_profile_verilator ctrl_jobs_verilator ctrl_jobs_wrap_verilator ctrl_profile_sim \
-	ctrl_profile_sim_macros ctrl_jobs_sim ctrl_jobs_wrap_sim
+	ctrl_profile_sim_macros ctrl_jobs_sim ctrl_jobs_wrap_sim ctrl_jobs_races_sim
 VERILATOR_RUNS += ctrl_profile_verilator ctrl_jobs_verilator ctrl_jobs_wrap_verilator
 
 ctrl_profile_verilator_CMD = $(call verilator_run,ctrl_profile_verilator,\
@@ -33,6 +34,7 @@ ctrl_profile_sim_CMD = $(call sim_run,$(CTRL_PROFILE_TB),tb_ctrl_profile,23,+see
 ctrl_profile_sim_macros_CMD = $(call sim_run,$(MACRO_VIEW) $(CTRL_PROFILE_TB),tb_ctrl_profile,25,+seed=25)
 ctrl_jobs_sim_CMD = $(call sim_run,$(CTRL_JOBS_TB),tb_ctrl_jobs,24,+seed=24)
 ctrl_jobs_wrap_sim_CMD = $(call sim_run,$(CTRL_JOBS_TB),tb_ctrl_jobs,26,+seed=26 +case=wrap)
+ctrl_jobs_races_sim_CMD = $(call sim_run,$(CTRL_JOBS_TB),tb_ctrl_jobs,28,+seed=28 +case=ctrl_races)
 
 $(call test_parts,ctrl)
 
