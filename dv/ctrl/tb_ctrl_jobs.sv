@@ -2767,11 +2767,14 @@ module tb_ctrl_jobs;
     for (int delay = 0; delay < 3; delay++) drop_mark_once(delay);
   endtask
 
+  `include "hnl_tb_jobs_late.svh"
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
-  // +case=wrap or +case=drop_mark runs that case alone, and no case runs the rest
+  // +case=wrap, +case=drop_mark or +case=late_response runs that case alone, and
+  // no case runs the rest
   initial begin
     int seed;
     string case_name;
@@ -2791,6 +2794,8 @@ module tb_ctrl_jobs;
       test_wrap();
     end else if (case_name == "drop_mark") begin
       test_drop_mark();
+    end else if (case_name == "late_response") begin
+      test_late_response();
     end else if (case_name == "") begin
       test_basic();
       test_priority();

@@ -10,7 +10,7 @@ CTRL_JOBS_TB := -f dv/ctrl/tb_ctrl_jobs.f
 # that the other runs of the job testbench miss.
 TESTS += ctrl
 ctrl_PARTS := ctrl_profile_verilator ctrl_jobs_verilator ctrl_jobs_wrap_verilator ctrl_profile_sim \
-	ctrl_profile_sim_macros ctrl_jobs_sim ctrl_jobs_wrap_sim
+	ctrl_profile_sim_macros ctrl_jobs_sim ctrl_jobs_wrap_sim ctrl_jobs_late_sim
 VERILATOR_RUNS += ctrl_profile_verilator ctrl_jobs_verilator ctrl_jobs_wrap_verilator
 
 ctrl_profile_verilator_CMD = $(call verilator_run,ctrl_profile_verilator,\
@@ -33,6 +33,10 @@ ctrl_profile_sim_CMD = $(call sim_run,$(CTRL_PROFILE_TB),tb_ctrl_profile,23,+see
 ctrl_profile_sim_macros_CMD = $(call sim_run,$(MACRO_VIEW) $(CTRL_PROFILE_TB),tb_ctrl_profile,25,+seed=25)
 ctrl_jobs_sim_CMD = $(call sim_run,$(CTRL_JOBS_TB),tb_ctrl_jobs,24,+seed=24)
 ctrl_jobs_wrap_sim_CMD = $(call sim_run,$(CTRL_JOBS_TB),tb_ctrl_jobs,26,+seed=26 +case=wrap)
+
+# Enables retried while a late record response or a dropped job is outstanding,
+# and resets swept over a register write
+ctrl_jobs_late_sim_CMD = $(call sim_run,$(CTRL_JOBS_TB),tb_ctrl_jobs,28,+seed=28 +case=late_response)
 
 $(call test_parts,ctrl)
 
