@@ -29,18 +29,14 @@
   localparam int RACE_FAST = 2;
   localparam int RACE_CAP_JOBS = CPL_QUEUE_CAP;
 
-  // Q_CTRL values
+  // Q_CTRL values beside those of the register phase
   localparam logic [31:0] CTRL_OFF = 32'h0;
   localparam logic [31:0] CTRL_ON = 32'h1;
-  localparam logic [31:0] CTRL_ABORT = 32'h4;
   localparam logic [31:0] CTRL_ON_IRQ = 32'h9;
   localparam logic [31:0] CTRL_ON_HIGH_IRQ = 32'hB;
   localparam logic [31:0] CTRL_ABORT_IRQ = 32'hC;
 
-  // Q_STATUS values
-  localparam logic [31:0] STATUS_ENABLED = 32'h1;
-  localparam logic [31:0] STATUS_ABORT_DONE = 32'h8;
-  localparam logic [31:0] STATUS_IRQ = 32'h10;
+  // Q_STATUS values beside those of the register phase
   localparam logic [31:0] STATUS_DESC_HALT = 32'h102;
   localparam logic [31:0] STATUS_CPL_HALT = 32'h202;
 

@@ -2775,12 +2775,14 @@ module tb_ctrl_jobs;
 
   `include "hnl_tb_jobs_races.svh"
 
+  `include "hnl_tb_jobs_late.svh"
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
-  // +case=wrap, +case=drop_mark or +case=ctrl_races runs that case alone, and no
-  // case runs the rest
+  // +case=wrap, +case=drop_mark, +case=ctrl_races, +case=late_response or
+  // +case=reset_in_write runs that case alone, and no case runs the rest
   initial begin
     int seed;
     string case_name;
@@ -2802,6 +2804,10 @@ module tb_ctrl_jobs;
       test_drop_mark();
     end else if (case_name == "ctrl_races") begin
       test_ctrl_races();
+    end else if (case_name == "late_response") begin
+      test_late_response();
+    end else if (case_name == "reset_in_write") begin
+      test_reset_in_write();
     end else if (case_name == "") begin
       test_basic();
       test_priority();
