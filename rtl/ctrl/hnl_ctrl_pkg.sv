@@ -147,6 +147,19 @@ package hnl_ctrl_pkg;
     logic [AXI_ADDR_W-1:0] cpl_next_addr;
   } hnl_queue_view_t;
 
+  // Queue register writes waiting for their check, one flag per writable register
+  typedef struct packed {
+    logic ctrl;
+    logic desc_base_lo;
+    logic desc_base_hi;
+    logic desc_size;
+    logic cpl_base_lo;
+    logic cpl_base_hi;
+    logic cpl_size;
+    logic irq_count;
+    logic irq_timeout;
+  } hnl_queue_write_t;
+
   // Per-queue events reported to the queue registers
   typedef struct packed {
     logic fetch_issue;

@@ -66,16 +66,19 @@ module hnl_job_queue_regs
   logic             [           7:0]                  bus_offset;
   logic             [          31:0]                  read_value;
   logic                                               read_error;
-  logic                                               reg_refused;
-  logic                                               write_refused;
-  logic             [          31:0]                  merged;
+  logic                                               read_only;
   logic                                               bus_write;
+  hnl_queue_write_t [NUM_QUEUES-1:0]                  write_hit_nxt;
+  hnl_queue_write_t [NUM_QUEUES-1:0]                  write_hit_r;
+  logic             [          31:0]                  write_data_r;
+  logic             [           3:0]                  write_strb_r;
+  logic             [NUM_QUEUES-1:0]                  ctrl_refused;
+  logic             [NUM_QUEUES-1:0]                  write_refused;
   logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] unacked;
   logic             [NUM_QUEUES-1:0]                  irq_raw;
   logic             [NUM_QUEUES-1:0]                  tail_too_far;
   logic             [NUM_QUEUES-1:0]                  ack_too_far;
   logic             [NUM_QUEUES-1:0]                  enable_locked;
-  logic                                               ctrl_refused;
   logic             [NUM_QUEUES-1:0]                  config_locked;
   logic             [NUM_QUEUES-1:0]                  settled;
   logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] dropped;
@@ -93,14 +96,13 @@ module hnl_job_queue_regs
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Register read and write checks
+  // Register reads
   // ---------------------------------------------------------------------------
 
   always_comb begin
     read_value = '0;
     read_error = 1'b0;
-    reg_refused = 1'b0;
-    merged = '0;
+    read_only  = 1'b0;
     case (bus_offset)
       Q_CTRL: begin
         read_value[Q_CTRL_ENABLE_BIT] = enable_r[bus_queue];
@@ -115,85 +117,81 @@ module hnl_job_queue_regs
         read_value[Q_STATUS_ABORT_DONE_BIT] = abort_done_r[bus_queue];
         read_value[Q_STATUS_IRQ_BIT] = irq_r[bus_queue];
         read_value[Q_STATUS_CAUSE_LSB+:4] = cause_r[bus_queue];
-        reg_refused = 1'b1;
+        read_only = 1'b1;
       end
-      Q_DESC_BASE_LO: begin
-        read_value = desc_base_r[bus_queue][31:0];
-        reg_refused = config_locked[bus_queue];
-      end
-      Q_DESC_BASE_HI: begin
-        read_value[BASE_HI_W-1:0] = desc_base_r[bus_queue][AXI_ADDR_W-1:32];
-        reg_refused = config_locked[bus_queue];
-      end
-      Q_DESC_SIZE: begin
-        read_value[RING_SIZE_W-1:0] = desc_size_r[bus_queue];
-        reg_refused = config_locked[bus_queue];
-      end
+      Q_DESC_BASE_LO: read_value = desc_base_r[bus_queue][31:0];
+      Q_DESC_BASE_HI: read_value[BASE_HI_W-1:0] = desc_base_r[bus_queue][AXI_ADDR_W-1:32];
+      Q_DESC_SIZE: read_value[RING_SIZE_W-1:0] = desc_size_r[bus_queue];
       Q_DESC_TAIL: read_value[RING_IDX_W-1:0] = desc_tail_r[bus_queue];
       Q_DESC_HEAD: begin
         read_value[RING_IDX_W-1:0] = desc_head_r[bus_queue];
-        reg_refused = 1'b1;
+        read_only = 1'b1;
       end
-      Q_CPL_BASE_LO: begin
-        read_value = cpl_base_r[bus_queue][31:0];
-        reg_refused = config_locked[bus_queue];
-      end
-      Q_CPL_BASE_HI: begin
-        read_value[BASE_HI_W-1:0] = cpl_base_r[bus_queue][AXI_ADDR_W-1:32];
-        reg_refused = config_locked[bus_queue];
-      end
-      Q_CPL_SIZE: begin
-        read_value[RING_SIZE_W-1:0] = cpl_size_r[bus_queue];
-        reg_refused = config_locked[bus_queue];
-      end
+      Q_CPL_BASE_LO: read_value = cpl_base_r[bus_queue][31:0];
+      Q_CPL_BASE_HI: read_value[BASE_HI_W-1:0] = cpl_base_r[bus_queue][AXI_ADDR_W-1:32];
+      Q_CPL_SIZE: read_value[RING_SIZE_W-1:0] = cpl_size_r[bus_queue];
       Q_CPL_HEAD: begin
         read_value[RING_IDX_W-1:0] = cpl_head_r[bus_queue];
-        reg_refused = 1'b1;
+        read_only = 1'b1;
       end
       Q_CPL_TAIL: read_value[RING_IDX_W-1:0] = cpl_tail_r[bus_queue];
       Q_IRQ_COUNT: read_value[IRQ_COUNT_W-1:0] = irq_count_r[bus_queue];
       Q_IRQ_TIMEOUT: read_value = irq_timeout_r[bus_queue];
       Q_DROPPED: begin
         read_value[RING_IDX_W-1:0] = dropped[bus_queue];
-        reg_refused = 1'b1;
+        read_only = 1'b1;
       end
       Q_ABORT_FIRST: begin
         read_value[RING_IDX_W-1:0] = abort_first_r[bus_queue];
-        reg_refused = 1'b1;
+        read_only = 1'b1;
       end
       Q_ABORT_COUNT: begin
         read_value[RING_IDX_W-1:0] = abort_count_r[bus_queue];
-        reg_refused = 1'b1;
+        read_only = 1'b1;
       end
       default: begin
         read_error = 1'b1;
       end
     endcase
-
-    merged = apply_strobes(read_value, i_req.wdata, i_req.wstrb);
   end
-
-  // Refuse every Q_CTRL write while the queue aborts, and one with ENABLE set
-  // while a queue stopped by an error has a job in flight
-  assign ctrl_refused = aborting_r[bus_queue] || (enable_locked[bus_queue]
-      && merged[Q_CTRL_ENABLE_BIT] && !merged[Q_CTRL_ABORT_BIT]);
-  assign write_refused = (bus_offset == Q_CTRL) ? ctrl_refused : reg_refused;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_r <= '0;
     end else if (i_req_valid) begin
       rsp_r.rdata <= i_req.write ? '0 : read_value;
-      rsp_r.error <= read_error || (i_req.write && write_refused);
+      rsp_r.error <= read_error || (i_req.write && read_only);
     end
   end
 
-  // Tail writes are checked in the cycle after the request, from registers,
-  // and answered then; the next access comes at least two cycles later
+  // ---------------------------------------------------------------------------
+  // Write stage
+  // ---------------------------------------------------------------------------
+
+  // Writes are decoded in the request cycle and checked and taken in the next,
+  // each queue against its own registers, to keep the read multiplexer and the
+  // address decode off the queue state. The answer goes out in that cycle, and
+  // the next access comes at least two cycles later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_hit_r  <= '0;
+      write_data_r <= '0;
+      write_strb_r <= '0;
+    end else begin
+      write_hit_r <= write_hit_nxt;
+      if (bus_write) begin
+        write_data_r <= i_req.wdata;
+        write_strb_r <= i_req.wstrb;
+      end
+    end
+  end
+
+  // Answer refused writes and tail checks a cycle after the request
   always_comb begin
     o_rsp = rsp_r;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if ((tail_pending_r[q] && tail_too_far[q]) || (ack_pending_r[q] && ack_too_far[q])) begin
+      if (write_refused[q] || (tail_pending_r[q] && tail_too_far[q])
+          || (ack_pending_r[q] && ack_too_far[q])) begin
         o_rsp.error = 1'b1;
       end
     end
@@ -205,6 +203,9 @@ module hnl_job_queue_regs
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     logic write_here;
+    logic [31:0] write_value;
+    logic [31:0] merged;
+    logic config_hit;
     logic ctrl_write;
     logic config_write;
     logic tail_write;
@@ -215,11 +216,56 @@ module hnl_job_queue_regs
     logic abort_finish;
     logic fail_lower;
 
+    // Decode writes to this queue
+    assign write_here = bus_write && (bus_queue == QUEUE_W'(q));
+    assign write_hit_nxt[q] = '{
+            ctrl: write_here && (bus_offset == Q_CTRL),
+            desc_base_lo: write_here && (bus_offset == Q_DESC_BASE_LO),
+            desc_base_hi: write_here && (bus_offset == Q_DESC_BASE_HI),
+            desc_size: write_here && (bus_offset == Q_DESC_SIZE),
+            cpl_base_lo: write_here && (bus_offset == Q_CPL_BASE_LO),
+            cpl_base_hi: write_here && (bus_offset == Q_CPL_BASE_HI),
+            cpl_size: write_here && (bus_offset == Q_CPL_SIZE),
+            irq_count: write_here && (bus_offset == Q_IRQ_COUNT),
+            irq_timeout: write_here && (bus_offset == Q_IRQ_TIMEOUT)
+        };
+
+    // Merge a staged write into the present value of its own register, picked
+    // by the one-hot write flags
+    always_comb begin
+      write_value = '0;
+      if (write_hit_r[q].ctrl) begin
+        write_value[Q_CTRL_ENABLE_BIT] = enable_r[q];
+        write_value[Q_CTRL_HIGH_PRIORITY_BIT] = high_r[q];
+        write_value[Q_CTRL_ABORT_BIT] = aborting_r[q];
+        write_value[Q_CTRL_IRQ_ENABLE_BIT] = irq_enable_r[q];
+      end
+      if (write_hit_r[q].desc_base_lo) write_value |= desc_base_r[q][31:0];
+      if (write_hit_r[q].desc_base_hi) write_value |= 32'(desc_base_r[q][AXI_ADDR_W-1:32]);
+      if (write_hit_r[q].desc_size) write_value |= 32'(desc_size_r[q]);
+      if (write_hit_r[q].cpl_base_lo) write_value |= cpl_base_r[q][31:0];
+      if (write_hit_r[q].cpl_base_hi) write_value |= 32'(cpl_base_r[q][AXI_ADDR_W-1:32]);
+      if (write_hit_r[q].cpl_size) write_value |= 32'(cpl_size_r[q]);
+      if (write_hit_r[q].irq_count) write_value |= 32'(irq_count_r[q]);
+      if (write_hit_r[q].irq_timeout) write_value |= irq_timeout_r[q];
+    end
+
+    assign merged = apply_strobes(write_value, write_data_r, write_strb_r);
+
+    // Refuse every Q_CTRL write while the queue aborts, and one with ENABLE set
+    // while a queue stopped by an error has a job in flight
+    assign ctrl_refused[q] = aborting_r[q] || (enable_locked[q]
+        && merged[Q_CTRL_ENABLE_BIT] && !merged[Q_CTRL_ABORT_BIT]);
+    assign config_hit = write_hit_r[q].desc_base_lo || write_hit_r[q].desc_base_hi
+        || write_hit_r[q].desc_size || write_hit_r[q].cpl_base_lo || write_hit_r[q].cpl_base_hi
+        || write_hit_r[q].cpl_size;
+    assign write_refused[q] = (write_hit_r[q].ctrl && ctrl_refused[q])
+        || (config_hit && config_locked[q]);
+
     // Each register's write enable holds only its own checks, so the tail
     // arithmetic stays off the enables of the others
-    assign write_here = bus_write && (bus_queue == QUEUE_W'(q));
-    assign ctrl_write = write_here && (bus_offset == Q_CTRL) && !ctrl_refused;
-    assign config_write = write_here && !config_locked[q];
+    assign ctrl_write = write_hit_r[q].ctrl && !ctrl_refused[q];
+    assign config_write = config_hit && !config_locked[q];
     assign tail_write = tail_pending_r[q] && !tail_too_far[q];
     assign ack_write = ack_pending_r[q] && !ack_too_far[q];
     assign enable_rise = ctrl_write && !merged[Q_CTRL_ABORT_BIT] && merged[Q_CTRL_ENABLE_BIT]
@@ -310,28 +356,31 @@ module hnl_job_queue_regs
             enable_r[q] <= merged[Q_CTRL_ENABLE_BIT];
           end
         end
-        if (config_write) begin
-          case (bus_offset)
-            Q_DESC_BASE_LO: desc_base_r[q][31:0] <= {merged[31:DESC_ALIGN_W], DESC_ALIGN_W'(0)};
-            Q_DESC_BASE_HI: desc_base_r[q][AXI_ADDR_W-1:32] <= merged[BASE_HI_W-1:0];
-            Q_DESC_SIZE: begin
-              desc_size_r[q] <= merged[RING_SIZE_W-1:0];
-              desc_mask_r[q] <= ring_mask(merged[RING_SIZE_W-1:0]);
-            end
-            Q_CPL_BASE_LO: cpl_base_r[q][31:0] <= {merged[31:CPL_ALIGN_W], CPL_ALIGN_W'(0)};
-            Q_CPL_BASE_HI: cpl_base_r[q][AXI_ADDR_W-1:32] <= merged[BASE_HI_W-1:0];
-            Q_CPL_SIZE: begin
-              cpl_size_r[q] <= merged[RING_SIZE_W-1:0];
-              cpl_mask_r[q] <= ring_mask(merged[RING_SIZE_W-1:0]);
-            end
-            default: ;
-          endcase
+        if (config_write && write_hit_r[q].desc_base_lo) begin
+          desc_base_r[q][31:0] <= {merged[31:DESC_ALIGN_W], DESC_ALIGN_W'(0)};
         end
-        if (write_here && bus_offset == Q_IRQ_COUNT) begin
+        if (config_write && write_hit_r[q].desc_base_hi) begin
+          desc_base_r[q][AXI_ADDR_W-1:32] <= merged[BASE_HI_W-1:0];
+        end
+        if (config_write && write_hit_r[q].desc_size) begin
+          desc_size_r[q] <= merged[RING_SIZE_W-1:0];
+          desc_mask_r[q] <= ring_mask(merged[RING_SIZE_W-1:0]);
+        end
+        if (config_write && write_hit_r[q].cpl_base_lo) begin
+          cpl_base_r[q][31:0] <= {merged[31:CPL_ALIGN_W], CPL_ALIGN_W'(0)};
+        end
+        if (config_write && write_hit_r[q].cpl_base_hi) begin
+          cpl_base_r[q][AXI_ADDR_W-1:32] <= merged[BASE_HI_W-1:0];
+        end
+        if (config_write && write_hit_r[q].cpl_size) begin
+          cpl_size_r[q] <= merged[RING_SIZE_W-1:0];
+          cpl_mask_r[q] <= ring_mask(merged[RING_SIZE_W-1:0]);
+        end
+        if (write_hit_r[q].irq_count) begin
           irq_count_r[q] <= merged[IRQ_COUNT_W-1:0];
         end
-        if (write_here && bus_offset == Q_IRQ_TIMEOUT) begin
-          irq_timeout_r[q] <= merged;
+        if (write_hit_r[q].irq_timeout) begin
+          irq_timeout_r[q] <= merged[IRQ_TIMER_W-1:0];
         end
         tail_pending_r[q] <= write_here && (bus_offset == Q_DESC_TAIL);
         ack_pending_r[q]  <= write_here && (bus_offset == Q_CPL_TAIL);
@@ -489,6 +538,14 @@ module hnl_job_queue_regs
       (tail_pending_r != '0 || ack_pending_r != '0) |-> !i_req_valid)
   else $error("%m: register access while a tail write is being checked");
 
+  a_write_check_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_hit_r != '0 |-> !i_req_valid)
+  else $error("%m: register access while a write is being checked");
+
+  a_one_write_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(write_hit_r))
+  else $error("%m: more than one register write staged");
+
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_check
     a_fetch_within_posts :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -542,7 +599,8 @@ module hnl_job_queue_regs
 
     a_enable_only_when_settled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        g_queue[q].ctrl_write && merged[Q_CTRL_ENABLE_BIT] && !merged[Q_CTRL_ABORT_BIT]
+        g_queue[q].ctrl_write && g_queue[q].merged[Q_CTRL_ENABLE_BIT]
+        && !g_queue[q].merged[Q_CTRL_ABORT_BIT]
         && (halted_r[q] || fail_r[q] || desc_stop_r[q]) |-> halted_r[q] && settled[q])
     else $error("%m: queue %0d enabled again before it halted with no job in flight", q);
 
