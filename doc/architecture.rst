@@ -735,7 +735,14 @@ Jobs and memory traffic
 -----------------------
 
 Descriptor rings, completion rings and their registers are described in
-:doc:`interface`. The job manager fetches a descriptor only when the completion buffer
+:doc:`interface`. The queue registers take a write in the cycle after its request.
+The request cycle only decodes the write into one flag per queue and register. In
+the next cycle the queue merges the written bytes into that register's own value,
+checks the refusal on its own state and answers, as it does for a doorbell. The write
+has landed when the register port raises BVALID, and the register block sends the
+next access two cycles later at the earliest.
+
+The job manager fetches a descriptor only when the completion buffer
 has an entry for it that leaves every other queue its reserve, and when the queue's
 completion ring has room for every record in flight. Decode jobs go to free slots of
 awake cores first.
@@ -777,8 +784,9 @@ positions of one queue lie within 128 of each other, so the tree compares the lo
 bits of two positions by the sign of their difference. The pick is registered, and
 the writer checks that the picked entry is still done before it issues, because the
 pick can be a cycle old. Issues are at least four cycles apart, so the age never
-costs a record. An entry is freed when its record's write response arrives, or at
-once when its record is dropped.
+costs a record. An entry is freed when its record's write response arrives. A dropped
+record frees its entry at once if its write has not been issued, and at the write's
+response if it has.
 
 Each queue keeps 128 written flags, one per position from its head on, indexed by
 the position mod 128. An OKAY response sets the flag of its position. The head
@@ -805,9 +813,10 @@ below p run on and are written, and staged ones are dispatched even when ENABLE 
 cleared, because the halt waits for them. The head passes them and stops at p, where
 the queue halts. The dropped count is the next position minus p. When the queue is
 enabled again, the next position returns to p and every written flag of the queue
-is cleared, which also clears the flags of records written ahead above p. Every
-``Q_CTRL`` write is refused until the queue has halted, no job of it holds an entry and
-the head has reached p, so no late record can land at a reused position. The same test
+is cleared, which also clears the flags of records written ahead above p. A
+``Q_CTRL`` write with ENABLE set and ABORT clear is refused until the queue has halted,
+no job of it holds an entry and the head has reached p, so no late record can land
+at a reused position. The same test
 of the head and the entries ends an abort.
 
 The DMA serves four read clients (descriptor fetch, front-end input, front-end HARQ,

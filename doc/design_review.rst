@@ -15,7 +15,8 @@ own ring positions, made before their RTL, added R42 to R46, and a review of the
 stream input, made before its RTL, added R47 to R50. R51 was found by reading the
 job manager's timing after a failed record write. R52 to R54 are design faults
 found in top-level runs of release 1.3, and the review of their fixes, made before
-the RTL, added R55 to R57. Each row gives the failing case, its severity, the fix
+the RTL, added R55 to R57. The review of the queue registers' write stage, made
+before its RTL, added R58 to R63. Each row gives the failing case, its severity, the fix
 now in the design, and the test or run that covers it. A test that is not written
 yet says so.
 
@@ -655,3 +656,60 @@ yet says so.
      - The interface limits the promise to a reset in mid-chain, and says that the
        source must drop chains left to skip at a reset, or that you post jobs for them.
      - Stream unit phase ``reset`` (a count cleared by the reset)
+   * - R58
+     - Record p fails while the write of record p+1 is on the bus and is answered 100
+       to 300 cycles later, and software enables the queue at the halt. Had a dropped
+       entry been freed at once, as the guide put it, the enable would be taken before
+       the late OKAY, which would then set the flag of a new job's position and show
+       the stale record.
+     - Data corruption, if the entry were freed
+     - None needed in the RTL. A dropped record whose write was issued frees its entry
+       at the write's response, so the queue is not idle and the enable is refused
+       until then. The guide now says so.
+     - Job testbench case ``late_response`` (part ``ctrl_jobs_late_sim``): enables
+       retried from the halt, refused until the late response and taken after it,
+       and six new jobs shown from p
+   * - R59
+     - The interface page let a job leave flight as soon as its position was counted
+       in ``Q_DROPPED``, so by the page an enable or a base write would be taken while
+       a dropped job still runs. The design refuses it.
+     - Documentation
+     - The page keeps a job at a dropped position in flight until it has stopped and
+       any write of its record has been answered.
+     - Job testbench case ``late_response`` (a dropped job still running at the halt)
+   * - R60
+     - Two register accesses less than three cycles apart, which only the job
+       manager's proof harness drives: a read in the cycle after a write returns the
+       old value, and a second doorbell merges with the tail before the first one.
+     - None at the register port
+     - None. The register block sends an access only once the one before it has been
+       answered, at least three cycles apart. The proofs cut the tail and read no
+       register value.
+     - Assertions ``a_write_check_alone`` and ``a_tail_check_alone`` in every job
+       testbench and top-level run
+   * - R61
+     - Reset in the cycle after a ``Q_CTRL`` write's request. An unreset stage would
+       take the write after the reset, with no response.
+     - Wrong state after reset
+     - The staged flags, data and strobes are reset.
+     - Job testbench case ``reset_in_write`` (part ``ctrl_jobs_reset_sim``): resets of
+       one and three cycles swept over the first five cycles after the handshake of
+       ``Q_CTRL``, ``Q_DESC_BASE_LO`` and ``Q_IRQ_COUNT`` writes
+   * - R62
+     - A ``Q_CTRL``, base or size write in the cycle of a halt, a failed record write
+       response, a descriptor read error, the end of an abort or the last job leaving.
+       The page gave no outcome.
+     - Documentation
+     - A row of Requests that meet: the order is free, and the answer matches the
+       effect.
+     - Job testbench case ``ctrl_races`` (part ``ctrl_jobs_races_sim``): a ``Q_CTRL``
+       write at every offset from -6 to +6 cycles around ten kinds of event
+   * - R63
+     - The guide said that every ``Q_CTRL`` write is refused after a failed record
+       write, where the page and the design refuse only one with ENABLE set and ABORT
+       clear. The page did not say how a write that leaves out byte 0 is judged.
+     - Documentation
+     - The guide names the refused write. The page judges a partial write on its
+       merged value.
+     - Job testbench phases ``cpl_abort_failed`` (an abort taken after a failed write)
+       and ``register writes`` (``Q_CTRL`` writes without byte 0)

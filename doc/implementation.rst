@@ -123,6 +123,13 @@ change these units.
        multiplier bit a cycle, with a step flag of their own.
    * - Block write requests into the DMA
      - The round-robin pick reads the requests of the cycle before.
+   * - Job manager queue register writes
+     - A write is decoded into one registered flag per queue and register
+       (``write_hit_r``) and taken in the next cycle, where each queue merges
+       the bytes into its own register and checks its own refusal. Neither
+       the address decode nor the read multiplexer reaches the queue state,
+       and the enable of a failed queue drives its record position and
+       written flags from flops.
    * - Job manager order FIFOs and DMA write order FIFO
      - The head entry, valid and ready are held in flops (``REGISTER_HEAD``
        of ``hnl_sync_fifo``). The completion writer reads the job counts from

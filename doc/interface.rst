@@ -575,7 +575,8 @@ Each fetched job takes the next position of the completion ring, and its record 
 written to that position only. The block fetches a job only while its position is
 below ``Q_CPL_TAIL`` + 2^S and below ``Q_CPL_HEAD`` + 128, so a record never
 overwrites one that you have not acknowledged. A job is in flight from its fetch until
-``Q_CPL_HEAD`` has passed its position or the position is counted in ``Q_DROPPED``.
+``Q_CPL_HEAD`` has passed its position. A job at a position counted in ``Q_DROPPED``
+is in flight until it has stopped and any write of its record has been answered.
 
 A ``Q_CTRL`` write with ENABLE = 1 while the queue is disabled enables it and starts
 fetching from ``Q_DESC_HEAD``. It also clears HALTED, the halt cause, ABORT_DONE and
@@ -589,7 +590,9 @@ refused after a descriptor read error or a failed record write until the queue h
 halted with no job in flight, and while a halted queue still has a job in flight, even
 if ENABLE is still set. Outside an abort every other ``Q_CTRL`` write is taken, so in
 these windows you can clear ENABLE, abort the queue, or change HIGH_PRIORITY and
-IRQ_ENABLE with ENABLE = 0, which take effect at once.
+IRQ_ENABLE with ENABLE = 0, which take effect at once. A write with partial ``wstrb``
+is judged on its merged value, so one that leaves out byte 0 keeps ENABLE as it reads
+and counts as ABORT = 0.
 
 Normal operation
 ----------------
@@ -1257,6 +1260,12 @@ Requests that meet
        queue halts
      - SLVERR, no effect, even if the queue was disabled and has no job running. The
        error record is in flight until ``Q_CPL_HEAD`` passes it.
+   * - ``Q_CTRL``, base or size write in the cycle of a halt, a failed record write
+       response, a descriptor read error, the end of an abort or the departure of the
+       queue's last job in flight
+     - Order free. The write is judged and takes effect either before or after the
+       event, and its answer matches its effect: SLVERR with no effect, or OKAY with
+       the effect.
    * - Descriptor read error while a later descriptor read of the queue is in flight
      - The later descriptor is discarded, takes no record position and is not consumed,
        so ``Q_DESC_HEAD`` points at it.
