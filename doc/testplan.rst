@@ -1070,3 +1070,36 @@ with the rule of :doc:`fixed_point` that the condition tests.
        failed response's own cycle writes its bounds in the next three cycles
        and is dispatched in the fourth.
      - ``slot freed N cycles after the failed response`` for N = 0, 1 and 2.
+   * - ``Q_CTRL`` write in the cycle of a queue event (Requests that meet)
+     - ``ctrl_jobs_races_sim``, a part of ``ctrl``
+     - A ``Q_CTRL`` write is driven onto the register port so that it reaches
+       the job manager at every offset from -6 to +6 cycles around ten kinds of
+       event: a failed record write response, the head reaching a failed
+       position, the last job above it leaving, a descriptor read error, the
+       head passing the error record (enabled and disabled), the last job
+       leaving an abort, the end of an abort, a descriptor read and a
+       dispatch. Each run starts from a fresh reset. The answer and the
+       registers read after it must show the write either before or after
+       the event, never a mix, and both orders must appear in the window.
+       The queue then runs one more job.
+     - ``write first N, event first N, either N, mixed 0`` for each event.
+   * - Enable after a failed record write while a dropped record's write or
+       job is still outstanding
+     - ``ctrl_jobs_late_sim``, a part of ``ctrl``
+     - The write of record p+1 is on the bus when record p fails and is
+       answered 100 to 300 cycles later, or a job above p is still running at
+       the halt, or both. Software retries ``Q_CTRL`` ENABLE from the halt on.
+       Every attempt before the last job has left must be refused with no
+       effect, and the enable must be taken within 8 cycles after it. Six new
+       jobs then run from p, and every record that ``Q_CPL_HEAD`` passes must
+       be the new job's.
+     - ``enable taken N cycles after the last job left, N attempts refused``
+       and ``positions N to N shown with new records``.
+   * - Reset inside a register write
+     - ``ctrl_jobs_reset_sim``, a part of ``ctrl``
+     - Resets of one and three cycles are swept over the cycles from the
+       handshake of a ``Q_CTRL``, ``Q_DESC_BASE_LO`` or ``Q_IRQ_COUNT`` write
+       to its response. After each, an access in the first cycle after the
+       reset must be taken, every queue and global register must read its
+       reset value, and no response or descriptor read may follow.
+     - ``register 0xNN: N resets done``.
