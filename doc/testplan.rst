@@ -166,7 +166,8 @@ profile copies of the same slot.
   enabled, has a job in flight or aborts, that every ``Q_CTRL`` write is refused
   during an abort, and that reads and writes at the port's fastest rate see
   every write taken before them.
-- Cover points: ``commit_code_cg``, ``profile_commit_cg``.
+- Cover points: ``commit_code_cg``, ``profile_commit_cg``,
+  ``c_config_refused`` (``hnl_queue_cover``).
 
 Profiles in use
 ~~~~~~~~~~~~~~~

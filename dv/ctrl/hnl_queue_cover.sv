@@ -8,6 +8,7 @@ module hnl_queue_cover
     input logic                                               i_rst_n,
     input hnl_queue_write_t [NUM_QUEUES-1:0]                  write_hit_r,
     input logic             [NUM_QUEUES-1:0]                  ctrl_refused,
+    input logic             [NUM_QUEUES-1:0]                  write_refused,
     input logic             [NUM_QUEUES-1:0]                  i_idle,
     input logic             [NUM_QUEUES-1:0]                  aborting_r,
     input logic             [NUM_QUEUES-1:0]                  abort_done_r,
@@ -28,6 +29,7 @@ module hnl_queue_cover
   logic [NUM_QUEUES-1:0] desc_ring_full;
   logic [NUM_QUEUES-1:0] ctrl_taken;
   logic [NUM_QUEUES-1:0] ctrl_denied;
+  logic [NUM_QUEUES-1:0] config_denied;
 
   // Per-queue conditions, reduced over the queues below
   always_comb begin
@@ -40,6 +42,7 @@ module hnl_queue_cover
           == (RING_ROOM_W'(1) << desc_size_r[q]);
       ctrl_denied[q] = write_hit_r[q].ctrl && ctrl_refused[q];
       ctrl_taken[q] = write_hit_r[q].ctrl && !ctrl_refused[q] && (halted_r[q] || abort_done_r[q]);
+      config_denied[q] = write_refused[q] && !write_hit_r[q].ctrl;
     end
   end
 
@@ -63,6 +66,9 @@ module hnl_queue_cover
 
   c_enable_after_stop :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_taken != '0);
+
+  c_config_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) config_denied != '0);
 
   c_desc_ring_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) desc_ring_full != '0);

@@ -147,7 +147,8 @@ package hnl_ctrl_pkg;
     logic [AXI_ADDR_W-1:0] cpl_next_addr;
   } hnl_queue_view_t;
 
-  // Queue register writes waiting for their check, one flag per writable register
+  // Queue register writes waiting for their check, one flag per register but
+  // the two tails
   typedef struct packed {
     logic ctrl;
     logic desc_base_lo;

@@ -96,7 +96,7 @@ module hnl_job_queue_regs
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Register reads
+  // Register reads and read-only registers
   // ---------------------------------------------------------------------------
 
   always_comb begin
@@ -168,10 +168,8 @@ module hnl_job_queue_regs
   // Write stage
   // ---------------------------------------------------------------------------
 
-  // Writes are decoded in the request cycle and checked and taken in the next,
-  // each queue against its own registers, to keep the read multiplexer and the
-  // address decode off the queue state. The answer goes out in that cycle, and
-  // the next access comes at least two cycles later.
+  // Stage writes for a cycle, which keeps the address decode and the read
+  // multiplexer off the queue state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_hit_r  <= '0;
@@ -240,14 +238,30 @@ module hnl_job_queue_regs
         write_value[Q_CTRL_ABORT_BIT] = aborting_r[q];
         write_value[Q_CTRL_IRQ_ENABLE_BIT] = irq_enable_r[q];
       end
-      if (write_hit_r[q].desc_base_lo) write_value |= desc_base_r[q][31:0];
-      if (write_hit_r[q].desc_base_hi) write_value |= 32'(desc_base_r[q][AXI_ADDR_W-1:32]);
-      if (write_hit_r[q].desc_size) write_value |= 32'(desc_size_r[q]);
-      if (write_hit_r[q].cpl_base_lo) write_value |= cpl_base_r[q][31:0];
-      if (write_hit_r[q].cpl_base_hi) write_value |= 32'(cpl_base_r[q][AXI_ADDR_W-1:32]);
-      if (write_hit_r[q].cpl_size) write_value |= 32'(cpl_size_r[q]);
-      if (write_hit_r[q].irq_count) write_value |= 32'(irq_count_r[q]);
-      if (write_hit_r[q].irq_timeout) write_value |= irq_timeout_r[q];
+      if (write_hit_r[q].desc_base_lo) begin
+        write_value |= desc_base_r[q][31:0];
+      end
+      if (write_hit_r[q].desc_base_hi) begin
+        write_value |= 32'(desc_base_r[q][AXI_ADDR_W-1:32]);
+      end
+      if (write_hit_r[q].desc_size) begin
+        write_value |= 32'(desc_size_r[q]);
+      end
+      if (write_hit_r[q].cpl_base_lo) begin
+        write_value |= cpl_base_r[q][31:0];
+      end
+      if (write_hit_r[q].cpl_base_hi) begin
+        write_value |= 32'(cpl_base_r[q][AXI_ADDR_W-1:32]);
+      end
+      if (write_hit_r[q].cpl_size) begin
+        write_value |= 32'(cpl_size_r[q]);
+      end
+      if (write_hit_r[q].irq_count) begin
+        write_value |= 32'(irq_count_r[q]);
+      end
+      if (write_hit_r[q].irq_timeout) begin
+        write_value |= irq_timeout_r[q];
+      end
     end
 
     assign merged = apply_strobes(write_value, write_data_r, write_strb_r);
@@ -256,6 +270,8 @@ module hnl_job_queue_regs
     // while a queue stopped by an error has a job in flight
     assign ctrl_refused[q] = aborting_r[q] || (enable_locked[q]
         && merged[Q_CTRL_ENABLE_BIT] && !merged[Q_CTRL_ABORT_BIT]);
+
+    // Refuse base and size writes while the queue runs
     assign config_hit = write_hit_r[q].desc_base_lo || write_hit_r[q].desc_base_hi
         || write_hit_r[q].desc_size || write_hit_r[q].cpl_base_lo || write_hit_r[q].cpl_base_hi
         || write_hit_r[q].cpl_size;
@@ -543,8 +559,14 @@ module hnl_job_queue_regs
   else $error("%m: register access while a write is being checked");
 
   a_one_write_staged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(write_hit_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {write_hit_r, tail_pending_r, ack_pending_r}
+  ))
   else $error("%m: more than one register write staged");
+
+  a_staged_write_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_hit_r != '0 |-> !rsp_r.error)
+  else $error("%m: a write staged for a register that refuses it outright");
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_check
     a_fetch_within_posts :
