@@ -291,19 +291,18 @@ three events in turn:
      - Step reached
    * - ``c_failed_write``
      - A record write is answered with an error
-     - 14
+     - 15
    * - ``c_dropped``
      - After it, the writer frees an entry that carries the drop mark
        without writing its record
-     - 16
+     - 17
    * - ``c_enabled_again``
      - After the drop, software enables the failed queue again, which
        clears its written flags
-     - 17
+     - 18
 
-The run uses the small copy of the packages (see Sizes). At the design's
-sizes it reached ``c_failed_write`` at step 14 too, but had not reached the
-drop after 20 minutes, at step 17, so it was stopped. Steps count from the
+The run uses the small copy of the packages (see Sizes). A run at the
+design's sizes had not reached the drop after 20 minutes, so it was stopped. Steps count from the
 reset cycle, and the harness's cuts let the descriptor ring registers take
 any value, so the trace need not write a doorbell.
 
@@ -509,10 +508,10 @@ proof's harness.
    * - ``hnl_job_mgr.sv``
      - The drop mark comes from the queue's registered failed position
        only, a cycle after the failed answer, as it did before the fix
-     - ``job_drop_fault`` fails at step 16 (``p_drop_not_started``). The
-       error answer for position 0 of queue 1 comes at step 14, and a job of
-       that queue at a higher position starts in the next cycle, which the
-       assertion reports a cycle later
+     - ``job_drop_fault`` fails at step 17 (``p_drop_not_started``). The
+       error answer for position 0 of queue 1 comes two steps earlier, and a
+       job of that queue at a higher position starts in the next cycle, which
+       the assertion reports a cycle later
    * - ``hnl_dma_realign.sv``
      - A rotated last beat marks the output last even when its request
        still needs a flush beat
@@ -750,9 +749,8 @@ time and 432 s of wall time, at a load average between 4 and 8. The bounded
 ``dma_wr_match`` took 63 s of processor time in the run above.
 
 On the present tree ``job_cover`` reached its three cover statements at steps
-14, 16 and 17 in 273 s of processor time and 657 s of wall time,
-and ``job_drop_fault`` failed as it must at step 16 in 92 s of
-processor time and 283 s of wall time, both at a load average near 20.
+15, 17 and 18, and ``job_drop_fault`` failed as it must at step 17, at a load
+average of 9 to 13 (``make formal-cover`` and ``make formal-fault``).
 
 Listed proofs in CI
 ~~~~~~~~~~~~~~~~~~~
