@@ -75,10 +75,8 @@ module hnl_fe_groups
   logic [PHASE_W:0] phase_sum;
   hnl_fe_group_t group;
 
-  // Two groups held for the datapath
+  // Two groups held for the datapath, the next one in entry 0
   hnl_fe_group_t held_r[2];
-  logic held_wr_r;
-  logic held_rd_r;
   logic [1:0] held_count_r;
   logic [1:0] held_count_nxt;
   logic held_room_r;
@@ -246,16 +244,12 @@ module hnl_fe_groups
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_wr_r <= 1'b0;
-      held_rd_r <= 1'b0;
       held_count_r <= '0;
-      held_room_r <= 1'b1;
+      held_room_r  <= 1'b1;
       held_valid_r <= 1'b0;
     end else begin
-      held_wr_r <= held_wr_r ^ emit;
-      held_rd_r <= held_rd_r ^ take;
       held_count_r <= held_count_nxt;
-      held_room_r <= (held_count_nxt != 2'd2);
+      held_room_r  <= (held_count_nxt != 2'd2);
       held_valid_r <= (held_count_nxt != '0);
     end
   end
@@ -269,16 +263,21 @@ module hnl_fe_groups
     end
   end
 
-  for (genvar entry = 0; entry < 2; entry++) begin : g_held
-    always_ff @(posedge i_clk) begin
-      if (emit && (held_wr_r == 1'(entry))) begin
-        held_r[entry] <= group;
-      end
+  // Shift the second group forward on a take, so that the datapath reads its
+  // group straight from flops rather than through a read pointer's select
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      held_r[0] <= (held_count_r == 2'd2) ? held_r[1] : group;
+    end else if (emit && (held_count_r == '0)) begin
+      held_r[0] <= group;
+    end
+    if (emit && (held_count_r - 2'(take) == 2'd1)) begin
+      held_r[1] <= group;
     end
   end
 
   assign o_group_valid = held_valid_r;
-  assign o_group = held_r[held_rd_r];
+  assign o_group = held_r[0];
   assign o_idle = !active_r && !held_valid_r;
 
   // Assertions
@@ -290,8 +289,7 @@ module hnl_fe_groups
   a_held_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       held_count_r <= 2'd2 && held_room_r == (held_count_r != 2'd2)
-      && held_valid_r == (held_count_r != '0)
-      && (held_wr_r == held_rd_r) == (held_count_r != 2'd1))
+      && held_valid_r == (held_count_r != '0))
   else $error("%m: held group count %0d disagrees with its flags", held_count_r);
 
   a_load_bytes :

@@ -100,10 +100,14 @@ module hnl_fe_setup
   logic [NUM_CORES_P-1:0] request;
   logic [NUM_CORES_P-1:0] waits;
   logic [NUM_STREAM_CHANNELS-1:0] channel_busy_r;
-  logic [SLOT_IDX_W-1:0] arb_slot;
-  logic arb_valid;
-  logic [CORE_IDX_W-1:0] arb_index;
-  logic [NUM_CORES_P-1:0] arb_grant;
+  logic [SLOT_IDX_W-1:0] pick_slot;
+  logic pick_found;
+  logic [CORE_IDX_W-1:0] pick_next;
+  logic [CORE_IDX_W-1:0] pick_last;
+  logic pick_valid_r;
+  logic [CORE_IDX_W-1:0] pick_r;
+  logic [CORE_IDX_W-1:0] taken_r;
+  logic hold;
   logic accept;
   logic advance;
   logic [STAGES-2:0] valid_r;
@@ -147,7 +151,7 @@ module hnl_fe_setup
   logic treq_first_r;
   logic treq_last_r;
 
-  // Pick a core's load, and move the whole pipeline when the issue stage is free. A stream
+  // Take a core's load, and move the whole pipeline when the issue stage is free. A stream
   // load waits outside the pipeline while its channel has a request outstanding or in setup,
   // because the stream source decides when that request is answered. The core is told, so
   // that it shows the load of its other slot meanwhile.
@@ -158,11 +162,45 @@ module hnl_fe_setup
     assign channel = i_slot_channel[slot];
     assign waits[core] = i_slot_stream[slot] && (i_stream_pending[channel] || channel_busy_r[channel]);
     assign request[core] = i_load_valid[core] && !waits[core];
-    assign o_load_ready[core] = accept && arb_grant[core];
+    assign o_load_ready[core] = accept && (pick_r == CORE_IDX_W'(core));
     assign o_load_wait[core] = i_load_valid[core] && waits[core];
   end
 
-  assign arb_slot = SLOT_IDX_W'(int'(arb_index) * NUM_SLOTS) + SLOT_IDX_W'(i_load[arb_index].slot_id[0]);
+  assign pick_slot = SLOT_IDX_W'(int'(pick_r) * NUM_SLOTS) + SLOT_IDX_W'(i_load[pick_r].slot_id[0]);
+
+  // Pick the core for the next cycle from this cycle's requests, round robin after the
+  // core taken last. The pick is registered, so that the context read address and the
+  // take come from flops rather than through the stream checks and the arbitration.
+  assign pick_last = accept ? pick_r : taken_r;
+
+  always_comb begin
+    pick_found = 1'b0;
+    pick_next  = '0;
+    for (int core = 0; core < NUM_CORES_P; core++) begin
+      if (!pick_found && request[core] && (CORE_IDX_W'(core) > pick_last)) begin
+        pick_found = 1'b1;
+        pick_next  = CORE_IDX_W'(core);
+      end
+    end
+    for (int core = 0; core < NUM_CORES_P; core++) begin
+      if (!pick_found && request[core]) begin
+        pick_found = 1'b1;
+        pick_next  = CORE_IDX_W'(core);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+      pick_r <= '0;
+      taken_r <= CORE_IDX_W'(NUM_CORES_P - 1);
+    end else begin
+      pick_valid_r <= pick_found;
+      pick_r <= pick_next;
+      taken_r <= pick_last;
+    end
+  end
 
   // Mark a channel from the take of its load until the stream unit shows the request
   always_ff @(posedge i_clk) begin
@@ -172,23 +210,11 @@ module hnl_fe_setup
       if (o_treq_valid && i_treq_ready) begin
         channel_busy_r[treq_channel_r] <= 1'b0;
       end
-      if (accept && i_slot_stream[arb_slot]) begin
-        channel_busy_r[i_slot_channel[arb_slot]] <= 1'b1;
+      if (accept && i_slot_stream[pick_slot]) begin
+        channel_busy_r[i_slot_channel[pick_slot]] <= 1'b1;
       end
     end
   end
-
-  hnl_dma_arbiter #(
-      .N(NUM_CORES_P)
-  ) u_arbiter (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_request(request),
-      .i_advance(accept),
-      .o_valid(arb_valid),
-      .o_index(arb_index),
-      .o_grant(arb_grant)
-  );
 
   assign in_pending_nxt = in_pending_r && !(o_in_req_valid && i_in_req_ready);
   assign harq_rd_pending_nxt = harq_rd_pending_r && !(o_harq_rd_req_valid && i_harq_rd_req_ready);
@@ -197,12 +223,14 @@ module hnl_fe_setup
   assign treq_pending_nxt = treq_pending_r && !(o_treq_valid && i_treq_ready);
   assign advance = !(in_pending_nxt || harq_rd_pending_nxt || harq_wr_pending_nxt || rec_pending_nxt
       || treq_pending_nxt);
-  assign accept = i_enable && !i_ctx_busy && arb_valid && advance;
+  assign accept = i_enable && !i_ctx_busy && pick_valid_r && request[pick_r] && advance;
 
-  // Read the context of a load as it is taken, and again in every cycle that
-  // stage 0 holds, because the memory shows a word only in the cycle after its read
-  assign o_ctx_rd_en = accept || (valid_r[0] && !advance);
-  assign o_ctx_rd_slot = accept ? i_load[arb_index].slot_id : req_r[0].slot_id;
+  // Read the context of the picked load, and again in every cycle that stage 0
+  // holds, because the memory shows a word only in the cycle after its read. A
+  // pick that is not taken reads a word that nothing uses.
+  assign hold = valid_r[0] && !advance;
+  assign o_ctx_rd_en = hold || (i_enable && !i_ctx_busy && pick_valid_r && i_load_valid[pick_r]);
+  assign o_ctx_rd_slot = hold ? req_r[0].slot_id : i_load[pick_r].slot_id;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -218,7 +246,7 @@ module hnl_fe_setup
   // Wait for the context read in stage 0, then take it and clip the transmission
   always_ff @(posedge i_clk) begin
     if (load[0]) begin
-      req_r[0] <= i_load[arb_index];
+      req_r[0] <= i_load[pick_r];
     end
     if (load[1]) begin
       req_r[1] <= req_r[0];
@@ -408,8 +436,8 @@ module hnl_fe_setup
 
   a_load_from_own_core :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept |-> ((int'(i_load[arb_index].slot_id) >> 1) == int'(arb_index)))
-  else $error("%m: core %0d asked to load slot %0d", arb_index, i_load[arb_index].slot_id);
+      accept |-> ((int'(i_load[pick_r].slot_id) >> 1) == int'(pick_r)))
+  else $error("%m: core %0d asked to load slot %0d", pick_r, i_load[pick_r].slot_id);
 
   a_stream_issue_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -418,8 +446,8 @@ module hnl_fe_setup
 
   a_channel_mark :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (accept && i_slot_stream[arb_slot]) |-> !channel_busy_r[i_slot_channel[arb_slot]]
-      && !i_stream_pending[i_slot_channel[arb_slot]])
+      (accept && i_slot_stream[pick_slot]) |-> !channel_busy_r[i_slot_channel[pick_slot]]
+      && !i_stream_pending[i_slot_channel[pick_slot]])
   else $error("%m: stream load taken while its channel waits");
 
   for (genvar core = 0; core < NUM_CORES_P; core++) begin : g_wait_checks
