@@ -146,11 +146,16 @@ change these units.
        starts at a flop.
    * - Front-end group sequencer and datapath
      - The sequencer holds two lane groups and builds one while an entry is
-       free, so the datapath's take of a group moves only a read pointer and
-       a count, and reaches neither the record FIFO nor the wide load
-       registers. Stage 1 of the datapath loads whenever it is free, and a
+       free. The next group is always in the first entry, and a take shifts
+       the second forward, so the datapath reads its group from flops, and its
+       take reaches neither the record FIFO nor the wide load registers. Stage 1 of the datapath loads whenever it is free, and a
        spare entry behind stage 2 lets stage 1 move on flags from flops, so
        the store and output readies do not reach the take.
+   * - Front-end load pick and context read
+     - The round-robin pick of a core's load is registered from the
+       requests of the cycle before (``pick_r``), so the context read address
+       is a select by a flop, and the stream checks and the arbitration end
+       at the pick and the take.
    * - Front-end setup products
      - The products of the transmission number are taken in three pieces of
        6 bits.
