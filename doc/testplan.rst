@@ -575,7 +575,10 @@ into the cores' stores.
   ``harq_retry``, ``top_harq_store_raw`` (store without combining, which writes
   the received bytes, −128 included) and ``top_harq_punctured_seed39``. The last
   phase of ``fe`` gives the 32 jobs of two rounds every puncture period from 1 to
-  32 once, because each period repeats its stored keep mask in its own way.
+  32 once, because each period repeats its stored keep mask in its own way. In
+  its throughput phase, a core that shows a load must have been given an eighth
+  of 10.2 bytes a cycle since the first take, less at most one load of 3,198
+  bytes, so that the front end cannot serve some cores ahead of the others.
 - Cover points: line and branch coverage of ``rtl/fe``.
 
 Threshold engine and decoder core

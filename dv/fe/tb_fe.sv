@@ -13,6 +13,11 @@ module tb_fe;
   localparam int MAX_ROUNDS = 4;
   localparam int TIMEOUT_CYCLES = 2000000;
 
+  // Each core needs an eighth of the 10.2 input bytes a cycle. A waiting core may
+  // trail that share by one load of the largest size, because loads are taken whole.
+  localparam int RATE_TENTHS = 102;
+  localparam int SHARE_SLACK = 3198;
+
   typedef struct {
     logic [SLOT_ID_W-1:0] slot_id;
     hnl_fe_context_t ctx;
@@ -110,6 +115,10 @@ module tb_fe;
   int loads_done;
   int sys_seen;
   int par_seen;
+  bit share_check;
+  longint core_bytes[CORES];
+  longint share_deficit;
+  bit share_failed[CORES];
 
   always #5 clk = ~clk;
 
@@ -406,6 +415,7 @@ module tb_fe;
         item.error = current.error;
         done_wait[core].push_back(item);
         input_bytes += current.in_bytes;
+        core_bytes[core] += current.in_bytes;
         if (first_load_cycle < 0) first_load_cycle = cycle;
       end
       if (sys_valid[core]) begin
@@ -467,6 +477,24 @@ module tb_fe;
                      done_slot[core], done_error[core], item.slot, item.error));
     end
   endfunction
+
+  // Check the input share of every core that shows a load
+  always @(posedge clk) begin
+    if (share_check && first_load_cycle >= 0) begin
+      for (int core = 0; core < CORES; core++) begin
+        longint deficit;
+        deficit = (cycle - first_load_cycle) * RATE_TENTHS / (10 * CORES) - core_bytes[core];
+        if (load_valid[core] === 1'b1 && load_wait[core] === 1'b0 && !share_failed[core]) begin
+          if (deficit > share_deficit) share_deficit = deficit;
+          if (deficit > SHARE_SLACK) begin
+            share_failed[core] = 1'b1;
+            fail($sformatf("core %0d: %0d input bytes taken in %0d cycles, %0d short of its share of 10.2 a cycle",
+                           core, core_bytes[core], cycle - first_load_cycle, deficit));
+          end
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Phases
@@ -614,6 +642,11 @@ module tb_fe;
     join_none
     first_load_cycle = -1;
     input_bytes = 0;
+    share_deficit = 0;
+    for (int core = 0; core < CORES; core++) begin
+      core_bytes[core] = 0;
+      share_failed[core] = 1'b0;
+    end
     for (int index = 0; index < rounds; index++) begin
       run_round(index, name);
     end
@@ -674,14 +707,19 @@ module tb_fe;
     run_case("reset", random_case, 400 + $urandom_range(1500));
     finish_phase("reset");
 
-    // Sustained rate with the default profile, as the decoder needs it
+    // Sustained rate with the default profile, as the decoder needs it, and
+    // each core's share of it while the core waits
     configure(200, 200, 30, 75, 4);
     apply_reset(3);
+    share_check = 1'b1;
     run_case("throughput", throughput_case, 0);
+    share_check = 1'b0;
     rate = real'(input_bytes) / real'(last_done_cycle - first_load_cycle);
     $display("tb_fe: front end took %0d input bytes in %0d cycles, %.2f bytes a cycle (at least 10.2 needed)",
              input_bytes, last_done_cycle - first_load_cycle, rate);
     if (rate < 10.2) fail($sformatf("throughput %.2f bytes a cycle is below 10.2", rate));
+    $display("tb_fe: a waiting core trailed its input share by at most %0d bytes (at most %0d allowed)",
+             share_deficit, SHARE_SLACK);
     finish_phase("throughput");
 
     // Every puncture period, so every repeat of a stored keep mask, under stalls
