@@ -1143,8 +1143,8 @@ The HARQ stream throughput run (``make test-harq-throughput-stream``) measured
 Each core has one load request port, which the loaders of its two slots share. A
 loader holds its request until the front end takes it, so the loads of one slot reach
 the front end in order. The setup stage picks a core round robin from the requests of
-one cycle, reads that core's slot context in the next, and takes the load then if the
-core still shows it. The core shows one slot's request at a time. When both slots
+one cycle, and in the next reads the slot context of the load that core then shows and
+takes it, unless it now waits. The core shows one slot's request at a time. When both slots
 ask, it keeps showing a request until the front end takes it or holds it back, and
 then shows the other slot's request. The setup stage holds back a stream load whose
 channel has a request outstanding, or a load on its way from the setup stage to the

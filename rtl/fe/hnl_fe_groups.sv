@@ -238,7 +238,7 @@ module hnl_fe_groups
     end
   end
 
-  // Hold the groups for the datapath in turn
+  // Count the held groups
   assign take = held_valid_r && i_group_ready;
   assign held_count_nxt = held_count_r + 2'(emit) - 2'(take);
 
@@ -266,9 +266,9 @@ module hnl_fe_groups
   // Shift the second group forward on a take, so that the datapath reads its
   // group straight from flops rather than through a read pointer's select
   always_ff @(posedge i_clk) begin
-    if (take) begin
-      held_r[0] <= (held_count_r == 2'd2) ? held_r[1] : group;
-    end else if (emit && (held_count_r == '0)) begin
+    if (take && (held_count_r == 2'd2)) begin
+      held_r[0] <= held_r[1];
+    end else if (emit && (held_count_r == 2'(take))) begin
       held_r[0] <= group;
     end
     if (emit && (held_count_r - 2'(take) == 2'd1)) begin
@@ -291,6 +291,31 @@ module hnl_fe_groups
       held_count_r <= 2'd2 && held_room_r == (held_count_r != 2'd2)
       && held_valid_r == (held_count_r != '0))
   else $error("%m: held group count %0d disagrees with its flags", held_count_r);
+
+`ifndef SYNTHESIS
+  // Keep the emitted groups in order for the head check
+  hnl_fe_group_t order_r[2];
+  logic order_wr_r;
+  logic order_rd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_wr_r <= 1'b0;
+      order_rd_r <= 1'b0;
+    end else begin
+      order_wr_r <= order_wr_r ^ emit;
+      order_rd_r <= order_rd_r ^ take;
+    end
+    if (emit) begin
+      order_r[order_wr_r] <= group;
+    end
+  end
+
+  a_head_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_valid_r |-> (o_group == order_r[order_rd_r]))
+  else $error("%m: held head is not the oldest group");
+`endif
 
   a_load_bytes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -101,9 +101,9 @@ module hnl_fe_setup
   logic [NUM_CORES_P-1:0] waits;
   logic [NUM_STREAM_CHANNELS-1:0] channel_busy_r;
   logic [SLOT_IDX_W-1:0] pick_slot;
-  logic pick_found;
-  logic [CORE_IDX_W-1:0] pick_next;
-  logic [CORE_IDX_W-1:0] pick_last;
+  logic pick_valid_nxt;
+  logic [CORE_IDX_W-1:0] pick_nxt;
+  logic [CORE_IDX_W-1:0] taken_nxt;
   logic pick_valid_r;
   logic [CORE_IDX_W-1:0] pick_r;
   logic [CORE_IDX_W-1:0] taken_r;
@@ -168,24 +168,24 @@ module hnl_fe_setup
 
   assign pick_slot = SLOT_IDX_W'(int'(pick_r) * NUM_SLOTS) + SLOT_IDX_W'(i_load[pick_r].slot_id[0]);
 
-  // Pick the core for the next cycle from this cycle's requests, round robin after the
-  // core taken last. The pick is registered, so that the context read address and the
-  // take come from flops rather than through the stream checks and the arbitration.
-  assign pick_last = accept ? pick_r : taken_r;
+  // Register the round-robin pick from this cycle's requests, after the core taken
+  // last, so that the arbitration ends at a flop and the context read address is
+  // selected by the picked core
+  assign taken_nxt = accept ? pick_r : taken_r;
 
   always_comb begin
-    pick_found = 1'b0;
-    pick_next  = '0;
+    pick_valid_nxt = 1'b0;
+    pick_nxt = '0;
     for (int core = 0; core < NUM_CORES_P; core++) begin
-      if (!pick_found && request[core] && (CORE_IDX_W'(core) > pick_last)) begin
-        pick_found = 1'b1;
-        pick_next  = CORE_IDX_W'(core);
+      if (!pick_valid_nxt && request[core] && (CORE_IDX_W'(core) > taken_nxt)) begin
+        pick_valid_nxt = 1'b1;
+        pick_nxt = CORE_IDX_W'(core);
       end
     end
     for (int core = 0; core < NUM_CORES_P; core++) begin
-      if (!pick_found && request[core]) begin
-        pick_found = 1'b1;
-        pick_next  = CORE_IDX_W'(core);
+      if (!pick_valid_nxt && request[core]) begin
+        pick_valid_nxt = 1'b1;
+        pick_nxt = CORE_IDX_W'(core);
       end
     end
   end
@@ -196,9 +196,9 @@ module hnl_fe_setup
       pick_r <= '0;
       taken_r <= CORE_IDX_W'(NUM_CORES_P - 1);
     end else begin
-      pick_valid_r <= pick_found;
-      pick_r <= pick_next;
-      taken_r <= pick_last;
+      pick_valid_r <= pick_valid_nxt;
+      pick_r <= pick_nxt;
+      taken_r <= taken_nxt;
     end
   end
 
@@ -226,10 +226,12 @@ module hnl_fe_setup
   assign accept = i_enable && !i_ctx_busy && pick_valid_r && request[pick_r] && advance;
 
   // Read the context of the picked load, and again in every cycle that stage 0
-  // holds, because the memory shows a word only in the cycle after its read. A
-  // pick that is not taken reads a word that nothing uses.
+  // holds, because the memory shows a word only in the cycle after its read. The
+  // read leaves out the stream checks of the take, so a picked load that has
+  // just come to wait reads a word that nothing uses.
   assign hold = valid_r[0] && !advance;
-  assign o_ctx_rd_en = hold || (i_enable && !i_ctx_busy && pick_valid_r && i_load_valid[pick_r]);
+  assign o_ctx_rd_en = hold
+      || (i_enable && !i_ctx_busy && pick_valid_r && i_load_valid[pick_r] && advance);
   assign o_ctx_rd_slot = hold ? req_r[0].slot_id : i_load[pick_r].slot_id;
 
   always_ff @(posedge i_clk) begin
@@ -439,6 +441,11 @@ module hnl_fe_setup
       accept |-> ((int'(i_load[pick_r].slot_id) >> 1) == int'(pick_r)))
   else $error("%m: core %0d asked to load slot %0d", pick_r, i_load[pick_r].slot_id);
 
+  a_pick_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(pick_r) < NUM_CORES_P) && (int'(taken_r) < NUM_CORES_P))
+  else $error("%m: pick %0d or last take %0d past the cores", pick_r, taken_r);
+
   a_stream_issue_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_treq_valid |-> !(o_in_req_valid || o_harq_rd_req_valid || o_harq_wr_req_valid || o_rec_valid))
@@ -449,6 +456,25 @@ module hnl_fe_setup
       (accept && i_slot_stream[pick_slot]) |-> !channel_busy_r[i_slot_channel[pick_slot]]
       && !i_stream_pending[i_slot_channel[pick_slot]])
   else $error("%m: stream load taken while its channel waits");
+
+`ifndef SYNTHESIS
+  // Count the takes of other cores while a core requests without a break
+  for (genvar core = 0; core < NUM_CORES_P; core++) begin : g_fair_checks
+    int passed_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !request[core] || o_load_ready[core]) begin
+        passed_r <= 0;
+      end else if (accept) begin
+        passed_r <= passed_r + 1;
+      end
+    end
+
+    a_pick_fair :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_r < NUM_CORES_P)
+    else $error("%m: core %0d passed over %0d times", core, passed_r);
+  end
+`endif
 
   for (genvar core = 0; core < NUM_CORES_P; core++) begin : g_wait_checks
     a_wait_not_taken :
