@@ -16,7 +16,9 @@ stream input, made before its RTL, added R47 to R50. R51 was found by reading th
 job manager's timing after a failed record write. R52 to R54 are design faults
 found in top-level runs of release 1.3, and the review of their fixes, made before
 the RTL, added R55 to R57. The review of the queue registers' write stage, made
-before its RTL, added R58 to R63. Each row gives the failing case, its severity, the fix
+before its RTL, added R58 to R63. The front end's registered load pick and
+its held groups in a shift pair were reviewed only after their RTL had been
+written, which added R64 and R65. Each row gives the failing case, its severity, the fix
 now in the design, and the test or run that covers it. A test that is not written
 yet says so.
 
@@ -713,3 +715,23 @@ yet says so.
        merged value.
      - Job testbench phases ``cpl_abort_failed`` (an abort taken after a failed write)
        and ``register writes`` (``Q_CTRL`` writes without byte 0)
+   * - R64
+     - A take of the last held group with no new group built loaded the first
+       entry from the group under construction, and a picked load's context was
+       read in cycles in which the setup pipeline could not take it. Both
+       registers loaded with nothing to load, against the guide's rule for
+       clock gating.
+     - Power
+     - The first entry loads only with a held or new group, and the picked
+       context is read only when the pipeline moves.
+     - Head check ``a_head_oldest`` in every front-end and top-level run, and
+       mutant M072
+   * - R65
+     - With the arbiter gone, nothing checked that a core requesting without a
+       break is taken, or that the held head is the oldest group emitted.
+     - Verification gap
+     - Assertions ``a_pick_fair`` (fewer passes than cores), ``a_pick_in_range``
+       and ``a_head_oldest``, and the input share check of the front end's
+       throughput phase.
+     - ``fe_sim``, ``fe_verilator`` and every top-level run; mutant M070 was
+       killed by the share check before its line was renamed

@@ -418,59 +418,9 @@ What was not run
 - The full-size top is synthesized but neither laid out nor proved whole,
   because its netlist is too large. Its units and the one-core top are laid
   out instead, with the results below.
-- On the present tree the full-size timing report reads -210.8 ps at all 20
-  reported endpoints, from the register block's request (``u_regs.req_r``)
-  through the decode of a ``Q_CTRL`` write into the job manager's next record
-  position (``u_queue_regs.alloc_r``, 16 endpoints) and its written flags
-  (``u_cpl_flags.written_r``, 4, down to -84.0 ps). The path passes four
-  cells of about 200 ps each on high-fanout nets. It has not been mended in
-  the RTL. The estimate reads 1 ps. The release 1.3 tree read 1.2 ps with no
-  negative endpoint, the only full-size run that met. The release 1.2 tree read -45.2 ps at 20
-  endpoints of the job manager's record pick (``u_cpl_writer.last_queue_r``
-  into ``u_cpl_writer.group_r``), before the ring distances were taken
-  modulo the 16-bit index. The first attempt with the decision-feedback
-  stage read -43.5 ps at one check window select of core 2
-  (``u_check.check_sels_r`` into ``u_message.messages_r``), whose copy drove
-  42 loads through an x1 inverter and 41 through a second one, because each
-  of the four copies of a check select drove two steps of the window. The
-  second attempt gave each step of a check window its own copy
-  (``CHECK_SEL_COPIES`` of eight), after which no engine endpoint was among
-  the 20 worst. The release 1.0 RTL read -20.2 ps on the vote products
-  (``u_vote.scale_r`` into ``u_vote.product_r``, core 4) and the outbox fill
-  compare (``u_outbox.fill_r`` into ``u_outbox.units_r``, core 1).
-- Synthesis moves from run to run which high-fanout paths read negative at
-  full size. A first run with two copies of each window select read
-  -151.6 ps on that path in core 7 and -129.7 ps in core 5 on the slot's
-  access count (``u_slot.load_part_r`` into ``u_slot.done_accesses_r``),
-  which reads 117.8 ps in ``hnl_core`` and was not negative in the second run.
-- Three RTL attempts were made at full size. The third also copied the vote
-  scale for each multiplier and the output unit's fill level for each unit,
-  and split the slot's access sum. It read -145.3 ps, with all 20 reported
-  endpoints negative on two other select trees (``u_vote.row_r`` into
-  ``u_outbox.units_r`` in core 3, ``u_ctrl.par_row_r`` into
-  ``u_gearbox.units_r`` in core 2), so the tree keeps the second attempt. On
-  the third attempt's RTL a fan-out limit of 32 in the constraints read
-  -132.4 ps, the same limit with every buffer tree built in synthesis
-  -131.9 ps, and the core built once for its eight places -158.6 ps. In
-  each of these runs the worst path passes inverters of the smallest size
-  that drive 26 to 35 loads, and the estimate calls the clock met (3 to
-  92 ps). None of these settings is kept.
-- On the present tree the front end's own timing report reads -184.1 ps at
-  all 20 reported endpoints, from the load request port's slot number
-  (``i_load_req``) through the stream wait, the load arbiter and the context
-  read address into the context read data
-  (``u_context.u_contexts.g_registers.rd_data_r``), behind the port's 470 ps
-  input delay. The path has not been mended in the RTL. Its estimate reads
-  27 ps, the front end's layout meets setup at WC by 232.6 ps, and the
-  one-core top's timing report reads 53.1 ps with no front-end endpoint among
-  its 20 worst. The release 1.3 RTL read -45.1 ps in the front end's report
-  (the input reader's byte count into the group sequencer's owed count) and
-  -132.6 ps in the one-core top's (the group read pointer into the stream
-  buffer's byte window), and neither path is among the 20 worst now.
-- The job manager's equivalence check on the RTL with a rank for each queue
-  gave no answer, because the RTL changed between that run's synthesis and
-  its check. The run on the final RTL was proved equivalent, and so was the
-  one-core top, which holds the same job manager.
+- Synthesis moves from run to run which high-fanout paths read worst at
+  full size, so a change in one unit can bring a path of another into the
+  20 worst endpoints of the full-size report.
 - The unit figures come from the synthesis that starts each layout, not from
   ``make synth SYNTH_TOPS=units``, which was not run on this RTL as a whole.
 - No timing of a netlist outside the flow is repeated by a make target. The
@@ -591,25 +541,18 @@ attempts that missed are named in their rows.
      - ``make pnr PNR_TOPS=hnl_dma``
    * - ``hnl_front_end``
      - Present RTL, with the stream unit, its packet buffer and count of
-       chains to skip, and the wait of a held-back load. Synthesis: 98,587
-       cells, 16,638 µm², 21,043 flops, 1 macro (``fakeram7_256x256``, as
-       budgeted), setup slack 27 ps by the estimate and -184.1 ps in the
-       timing report. Every one of the 20 reported endpoints is negative
-       (-184.1 to -177.0 ps), each from the load request port's slot number
-       (``i_load_req``) through the stream wait, the load arbiter and the
-       context read address into the context read data
-       (``u_context.u_contexts.g_registers.rd_data_r``), behind the port's
-       470 ps input delay. Layout: 121,694 cells, 18,732 µm² of cells on a
-       die of 239.8 µm, setup and hold slack 232.6 and 56.6 ps at WC, 769.9
-       and 11.7 ps at BC, 126,258 routed nets, 0 unrouted nets, 0 router DRC
-       violations, equivalent. The worst WC setup path after layout runs from
-       the stream port (``i_llr_tdest``) into the packet buffer's status
-       register. The release 1.3 RTL read 3 ps by the estimate and -45.1 ps
-       in the timing report (the input reader's byte count into the group
-       sequencer's owed count), with the same port path at 67.9 ps, and
-       331.8 ps at WC after layout.
-     - 23 s synthesis, 7 min in all, two threads, beside other runs
-       (release 1.3: 25 min)
+       chains to skip, the wait of a held-back load, the registered load pick
+       and the held groups in a shift pair. Synthesis: 98,215 cells,
+       16,593 µm², 21,049 flops, 1 macro (``fakeram7_256x256``, as budgeted),
+       setup slack 35 ps by the estimate and 54.7 ps in the timing report
+       (the packer's count into its buffer). Layout: 119,644 cells, 18,419 µm²
+       of cells on a die of 239.5 µm, setup and hold slack 430.7 and 48.2 ps
+       at WC, 864.1 and 13.4 ps at BC, 124,212 routed nets, 0 unrouted nets,
+       0 router DRC violations, equivalent. The worst WC setup path into a
+       register runs from the load request port (``i_load_req``) into the
+       load pick (471.8 ps), and the least BC hold slack is at the packet
+       buffer macro, from the stream receiver's write data.
+     - 13 min in all, two threads, 3.0 GB, beside other runs
      - ``make pnr PNR_TOPS=hnl_front_end``
    * - ``hnl_encoder``
      - Synthesis: 77,118 cells, 13,505 flops, 1 macro, setup slack 18 ps by the
@@ -622,18 +565,20 @@ attempts that missed are named in their rows.
    * - ``hnl_job_mgr``
      - Present RTL, with the stream channel binding, the drop mark checked
        at the choice of a slot, the record pick with a rank registered for
-       each entry, the completion-buffer reserve of each queue and the report
-       of stream jobs dropped before dispatch. Synthesis: 70,384 cells,
-       9,788 µm², 15,304 flops, setup slack 10 ps by the estimate (a port
-       path, ``i_done_valid`` to ``o_done_ready``) and 77.6 ps in the timing
+       each entry, the completion-buffer reserve of each queue, the report
+       of stream jobs dropped before dispatch and the queue register writes
+       taken a cycle after their request. Synthesis: 71,731 cells,
+       9,931 µm², 15,375 flops, setup slack 29 ps by the estimate (a port
+       path, ``i_done_valid`` to ``o_done_ready``) and 116.2 ps in the timing
        report (an entry's position into the record pick's group register).
-       Layout: 82,636 cells, 10,842 µm² of cells on a die of 184.6 µm, setup
-       and hold slack 210.1 and 40.1 ps at WC, 769.4 and 3.0 ps at BC, 85,864
+       Layout: 84,496 cells, 11,033 µm² of cells on a die of 185.9 µm, setup
+       and hold slack 148.8 and 33.7 ps at WC, 741.0 and 15.9 ps at BC, 87,723
        routed nets, 0 unrouted nets, 0 router DRC violations, equivalent. The
-       worst WC setup path after layout runs from ``i_done_valid`` into the
-       done report register. The release 1.3 RTL read 14.4 ps in the timing
-       report and 100.4 ps at WC after layout.
-     - 5 min in all, two threads, beside other runs (release 1.3: 31 min)
+       worst WC setup path after layout runs from port to port
+       (``i_slot_free`` to ``o_wake``), and the worst into a register from
+       ``i_done_valid`` into the done report register (341.5 ps).
+     - 12 min in all, two threads, 2.9 GB with the front end's layout beside
+       it, beside other runs
      - ``make pnr PNR_TOPS=hnl_job_mgr``
    * - ``hnl_profile_store``
      - Synthesis: 24,033 cells, 5,821 flops, 15 macros, setup slack 36 ps by the
