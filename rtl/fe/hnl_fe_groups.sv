@@ -53,6 +53,13 @@ module hnl_fe_groups
   logic prefer_stream_r;
   logic [FE_BYTES_W-1:0] in_owed_r;
   logic [FE_BYTES_W-1:0] harq_owed_r;
+  logic [FE_BYTES_W-1:0] in_taken;
+  logic [FE_BYTES_W-1:0] harq_taken;
+  logic [2:0][FE_BYTES_W-1:0] in_start_bytes;
+  logic [2:0][FE_BYTES_W-1:0] harq_start_bytes;
+  logic [1:0][2:0][FE_BYTES_W-1:0] in_sum;
+  logic [1:0][2:0][FE_BYTES_W-1:0] harq_sum;
+  logic [1:0] start_pick;
   hnl_fe_load_t next_rec;
   logic [FE_BYTES_W-1:0] consumed_r;
 
@@ -91,15 +98,37 @@ module hnl_fe_groups
   assign in_ahead = (FE_BYTES_W'(i_in_count) > in_owed_r);
   assign harq_ahead = (FE_BYTES_W'(i_harq_count) > harq_owed_r);
 
+  // Sum the owed bytes for each outcome of the head group's take and of a load's
+  // start ahead of both, because the take and the start come late in the cycle and
+  // only select among the sums
+  assign in_taken = held_r[0].stream ? '0 : FE_BYTES_W'(held_r[0].input_bytes);
+  assign harq_taken = held_r[0].harq_combine ? FE_BYTES_W'(held_r[0].lanes) : '0;
+  assign in_start_bytes[0] = '0;
+  assign in_start_bytes[1] = (!i_mem.stream && i_mem.has_input) ? i_mem.in_bytes : '0;
+  assign in_start_bytes[2] = (!i_stream.stream && i_stream.has_input) ? i_stream.in_bytes : '0;
+  assign harq_start_bytes[0] = '0;
+  assign harq_start_bytes[1] = i_mem.harq_combine ? i_mem.harq_bytes : '0;
+  assign harq_start_bytes[2] = i_stream.harq_combine ? i_stream.harq_bytes : '0;
+
+  always_comb begin
+    for (int taken = 0; taken < 2; taken++) begin
+      for (int start = 0; start < 3; start++) begin
+        in_sum[taken][start] = in_owed_r - ((taken == 1) ? in_taken : '0) + in_start_bytes[start];
+        harq_sum[taken][start] = harq_owed_r - ((taken == 1) ? harq_taken : '0)
+            + harq_start_bytes[start];
+      end
+    end
+  end
+
+  assign start_pick = !take_rec ? 2'd0 : (pick_stream ? 2'd2 : 2'd1);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_owed_r   <= '0;
       harq_owed_r <= '0;
     end else begin
-      in_owed_r <= in_owed_r - FE_BYTES_W'(i_in_consume)
-          + ((take_rec && !next_rec.stream && next_rec.has_input) ? next_rec.in_bytes : '0);
-      harq_owed_r <= harq_owed_r - FE_BYTES_W'(i_harq_consume)
-          + ((take_rec && next_rec.harq_combine) ? next_rec.harq_bytes : '0);
+      in_owed_r   <= in_sum[take][start_pick];
+      harq_owed_r <= harq_sum[take][start_pick];
     end
   end
 
@@ -343,6 +372,17 @@ module hnl_fe_groups
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (int'(i_in_consume) <= int'(in_owed_r)) && (int'(i_harq_consume) <= int'(harq_owed_r)))
   else $error("%m: datapath took bytes that no started load owes");
+
+  a_taken_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (FE_BYTES_W'(i_in_consume) == (take ? in_taken : '0))
+      && (FE_BYTES_W'(i_harq_consume) == (take ? harq_taken : '0)))
+  else
+    $error(
+        "%m: datapath took %0d input and %0d HARQ bytes, not those of the head group",
+        i_in_consume,
+        i_harq_consume
+    );
 
   a_skip_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
