@@ -151,6 +151,10 @@ change these units.
        take reaches neither the record FIFO nor the wide load registers. Stage 1 of the datapath loads whenever it is free, and a
        spare entry behind stage 2 lets stage 1 move on flags from flops, so
        the store and output readies do not reach the take.
+   * - Front-end owed byte counts
+     - The group sequencer sums each owed count for every outcome of the
+       head group's take and of a load's start, from flops, and the take and
+       the start only select among the sums.
    * - Front-end load pick and context read
      - The round-robin pick of a core's load is registered from the
        requests of the cycle before (``pick_r``), so the context read address
