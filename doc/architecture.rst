@@ -187,13 +187,14 @@ the shift registers they replace loaded all eight:
      - RTL row widths
    * - Bits that change value, all code memory flops
      - 915.6
-     - 533.6
+     - 681.4
      - ``make test TESTS=engine``
 
-The last row is averaged over the 1,835 rows of the engine test's twelve cases. The 193
-select registers (four copies of each of the 48 tap selects, and the vote select) and
-the two pointers change two bits each per row, about 390 of the 534 changes. Before
-the selects were copied the figure was 241.2.
+The last row is averaged over the 1,835 rows of the engine test's twelve cases, with
+four register copies of each member window select and eight of each check window
+select. Every select register and both pointers change two bits per row. With four
+copies of each select the figure was 533.6, and before the selects were copied it was
+241.2.
 
 A call streams ceil(N/8) cycles, 27 for the default profile, and its last write lands a
 fixed pipeline depth after its last read. A slot's next call waits for that write, so
@@ -851,46 +852,46 @@ column gives the sums of those means.
      - 50 (46 to 51)
    * - Old job's last block written, completion offered and taken
      - 363
-     - 357 (302 to 529)
+     - 369 (303 to 465)
    * - Next job dispatched to the slot
      - 368
-     - −3,066 (−3,139 to −2,858)
+     - −3,063 (−3,135 to −2,971)
    * - Profile copy granted
      - 372
-     - −3,064 (−3,137 to −2,856)
+     - −3,061 (−3,133 to −2,969)
    * - Permutation copied
      - 399
-     - −3,037 (−3,110 to −2,829)
+     - −3,034 (−3,106 to −2,942)
    * - Buffer lengths checked
      - 419
-     - −3,017 (−3,090 to −2,809)
+     - −3,014 (−3,086 to −2,922)
    * - Context taken by the front end
      - 420
-     - −3,016 (−3,089 to −2,808)
+     - −3,013 (−3,085 to −2,921)
    * - First load request taken, after its clear
      - 531
-     - −2,018 (−2,054 to −1,946)
+     - −2,013 (−2,053 to −1,952)
    * - First read of the job's input on the bus
      - 646
-     - −2,003 (−2,045 to −1,934)
+     - −1,998 (−2,044 to −1,911)
    * - First transmission in the stores
      - 974
-     - −1,675 (−1,770 to −1,552)
+     - −1,677 (−1,767 to −1,547)
    * - Next job promoted to the window
      - (with the context)
      - 52 (48 to 53)
    * - First call of the new job
      - 981
-     - 56 (52 to 63)
+     - 56 (52 to 57)
 
 The cost of a change shows best in the blocks of the slot. From the old job's last
 block status to the new job's first, the turnover run measured 2,268 cycles before the
-overlap and 1,553 with it, where a block takes 1,306 and 1,292 cycles of a slot in
+overlap and 1,580 with it, where a block takes 1,306 and 1,292 cycles of a slot in
 the intervals of the same runs. A change therefore cost a slot about 960 cycles
-before and costs about 260 now, the wait of the new job's first sweep for its third
+before and costs about 290 now, the wait of the new job's first sweep for its third
 transmission. The run of 64 jobs of 12 blocks (``make test-turnover-short``)
-measured 2,207 cycles against 1,328 before and 1,540 against 1,280 with the
-overlap, about 880 and 260 cycles a change.
+measured 2,207 cycles against 1,328 before and 1,572 against 1,279 with the
+overlap, about 880 and 290 cycles a change.
 
 Before the overlap, nothing of the new job starts until the old job's completion
 has been taken, so the slot waits for the old job's last output write and then for
@@ -1138,7 +1139,7 @@ job, a packet then holds its buffer for its fill, a read of about 240 cycles and
 drain, about 320 cycles in all, so the two buffers carry about 5 bytes a cycle
 against the 10.2 that the target rate needs (about 1.1 Gb/s). That rate has no target.
 The HARQ stream throughput run (``make test-harq-throughput-stream``) measured
-1.040 Gb/s while all slots were busy, with chains of 24 blocks on 16 channels.
+1.036 Gb/s while all slots were busy, with chains of 24 blocks on 16 channels.
 
 Each core has one load request port, which the loaders of its two slots share. A
 loader holds its request until the front end takes it, so the loads of one slot reach

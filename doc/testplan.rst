@@ -823,7 +823,7 @@ status write.
    * - ``top_turnover_staggered_one_queue``
        (``make test-turnover-staggered-one-queue``)
      - the chains of ``top_turnover_staggered``, all on queue 0
-     - The same. It misses the target and is a known issue.
+     - The same.
    * - ``top_harq_throughput`` (``make test-harq-throughput``)
      - 32 chains of 24 blocks with HARQ combining and storing
      - Rate over the turnover interval, without a target.
