@@ -154,9 +154,10 @@ rows its window spans, and the newer row is the next slot or the incoming row. T
 select is loaded from the tap's delay at call start and rotated with every row,
 together with a lane rotation that holds for the call. A read is therefore an AND-OR
 of ring slots selected by flops, and no decoded pointer enters the read path. Each
-tap select is held in four equal register copies (``SEL_COPIES``), and each copy drives
-two of the window's eight steps, because a single flop that drove the whole window
-left a negative path in the full-size timing report. The vote's member row is selected
+member tap select is held in four equal register copies (``SEL_COPIES``), each driving
+two of the window's eight steps, and each check tap select in eight
+(``CHECK_SEL_COPIES``), one a step, because a check lane is wider. A single flop that
+drove the whole window left a negative path in the full-size timing report. The vote's member row is selected
 the same way, by a select of its own. Together with the incoming row a ring
 shows 72 steps, which covers the m+8 steps of the depth rule for m ≤ 63. Each ring is
 read in the stage that writes it, so the pipeline latency adds no rows even though two
@@ -183,7 +184,7 @@ the shift registers they replace loaded all eight:
      - RTL row widths
    * - Pointer and select flops loaded
      - 0
-     - 1,560
+     - 2,328
      - RTL row widths
    * - Bits that change value, all code memory flops
      - 915.6
