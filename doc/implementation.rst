@@ -545,18 +545,20 @@ attempts that missed are named in their rows.
      - ``make pnr PNR_TOPS=hnl_dma``
    * - ``hnl_front_end``
      - Present RTL, with the stream unit, its packet buffer and count of
-       chains to skip, the wait of a held-back load, the registered load pick
-       and the held groups in a shift pair. Synthesis: 98,215 cells,
-       16,593 µm², 21,049 flops, 1 macro (``fakeram7_256x256``, as budgeted),
-       setup slack 35 ps by the estimate and 54.7 ps in the timing report
-       (the packer's count into its buffer). Layout: 119,644 cells, 18,419 µm²
-       of cells on a die of 239.5 µm, setup and hold slack 430.7 and 48.2 ps
-       at WC, 864.1 and 13.4 ps at BC, 124,212 routed nets, 0 unrouted nets,
-       0 router DRC violations, equivalent. The worst WC setup path into a
-       register runs from the load request port (``i_load_req``) into the
-       load pick (471.8 ps), and the least BC hold slack is at the packet
-       buffer macro, from the stream receiver's write data.
-     - 13 min in all, two threads, 3.0 GB, beside other runs
+       chains to skip, the wait of a held-back load, the registered load pick,
+       the held groups in a shift pair and the owed counts summed ahead of the
+       take. Synthesis: 98,511 cells, 16,624 µm², 21,049 flops, 1 macro
+       (``fakeram7_256x256``, as budgeted), setup slack 67 ps by the estimate
+       (the input reader's byte count into the owed HARQ count) and 82.6 ps in
+       the timing report (the load request port into the load pick, behind the
+       port's 470 ps input delay). Layout: 117,385 cells, 18,207 µm² of cells
+       on a die of 239.7 µm, setup and hold slack 566.9 and 45.5 ps at WC,
+       939.2 and 13.8 ps at BC, 121,949 routed nets, 0 unrouted nets, 0 router
+       DRC violations, equivalent. The worst WC setup path into a register runs
+       from the load request port into the load pick (577.6 ps), and the least
+       BC hold slack is at the packet buffer macro, from the stream receiver's
+       write data.
+     - 9 min 23 s in all, two threads, 3.0 GB, beside other runs
      - ``make pnr PNR_TOPS=hnl_front_end``
    * - ``hnl_encoder``
      - Synthesis: 77,118 cells, 13,505 flops, 1 macro, setup slack 18 ps by the
