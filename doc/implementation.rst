@@ -611,55 +611,42 @@ attempts that missed are named in their rows.
      - 56 s in all, three threads
      - ``make pnr PNR_TOPS=hnl_power_ctrl``
    * - ``hnl_scpcc_top_1core``
-     - Layout of the present tree, second attempt, at 27 % utilization:
-       729,798 cells, 134,112 µm² of cells on a die of 691.5 µm, 97 macros,
-       setup and hold slack 206.5 and 40.6 ps at WC, 686.3 and 10.4 ps at BC,
-       743,655 routed nets, 0 unrouted nets, 0 router DRC violations,
-       equivalent. The worst WC setup path runs from the stream port's
-       ``i_llr_tdest`` into the packet buffer's status register, and the
-       least BC hold slack is at the packet buffer macro, from the stream
-       receiver's write data. The first attempt, at the common 30 %, placed a
-       parity buffer macro of the core 24 µm above the die's bottom edge.
-       Global routing ended with 12,267 tracks of overflow around it, and the
-       router left 1,398 violations within 100 µm of that edge (DeadEnd,
-       end-of-line keep-out and shorts, most against the M4 supply stripes).
-       Release 1.3: 732,425 cells at 30 %, setup and hold slack 129.1 and
-       51.2 ps at WC, 609.2 and 1.9 ps at BC, equivalent. Release 1.0,
-       second attempt, with the macro settings of ``hnl_core``'s second:
-       651,066 cells, setup and hold slack 189.3 and 49.2 ps at WC, 661 and
-       8.2 ps at BC, equivalent. Its first attempt, with the earlier macro
-       settings, left 24 DRC violations at the pins and power stripes of four
-       register files.
-     - 1 min 45 s synthesis, 19 min in all, four threads, 11.5 GB, beside
-       other runs (first attempt: 33 min to the failed route; release 1.3:
-       72 min on two threads)
+     - Layout of the present tree at 27 % utilization: 753,389 cells,
+       135,781 µm² of cells on a die of 691.6 µm, 97 macros, setup and hold
+       slack 140.7 and 37.4 ps at WC, 622.1 and 2.1 ps at BC, 767,228 routed
+       nets, 0 unrouted nets, 0 router DRC violations, equivalent. The worst
+       WC setup path runs through the engine's feedback loop
+       (``u_engine.u_vote.u_feedback.syndrome_r`` into itself), and the least
+       BC hold slack is at the feedback stage's votes, from the message
+       stage's lane valid. The build runs at 27 % because at the common 30 %
+       a parity buffer macro of the core was placed 24 µm above the die's
+       bottom edge, and the router left 1,398 violations around it.
+     - 4 min synthesis, 40 min in all, four threads, 12.1 GB, beside other
+       runs
      - ``make pnr PNR_TOPS=hnl_scpcc_top_1core``
    * - ``hnl_scpcc_top_1core``, synthesis
-     - The present tree: 659,955 cells, 126,904 µm², 114,701 flops, 97
+     - The present tree: 658,870 cells, 126,924 µm², 114,778 flops, 97
        macros (58 in its core and 39 outside it, as budgeted), setup slack
-       3 ps by the estimate and 53.1 ps in the timing report. The 20 worst
-       reported endpoints run from an entry's position in the job manager
-       (``u_job_mgr.ent_pos_r``) into the record pick's group register
-       (``u_cpl_writer.group_r``), and the worst estimate path (3.0 ps) from
-       ``i_rst_n`` into a slot status register of the core. The release 1.3
-       tree read -132.6 ps in the timing report, from the front end's group
-       read pointer into the stream packet buffer's byte window, and release
-       1.0 -15.8 ps.
-     - 1 min 34 s on two threads, beside other runs (release 1.3: 7 min
-       55 s)
+       2 ps by the estimate and -99.1 ps in the timing report, whose four
+       worst endpoints run from the read pointer of the job manager's fourth
+       descriptor stage FIFO (``u_fetch.g_stage[3].u_stage_fifo.rd_ptr_r``)
+       into the dispatch sequence's job register (``seq_job_r``). The same
+       path reads above 116 ps in the job manager's own report and is not
+       among the 20 worst of the full-size report.
+     - 2 min 53 s on two threads, 2.4 GB, beside other runs
      - ``make synth SYNTH_TOPS=hnl_scpcc_top_1core``
    * - ``hnl_scpcc_top_1core``, netlist from reset
      - Pass on the netlist of the present tree: every valid, ready and
        interrupt output, the stream port's ``tready`` and the sixteen stream
        request lines among them, known through 200 cycles after 8 cycles of
        reset from unknown values.
-     - 14 s
+     - 6 s
      - ``make netlist-reset``
    * - ``hnl_scpcc_top_1core``, netlist decode
      - Pass on the netlist of the present tree, with the memory model that
        refuses unknown write bytes: three decode jobs of ``decode_default`` in
-       10,448 cycles, 12,088 output bytes, the records and the interrupt as the
+       10,618 cycles, 12,088 output bytes, the records and the interrupt as the
        model gives. The case sends no stream packet, so the stream unit is
        idle. The per-call monitor is off on a netlist.
-     - 21 s
+     - 36 s
      - ``make netlist-decode``
