@@ -104,6 +104,8 @@ module hnl_fe_setup
   logic pick_valid_nxt;
   logic [CORE_IDX_W-1:0] pick_nxt;
   logic [CORE_IDX_W-1:0] taken_nxt;
+  logic [CORE_IDX_W:0] pick_after_pick;
+  logic [CORE_IDX_W:0] pick_after_taken;
   logic pick_valid_r;
   logic [CORE_IDX_W-1:0] pick_r;
   logic [CORE_IDX_W-1:0] taken_r;
@@ -168,27 +170,36 @@ module hnl_fe_setup
 
   assign pick_slot = SLOT_IDX_W'(int'(pick_r) * NUM_SLOTS) + SLOT_IDX_W'(i_load[pick_r].slot_id[0]);
 
+  // Pick the first requesting core after the last one taken, round robin
+  function automatic logic [CORE_IDX_W:0] round_robin(logic [NUM_CORES_P-1:0] requests,
+                                                      logic [CORE_IDX_W-1:0] last);
+    logic found;
+    logic [CORE_IDX_W-1:0] index;
+    found = 1'b0;
+    index = '0;
+    for (int core = 0; core < NUM_CORES_P; core++) begin
+      if (!found && requests[core] && (CORE_IDX_W'(core) > last)) begin
+        found = 1'b1;
+        index = CORE_IDX_W'(core);
+      end
+    end
+    for (int core = 0; core < NUM_CORES_P; core++) begin
+      if (!found && requests[core]) begin
+        found = 1'b1;
+        index = CORE_IDX_W'(core);
+      end
+    end
+    return {found, index};
+  endfunction
+
   // Register the round-robin pick from this cycle's requests, after the core taken
   // last, so that the arbitration ends at a flop and the context read address is
-  // selected by the picked core
+  // selected by the picked core. The picks after the picked core and after the
+  // last core taken are both formed, and the take only selects between them.
   assign taken_nxt = accept ? pick_r : taken_r;
-
-  always_comb begin
-    pick_valid_nxt = 1'b0;
-    pick_nxt = '0;
-    for (int core = 0; core < NUM_CORES_P; core++) begin
-      if (!pick_valid_nxt && request[core] && (CORE_IDX_W'(core) > taken_nxt)) begin
-        pick_valid_nxt = 1'b1;
-        pick_nxt = CORE_IDX_W'(core);
-      end
-    end
-    for (int core = 0; core < NUM_CORES_P; core++) begin
-      if (!pick_valid_nxt && request[core]) begin
-        pick_valid_nxt = 1'b1;
-        pick_nxt = CORE_IDX_W'(core);
-      end
-    end
-  end
+  assign pick_after_pick = round_robin(request, pick_r);
+  assign pick_after_taken = round_robin(request, taken_r);
+  assign {pick_valid_nxt, pick_nxt} = accept ? pick_after_pick : pick_after_taken;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
