@@ -18,7 +18,7 @@ found in top-level runs of release 1.3, and the review of their fixes, made befo
 the RTL, added R55 to R57. The review of the queue registers' write stage, made
 before its RTL, added R58 to R63. The front end's registered load pick and
 its held groups in a shift pair were reviewed only after their RTL had been
-written, which added R64 and R65. Each row gives the failing case, its severity, the fix
+written, which added R64 to R66. Each row gives the failing case, its severity, the fix
 now in the design, and the test or run that covers it. A test that is not written
 yet says so.
 
@@ -735,3 +735,11 @@ yet says so.
        throughput phase.
      - ``fe_sim``, ``fe_verilator`` and every top-level run; mutant M070 was
        killed by the share check before its line was renamed
+   * - R66
+     - The take chose the last core taken before the round-robin search of the
+       next pick ran, so the search sat behind the stream checks of the take.
+     - Timing
+     - The picks after the picked core and after the last core taken are both
+       formed, and the take only selects between them.
+     - ``make synth`` (full size), whose report read -61.9 ps into the pick
+       before the change

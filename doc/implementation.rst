@@ -159,7 +159,9 @@ change these units.
      - The round-robin pick of a core's load is registered from the
        requests of the cycle before (``pick_r``), so the context read address
        is a select by a flop, and the stream checks and the arbitration end
-       at the pick and the take.
+       at the pick and the take. The picks after the picked core and after
+       the last core taken are both formed, and the take only selects
+       between them.
    * - Front-end setup products
      - The products of the transmission number are taken in three pieces of
        6 bits.
