@@ -456,30 +456,18 @@ attempts that missed are named in their rows.
      - Run time
      - Make target
    * - ``hnl_scpcc_top``
-     - Synthesis of the present tree: 3,060,808 cells, 595,529 µm², 407,058
+     - Synthesis of the present tree: 3,060,497 cells, 595,749 µm², 407,135
        flops, 503 macros (58 in each core and 39 outside them, as
-       budgeted), setup slack 1 ps by the estimate and -210.8 ps in the
-       timing report (see What was not run), 4 min 37 s on six threads.
-       The release 1.3 tree: 3,055,209 cells, 595,208 µm²,
-       406,761 flops, 503 macros (58 in each core and 39 outside them, the
-       stream packet buffer among them, as budgeted), setup slack 2 ps by
-       the estimate and 1.2 ps in the timing report. No reported endpoint is
-       negative. The worst four (1.2 to 3.1 ps) run from the read pointer of
-       the job manager's first descriptor stage FIFO
-       (``u_job_mgr.u_fetch.g_stage[0].u_stage_fifo.rd_ptr_r``) into the
-       power controller's count (``u_power_ctrl.count_r``), and the other 16
-       (10.7 ps) from the register block's request (``u_regs.req_r``) into
-       the job manager's completion written flags
-       (``u_job_mgr.u_cpl_flags.written_r``). The worst estimate path
-       (1.7 ps) runs from ``i_rst_n`` into a slot's status pointer in core 3.
-       The release 1.2 tree, second attempt with the decision-feedback
-       stage, gave 3,019,172 cells, 396,849 flops, 502 macros, 50 ps by the
-       estimate and -45.2 ps in the timing report, all 20 endpoints in the
-       job manager's record pick. The first attempt gave 2,960,104 cells,
-       2 ps and -43.5 ps at one check window select of core 2, and the
-       release 1.0 RTL 2,749,949 cells, 24 ps and -20.2 ps. Not laid out.
-     - 20 min 59 s on two threads, 9.7 GB, beside other runs (17 min 32 s
-       on four threads for the first attempt of release 1.2)
+       budgeted), setup slack 6 ps by the estimate and -67.5 ps in the
+       timing report, a miss. All 20 reported endpoints are negative: 11 run
+       from an entry's position in the job manager (``u_job_mgr.ent_pos_r``)
+       into the record pick's group register (``u_cpl_writer.group_r``,
+       -67.5 to -16.5 ps), and 9 from a slot's load part
+       (``u_slot.load_part_r``) into its access count in core 0
+       (``u_slot.done_accesses_r``, -12.6 ps). The worst
+       estimate path (6.2 ps) runs from ``i_rst_n`` into a core's output
+       delay line. Not laid out.
+     - 13 min 25 s on eight threads, 11.2 GB, beside other runs
      - ``make synth``
    * - ``hnl_engine``
      - Present RTL, with the decision-feedback stage and eight check select
