@@ -547,7 +547,9 @@ attempts that missed are named in their rows.
        DRC violations, equivalent. The worst WC setup path into a register runs
        from the load request port into the load pick (577.6 ps), and the least
        BC hold slack is at the packet buffer macro, from the stream receiver's
-       write data.
+       write data. The layout ran on the RTL before the next load picks were
+       formed beside the take, which computes the same function, and its
+       routed netlist was checked again against the present RTL: equivalent.
      - 9 min 23 s in all, two threads, 3.0 GB, beside other runs
      - ``make pnr PNR_TOPS=hnl_front_end``
    * - ``hnl_encoder``
@@ -610,7 +612,10 @@ attempts that missed are named in their rows.
        BC hold slack is at the feedback stage's votes, from the message
        stage's lane valid. The build runs at 27 % because at the common 30 %
        a parity buffer macro of the core was placed 24 µm above the die's
-       bottom edge, and the router left 1,398 violations around it.
+       bottom edge, and the router left 1,398 violations around it. The
+       layout ran on the RTL before the front end's next load picks were
+       formed beside the take, which computes the same function, and its
+       routed netlist was checked again against the present RTL: equivalent.
      - 4 min synthesis, 40 min in all, four threads, 12.1 GB, beside other
        runs
      - ``make pnr PNR_TOPS=hnl_scpcc_top_1core``
