@@ -635,7 +635,7 @@ attempts that missed are named in their rows.
        interrupt output, the stream port's ``tready`` and the sixteen stream
        request lines among them, known through 200 cycles after 8 cycles of
        reset from unknown values.
-     - 6 s
+     - 5 s
      - ``make netlist-reset``
    * - ``hnl_scpcc_top_1core``, netlist decode
      - Pass on the netlist of the present tree, with the memory model that
@@ -643,5 +643,5 @@ attempts that missed are named in their rows.
        10,618 cycles, 12,088 output bytes, the records and the interrupt as the
        model gives. The case sends no stream packet, so the stream unit is
        idle. The per-call monitor is off on a netlist.
-     - 36 s
+     - 39 s
      - ``make netlist-decode``
