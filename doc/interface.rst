@@ -1157,9 +1157,8 @@ Abort
   a descriptor whose read is in flight, which takes no record position.
   ``Q_ABORT_FIRST`` receives ``Q_DESC_HEAD`` and ``Q_ABORT_COUNT`` the number of
   discarded descriptors, and ``Q_DESC_HEAD`` moves to ``Q_DESC_TAIL``. ABORT_DONE is set
-  once no job of the queue is in flight, that is once ``Q_CPL_HEAD`` has passed every
-  fetched position or the position is counted in ``Q_DROPPED``. An abort of a halted
-  queue therefore also ends. The queue stays disabled until you enable it again.
+  once no job of the queue is in flight. An abort of a halted queue therefore also
+  ends. The queue stays disabled until you enable it again.
 
 Descriptor read error
   The queue stops fetching at once. No descriptor read is requested after the stop. A
