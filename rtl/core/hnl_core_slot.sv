@@ -116,6 +116,10 @@ module hnl_core_slot
 
   localparam int RECORDS = 2;
 
+  // Byte parts of the access sum
+  localparam int SUM_PART_W = 8;
+  localparam int SUM_PARTS = COUNT_W / SUM_PART_W;
+
   hnl_setup_state_e state_r;
   hnl_window_stage_e win_state_r;
   hnl_retire_stage_e ret_state_r;
@@ -220,6 +224,9 @@ module hnl_core_slot
   logic older_undrained_r;
   logic handoff;
   logic [COUNT_W:0] access_sum;
+  logic [SUM_PARTS-1:0][SUM_PART_W:0] part_sum;
+  logic [SUM_PARTS-1:0][SUM_PART_W:0] part_sum_carry;
+  logic sum_carry;
   logic [COUNT_W-1:0] load_part;
   logic [COUNT_W-1:0] call_part;
   logic [COUNT_W-1:0] load_part_r;
@@ -333,10 +340,25 @@ module hnl_core_slot
   assign block_ready = i_block_ready && (ret_state_r == R_EMPTY);
   assign handoff = block_valid && block_ready;
 
-  // Add the load and call parts of the retiring job's accesses
+  // Select the load and call parts of the retiring job's accesses
   assign load_part = rec_load_kept_r[ret_rec_r] ? rec_load_acc_r[ret_rec_r] : i_load_accesses;
   assign call_part = rec_call_kept_r[ret_rec_r] ? rec_call_acc_r[ret_rec_r] : i_call_accesses;
-  assign access_sum = {1'b0, load_part_r} + {1'b0, call_part_r};
+
+  // Add each byte for a carry in of 0 and of 1, then select the bytes from the lowest
+  // up. One ripple adder over the whole count was the longest path of the core.
+  always_comb begin
+    sum_carry = 1'b0;
+    for (int p = 0; p < SUM_PARTS; p++) begin
+      part_sum[p] = {1'b0, load_part_r[p*SUM_PART_W+:SUM_PART_W]}
+          + {1'b0, call_part_r[p*SUM_PART_W+:SUM_PART_W]};
+      part_sum_carry[p] = {1'b0, load_part_r[p*SUM_PART_W+:SUM_PART_W]}
+          + {1'b0, call_part_r[p*SUM_PART_W+:SUM_PART_W]} + 1'b1;
+      access_sum[p*SUM_PART_W+:SUM_PART_W] = sum_carry ? part_sum_carry[p][SUM_PART_W-1:0]
+          : part_sum[p][SUM_PART_W-1:0];
+      sum_carry = sum_carry ? part_sum_carry[p][SUM_PART_W] : part_sum[p][SUM_PART_W];
+    end
+    access_sum[COUNT_W] = sum_carry;
+  end
 
   // Setup stage
   always_ff @(posedge i_clk) begin
@@ -902,5 +924,9 @@ module hnl_core_slot
   a_promote_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) promote |-> !window_busy)
   else $error("%m: job promoted while a call is in flight");
+
+  if (COUNT_W % SUM_PART_W != 0) begin : g_bad_sum_parts
+    $error("an access count of %0d bits does not split into bytes", COUNT_W);
+  end
 
 endmodule
