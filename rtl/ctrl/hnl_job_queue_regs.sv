@@ -62,6 +62,17 @@ module hnl_job_queue_regs
   logic             [NUM_QUEUES-1:0][ RING_IDX_W-1:0] ack_value_r;
   hnl_reg_rsp_t                                       rsp_r;
 
+  // Writable registers in their read layout
+  logic             [NUM_QUEUES-1:0][           31:0] ctrl_word;
+  logic             [NUM_QUEUES-1:0][           31:0] desc_base_lo_word;
+  logic             [NUM_QUEUES-1:0][           31:0] desc_base_hi_word;
+  logic             [NUM_QUEUES-1:0][           31:0] desc_size_word;
+  logic             [NUM_QUEUES-1:0][           31:0] cpl_base_lo_word;
+  logic             [NUM_QUEUES-1:0][           31:0] cpl_base_hi_word;
+  logic             [NUM_QUEUES-1:0][           31:0] cpl_size_word;
+  logic             [NUM_QUEUES-1:0][           31:0] irq_count_word;
+  logic             [NUM_QUEUES-1:0][           31:0] irq_timeout_word;
+
   logic             [   QUEUE_W-1:0]                  bus_queue;
   logic             [           7:0]                  bus_offset;
   logic             [          31:0]                  read_value;
@@ -96,6 +107,30 @@ module hnl_job_queue_regs
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Register words
+  // ---------------------------------------------------------------------------
+
+  // Assemble each writable register once, for both the read mux and the
+  // staged write merge
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      ctrl_word[q] = '0;
+      ctrl_word[q][Q_CTRL_ENABLE_BIT] = enable_r[q];
+      ctrl_word[q][Q_CTRL_HIGH_PRIORITY_BIT] = high_r[q];
+      ctrl_word[q][Q_CTRL_ABORT_BIT] = aborting_r[q];
+      ctrl_word[q][Q_CTRL_IRQ_ENABLE_BIT] = irq_enable_r[q];
+      desc_base_lo_word[q] = desc_base_r[q][31:0];
+      desc_base_hi_word[q] = 32'(desc_base_r[q][AXI_ADDR_W-1:32]);
+      desc_size_word[q] = 32'(desc_size_r[q]);
+      cpl_base_lo_word[q] = cpl_base_r[q][31:0];
+      cpl_base_hi_word[q] = 32'(cpl_base_r[q][AXI_ADDR_W-1:32]);
+      cpl_size_word[q] = 32'(cpl_size_r[q]);
+      irq_count_word[q] = 32'(irq_count_r[q]);
+      irq_timeout_word[q] = 32'(irq_timeout_r[q]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Register reads and read-only registers
   // ---------------------------------------------------------------------------
 
@@ -104,12 +139,7 @@ module hnl_job_queue_regs
     read_error = 1'b0;
     read_only  = 1'b0;
     case (bus_offset)
-      Q_CTRL: begin
-        read_value[Q_CTRL_ENABLE_BIT] = enable_r[bus_queue];
-        read_value[Q_CTRL_HIGH_PRIORITY_BIT] = high_r[bus_queue];
-        read_value[Q_CTRL_ABORT_BIT] = aborting_r[bus_queue];
-        read_value[Q_CTRL_IRQ_ENABLE_BIT] = irq_enable_r[bus_queue];
-      end
+      Q_CTRL: read_value = ctrl_word[bus_queue];
       Q_STATUS: begin
         read_value[Q_STATUS_ENABLED_BIT] = enable_r[bus_queue];
         read_value[Q_STATUS_HALTED_BIT] = halted_r[bus_queue];
@@ -119,24 +149,24 @@ module hnl_job_queue_regs
         read_value[Q_STATUS_CAUSE_LSB+:4] = cause_r[bus_queue];
         read_only = 1'b1;
       end
-      Q_DESC_BASE_LO: read_value = desc_base_r[bus_queue][31:0];
-      Q_DESC_BASE_HI: read_value[BASE_HI_W-1:0] = desc_base_r[bus_queue][AXI_ADDR_W-1:32];
-      Q_DESC_SIZE: read_value[RING_SIZE_W-1:0] = desc_size_r[bus_queue];
+      Q_DESC_BASE_LO: read_value = desc_base_lo_word[bus_queue];
+      Q_DESC_BASE_HI: read_value = desc_base_hi_word[bus_queue];
+      Q_DESC_SIZE: read_value = desc_size_word[bus_queue];
       Q_DESC_TAIL: read_value[RING_IDX_W-1:0] = desc_tail_r[bus_queue];
       Q_DESC_HEAD: begin
         read_value[RING_IDX_W-1:0] = desc_head_r[bus_queue];
         read_only = 1'b1;
       end
-      Q_CPL_BASE_LO: read_value = cpl_base_r[bus_queue][31:0];
-      Q_CPL_BASE_HI: read_value[BASE_HI_W-1:0] = cpl_base_r[bus_queue][AXI_ADDR_W-1:32];
-      Q_CPL_SIZE: read_value[RING_SIZE_W-1:0] = cpl_size_r[bus_queue];
+      Q_CPL_BASE_LO: read_value = cpl_base_lo_word[bus_queue];
+      Q_CPL_BASE_HI: read_value = cpl_base_hi_word[bus_queue];
+      Q_CPL_SIZE: read_value = cpl_size_word[bus_queue];
       Q_CPL_HEAD: begin
         read_value[RING_IDX_W-1:0] = cpl_head_r[bus_queue];
         read_only = 1'b1;
       end
       Q_CPL_TAIL: read_value[RING_IDX_W-1:0] = cpl_tail_r[bus_queue];
-      Q_IRQ_COUNT: read_value[IRQ_COUNT_W-1:0] = irq_count_r[bus_queue];
-      Q_IRQ_TIMEOUT: read_value = irq_timeout_r[bus_queue];
+      Q_IRQ_COUNT: read_value = irq_count_word[bus_queue];
+      Q_IRQ_TIMEOUT: read_value = irq_timeout_word[bus_queue];
       Q_DROPPED: begin
         read_value[RING_IDX_W-1:0] = dropped[bus_queue];
         read_only = 1'b1;
@@ -230,39 +260,15 @@ module hnl_job_queue_regs
 
     // Merge a staged write into the present value of its own register, picked
     // by the one-hot write flags
-    always_comb begin
-      write_value = '0;
-      if (write_hit_r[q].ctrl) begin
-        write_value[Q_CTRL_ENABLE_BIT] = enable_r[q];
-        write_value[Q_CTRL_HIGH_PRIORITY_BIT] = high_r[q];
-        write_value[Q_CTRL_ABORT_BIT] = aborting_r[q];
-        write_value[Q_CTRL_IRQ_ENABLE_BIT] = irq_enable_r[q];
-      end
-      if (write_hit_r[q].desc_base_lo) begin
-        write_value |= desc_base_r[q][31:0];
-      end
-      if (write_hit_r[q].desc_base_hi) begin
-        write_value |= 32'(desc_base_r[q][AXI_ADDR_W-1:32]);
-      end
-      if (write_hit_r[q].desc_size) begin
-        write_value |= 32'(desc_size_r[q]);
-      end
-      if (write_hit_r[q].cpl_base_lo) begin
-        write_value |= cpl_base_r[q][31:0];
-      end
-      if (write_hit_r[q].cpl_base_hi) begin
-        write_value |= 32'(cpl_base_r[q][AXI_ADDR_W-1:32]);
-      end
-      if (write_hit_r[q].cpl_size) begin
-        write_value |= 32'(cpl_size_r[q]);
-      end
-      if (write_hit_r[q].irq_count) begin
-        write_value |= 32'(irq_count_r[q]);
-      end
-      if (write_hit_r[q].irq_timeout) begin
-        write_value |= irq_timeout_r[q];
-      end
-    end
+    assign write_value = ({32{write_hit_r[q].ctrl}} & ctrl_word[q])
+        | ({32{write_hit_r[q].desc_base_lo}} & desc_base_lo_word[q])
+        | ({32{write_hit_r[q].desc_base_hi}} & desc_base_hi_word[q])
+        | ({32{write_hit_r[q].desc_size}} & desc_size_word[q])
+        | ({32{write_hit_r[q].cpl_base_lo}} & cpl_base_lo_word[q])
+        | ({32{write_hit_r[q].cpl_base_hi}} & cpl_base_hi_word[q])
+        | ({32{write_hit_r[q].cpl_size}} & cpl_size_word[q])
+        | ({32{write_hit_r[q].irq_count}} & irq_count_word[q])
+        | ({32{write_hit_r[q].irq_timeout}} & irq_timeout_word[q]);
 
     assign merged = apply_strobes(write_value, write_data_r, write_strb_r);
 
