@@ -134,6 +134,13 @@ change these units.
      - The head entry, valid and ready are held in flops (``REGISTER_HEAD``
        of ``hnl_sync_fifo``). The completion writer reads the job counts from
        its registered entry one cycle after the pick.
+   * - Job manager record pick
+     - Each entry's rank is registered against the next cycle's pointer. The
+       best entry of each group of eight is registered (``group_r``), and the
+       best of the four groups is taken a cycle later. Within a group, all 28
+       pairs are compared at once and every match of the left-first tree is
+       decided from those outcomes, so one compare, not three in series, lies
+       between an entry's position and the group register.
    * - Encoder packer, loader and parity halves
      - The packer registers its ready and the one-hot offsets of the next fill
        level. The loader's ready comes from flops. Each parity half holds a

@@ -105,17 +105,73 @@ module hnl_job_cpl_writer
   // Pick an ended job: round robin over queues, lowest position within one
   // ---------------------------------------------------------------------------
 
-  function automatic candidate_t better(candidate_t left, candidate_t right);
-    if (!right.valid) begin
-      return left;
+  // Decide whether the right candidate of a match wins, the left one on a tie.
+  // The entry number takes no part in the compare.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic right_wins(candidate_t left, candidate_t right);
+    return right.valid && (!left.valid || right.rank < left.rank
+        || (right.rank == left.rank && pos_before(right.pos, left.pos)));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Find the winner of a left-first tree of eight, one-hot. Every match is
+  // decided at once from the outcomes of all pairs, so the depth is one
+  // compare and a few gates rather than three compares in series. The result
+  // is the tree's own for every input, also where positions lie too far apart
+  // for pos_before to be an order.
+  function automatic logic [GROUP_SIZE-1:0] tree_winner(candidate_t [GROUP_SIZE-1:0] leaf);
+    logic [GROUP_SIZE-1:0][GROUP_SIZE-1:0] right_ahead;
+    logic [GROUP_SIZE-1:0] reach;
+    logic [GROUP_SIZE-1:0] reach_after;
+
+    // Compare every pair
+    right_ahead = '0;
+    for (int i = 0; i < GROUP_SIZE; i++) begin
+      for (int j = i + 1; j < GROUP_SIZE; j++) begin
+        right_ahead[i][j] = right_wins(leaf[i], leaf[j]);
+      end
     end
-    if (!left.valid) begin
-      return right;
+
+    // Keep the entries that win each level of the tree
+    reach = '1;
+    for (int level = 0; level < $clog2(GROUP_SIZE); level++) begin
+      for (int k = 0; k < GROUP_SIZE; k++) begin
+        int span;
+        int base;
+        logic win;
+        span = 1 << level;
+        base = k - k % (2 * span);
+        if (k < base + span) begin
+          win = 1'b1;
+          for (int b = base + span; b < base + 2 * span; b++) begin
+            if (reach[b] && right_ahead[k][b]) begin
+              win = 1'b0;
+            end
+          end
+        end else begin
+          win = 1'b0;
+          for (int a = base; a < base + span; a++) begin
+            if (reach[a] && right_ahead[a][k]) begin
+              win = 1'b1;
+            end
+          end
+        end
+        reach_after[k] = reach[k] && win;
+      end
+      reach = reach_after;
     end
-    if (left.rank != right.rank) begin
-      return (right.rank < left.rank) ? right : left;
+    return reach;
+  endfunction
+
+  // Select the winner's rank and position
+  function automatic candidate_t select_winner(logic [GROUP_SIZE-1:0] winner,
+                                               candidate_t [GROUP_SIZE-1:0] leaf);
+    logic [$bits(candidate_t)-1:0] picked;
+    picked = '0;
+    for (int k = 0; k < GROUP_SIZE; k++) begin
+      picked = picked | (leaf[k] & {$bits(candidate_t){winner[k]}});
     end
-    return pos_before(right.pos, left.pos) ? right : left;
+    return picked;
   endfunction
 
   // Register each entry's rank against the pointer of the next cycle, so that
@@ -131,25 +187,47 @@ module hnl_job_cpl_writer
   endfunction
 
   // Pick in two registered stages, the best of each group of eight entries
-  // and then the best of the groups, because one tree over all 32 does not
+  // and then the best of the groups, because one pick over all 32 does not
   // fit the clock period
   always_comb begin
+    candidate_t [GROUP_SIZE-1:0] stage;
+    logic [GROUP_SIZE-1:0] winner;
+
+    // Pick within each group
     for (int g = 0; g < GROUPS; g++) begin
-      candidate_t node[2*GROUP_SIZE-1];
       for (int k = 0; k < GROUP_SIZE; k++) begin
         int e;
         e = g * GROUP_SIZE + k;
-        node[GROUP_SIZE-1+k].valid = i_ent_state[e] == ENT_DONE;
-        node[GROUP_SIZE-1+k].rank = ent_rank_r[e];
-        node[GROUP_SIZE-1+k].pos = i_ent_pos[e][POS_CMP_W-1:0];
-        node[GROUP_SIZE-1+k].entry = JOB_ID_W'(e);
+        stage[k].valid = i_ent_state[e] == ENT_DONE;
+        stage[k].rank = ent_rank_r[e];
+        stage[k].pos = i_ent_pos[e][POS_CMP_W-1:0];
+        stage[k].entry = '0;
       end
-      for (int n = GROUP_SIZE - 2; n >= 0; n--) begin
-        node[n] = better(node[2*n+1], node[2*n+2]);
+      winner = tree_winner(stage);
+      group_best[g] = select_winner(winner, stage);
+
+      // Take valid from every candidate, as the winner is valid whenever one is
+      group_best[g].valid = 1'b0;
+      group_best[g].entry = JOB_ID_W'(g * GROUP_SIZE);
+      for (int k = 0; k < GROUP_SIZE; k++) begin
+        group_best[g].valid |= stage[k].valid;
+        if (winner[k]) begin
+          group_best[g].entry |= JOB_ID_W'(k);
+        end
       end
-      group_best[g] = node[0];
     end
-    best = better(better(group_r[0], group_r[1]), better(group_r[2], group_r[3]));
+
+    // Pick among the groups, padded to eight with invalid candidates
+    stage = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      stage[g] = group_r[g];
+    end
+    winner = tree_winner(stage);
+    best = select_winner(winner, stage);
+    best.valid = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      best.valid |= stage[g].valid;
+    end
   end
 
   // Rank the entries from the pointer that the next cycle holds
