@@ -582,18 +582,62 @@ module hnl_job_mgr
     end
   end
 
+  // The pick grants what class_pick grants, high class first and round robin inside
+  // each class, but ranks the queues from registers alone. A runnable head is then
+  // compared only with the heads ranked ahead of it, so the path from the stage
+  // heads into the sequence's registers stays short.
+  logic [NUM_QUEUES-1:0]                 queue_high;
+  logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] queue_ahead;
+  hnl_job_t                              run_job;
+
   assign seq_accepts = (seq_r == SEQ_IDLE) || (seq_r == SEQ_DISPATCH);
-  assign run_pick = seq_accepts ? class_pick(
-      runnable,
-      {view[3].high_priority, view[2].high_priority, view[1].high_priority, view[0].high_priority},
-      dispatch_last_high_r,
-      dispatch_last_low_r
-  ) : '0;
-  assign run_start = run_pick != '0;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_high[q] = view[q].high_priority;
+    end
+  end
+
+  // Rank every pair of queues. Turns count from the last grant of the queue's class
+  // and wrap at QUEUE_W bits, which holds because NUM_QUEUES is 2**QUEUE_W.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [QUEUE_W-1:0] last;
+      logic [QUEUE_W-1:0] turn;
+      last = queue_high[q] ? dispatch_last_high_r : dispatch_last_low_r;
+      turn = QUEUE_W'(q) - last - QUEUE_W'(1);
+      for (int p = 0; p < NUM_QUEUES; p++) begin
+        if (queue_high[p] != queue_high[q]) begin
+          queue_ahead[q][p] = queue_high[p];
+        end else begin
+          queue_ahead[q][p] = (QUEUE_W'(p) - last - QUEUE_W'(1)) < turn;
+        end
+      end
+    end
+  end
+
+  // Grant the first runnable head
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      run_pick[q] = seq_accepts && runnable[q] && ((runnable & queue_ahead[q]) == '0);
+    end
+  end
+
+  assign run_start = seq_accepts && (runnable != '0);
   assign run_queue = queue_index(run_pick);
   assign run_unit = (stage_job[run_queue].op == OP_DECODE) ? decode_unit : UNIT_W'(ENCODER_UNIT);
 
-  assign seq_job_nxt_entry = stage_job[run_queue].job_id;
+  // Select the granted head
+  always_comb begin
+    run_job = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (run_pick[q]) begin
+        run_job = run_job | stage_job[q];
+      end
+    end
+  end
+
+  assign seq_job_nxt_entry = run_job.job_id;
 
   // Lowest flushing queue
   always_comb begin
@@ -646,7 +690,7 @@ module hnl_job_mgr
       if (run_start) begin
         seq_r <= SEQ_BOUNDS_OUTPUT;
         seq_unit_r <= run_unit;
-        seq_job_r <= stage_job[run_queue];
+        seq_job_r <= run_job;
         if (view[run_queue].high_priority) begin
           dispatch_last_high_r <= run_queue;
         end else begin
@@ -702,7 +746,7 @@ module hnl_job_mgr
           && stage_job[run_queue].flag_stream;
       release_valid_r <= done_take;
       if (run_start) begin
-        bind_channel_r <= stage_job[run_queue].channel;
+        bind_channel_r <= run_job.channel;
         bind_job_r <= seq_job_nxt_entry;
       end
       if (done_take) begin
@@ -988,6 +1032,12 @@ module hnl_job_mgr
       ent_pos_r[seq_job_nxt_entry][POS_CMP_W-1:0], view[run_queue].fail_pos[POS_CMP_W-1:0]
   ))
   else $error("%m: queue %0d started a job at or above its failed position", $sampled(run_queue));
+
+  a_pick_by_class :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_pick == (seq_accepts
+      ? class_pick(runnable, queue_high, dispatch_last_high_r, dispatch_last_low_r) : '0))
+  else $error("%m: dispatch pick differs from the class round robin");
 
   a_dispatch_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
