@@ -141,6 +141,16 @@ change these units.
        pairs are compared at once and every match of the left-first tree is
        decided from those outcomes, so one compare, not three in series, lies
        between an entry's position and the group register.
+   * - Job manager dispatch pick
+     - The queues are ranked against each other from flops alone (the
+       priority flags and the last grant of each class), so a runnable stage
+       head is granted when no runnable head is ranked ahead of it, and the
+       dispatch sequence takes its job from the one-hot grant with no index
+       encode between.
+   * - Slot access count
+     - The load and call parts of a retiring job's accesses are added a byte
+       at a time for a carry in of 0 and of 1, and the bytes and the carry
+       that saturates the count are then selected from the lowest byte up.
    * - Encoder packer, loader and parity halves
      - The packer registers its ready and the one-hot offsets of the next fill
        level. The loader's ready comes from flops. Each parity half holds a
