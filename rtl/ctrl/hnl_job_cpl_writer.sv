@@ -163,7 +163,7 @@ module hnl_job_cpl_writer
     return reach;
   endfunction
 
-  // Select the winner's rank and position
+  // Select the winner's rank, position and entry
   function automatic candidate_t select_winner(logic [GROUP_SIZE-1:0] winner,
                                                candidate_t [GROUP_SIZE-1:0] leaf);
     logic [$bits(candidate_t)-1:0] picked;
@@ -201,19 +201,15 @@ module hnl_job_cpl_writer
         stage[k].valid = i_ent_state[e] == ENT_DONE;
         stage[k].rank = ent_rank_r[e];
         stage[k].pos = i_ent_pos[e][POS_CMP_W-1:0];
-        stage[k].entry = '0;
+        stage[k].entry = JOB_ID_W'(e);
       end
       winner = tree_winner(stage);
       group_best[g] = select_winner(winner, stage);
 
       // Take valid from every candidate, as the winner is valid whenever one is
       group_best[g].valid = 1'b0;
-      group_best[g].entry = JOB_ID_W'(g * GROUP_SIZE);
       for (int k = 0; k < GROUP_SIZE; k++) begin
         group_best[g].valid |= stage[k].valid;
-        if (winner[k]) begin
-          group_best[g].entry |= JOB_ID_W'(k);
-        end
       end
     end
 
@@ -450,5 +446,11 @@ module hnl_job_cpl_writer
       o_set_valid |-> rsp_take && !i_wresp.error)
   else $error("%m: written flag set without an OKAY response");
 `endif
+
+  // The pick's tree needs groups of a power of two, and the groups must fit one tree
+  if (GROUP_SIZE < 2 || (GROUP_SIZE & (GROUP_SIZE - 1)) != 0 || GROUP_SIZE * GROUPS != CPL_ENTRIES
+      || GROUPS > GROUP_SIZE) begin : g_bad_pick_size
+    $error("the record pick takes %0d entries in %0d groups of a power of two", CPL_ENTRIES, GROUPS);
+  end
 
 endmodule

@@ -598,8 +598,7 @@ module hnl_job_mgr
     end
   end
 
-  // Rank every pair of queues. Turns count from the last grant of the queue's class
-  // and wrap at QUEUE_W bits, which holds because NUM_QUEUES is 2**QUEUE_W.
+  // Rank every pair of queues by their turn after the last grant of their class
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic [QUEUE_W-1:0] last;
@@ -625,7 +624,7 @@ module hnl_job_mgr
 
   assign run_start = seq_accepts && (runnable != '0);
   assign run_queue = queue_index(run_pick);
-  assign run_unit = (stage_job[run_queue].op == OP_DECODE) ? decode_unit : UNIT_W'(ENCODER_UNIT);
+  assign run_unit = (run_job.op == OP_DECODE) ? decode_unit : UNIT_W'(ENCODER_UNIT);
 
   // Select the granted head
   always_comb begin
@@ -691,7 +690,7 @@ module hnl_job_mgr
         seq_r <= SEQ_BOUNDS_OUTPUT;
         seq_unit_r <= run_unit;
         seq_job_r <= run_job;
-        if (view[run_queue].high_priority) begin
+        if ((run_pick & queue_high) != '0) begin
           dispatch_last_high_r <= run_queue;
         end else begin
           dispatch_last_low_r <= run_queue;
@@ -742,8 +741,7 @@ module hnl_job_mgr
       release_valid_r <= 1'b0;
       release_job_r <= '0;
     end else begin
-      bind_valid_r <= run_start && (stage_job[run_queue].op == OP_DECODE)
-          && stage_job[run_queue].flag_stream;
+      bind_valid_r <= run_start && (run_job.op == OP_DECODE) && run_job.flag_stream;
       release_valid_r <= done_take;
       if (run_start) begin
         bind_channel_r <= run_job.channel;
