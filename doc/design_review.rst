@@ -18,7 +18,9 @@ found in top-level runs of release 1.3, and the review of their fixes, made befo
 the RTL, added R55 to R57. The review of the queue registers' write stage, made
 before its RTL, added R58 to R63. The front end's registered load pick and
 its held groups in a shift pair were reviewed only after their RTL had been
-written, which added R64 to R66. Each row gives the failing case, its severity, the fix
+written, which added R64 to R66. The restructured record pick, dispatch pick,
+slot access sum and queue register words were reviewed after their RTL had been
+written, which added R67 to R71. Each row gives the failing case, its severity, the fix
 now in the design, and the test or run that covers it. A test that is not written
 yet says so.
 
@@ -743,3 +745,54 @@ yet says so.
        formed, and the take only selects between them.
      - ``make synth`` (full size), whose report read -61.9 ps into the pick
        before the change
+   * - R67
+     - The record pick's group stage assumes a group of a power of two at least as
+       large as the number of groups. With 24 entries (groups of six) the picked
+       entry is formed as the group's first entry ORed with the winner's place, so a
+       lone done entry 9 is picked as entry 7, which is not done. Its record is never
+       issued and the queue's head stops at it. With 8 entries (groups of two) the
+       four group registers are padded into a vector of two, and the pick stays
+       unknown in simulation while entry 5 waits. The previous tree picked entries 9
+       and 5. The equivalence proof covered only the shipped 32 entries.
+     - Hang, at sizes other than the shipped one
+     - Each candidate carries its own entry number through the one-hot select.
+       The writer refuses at elaboration a group size that is not a power of
+       two and more groups than a group holds (``g_bad_pick_size``)
+     - Elaboration check ``g_bad_pick_size``. No run at 8 or 24 entries
+   * - R68
+     - The dispatch pick selects the job from the one-hot grant, but the unit choice,
+       the stream bind flag and the class's last grant still read the staged head
+       through the encoded queue (``run_queue``). The path from a stage read pointer
+       through the head's operation into the unit choice and the unit job registers
+       keeps the encode and decode that the change took off the job register.
+     - Timing
+     - The unit choice and the stream bind flag take the operation from the
+       selected job, and the class of the last grant comes from the one-hot
+       grant and the priority flags
+     - ``make synth`` (full size)
+   * - R69
+     - The dispatch ranking was compared with the class round robin for every
+       request, priority and last grant with 2 to 8 queues, and the grants agreed in
+       every case, also where the queue count is not a power of two. The comment
+       above the ranking says the wrap holds only when NUM_QUEUES is 2**QUEUE_W,
+       which is a stronger condition than the logic needs.
+     - None in the design, the comment misleads
+     - The comment no longer states the condition
+     - Assertion ``a_pick_by_class`` in every job and top-level run
+   * - R70
+     - The access sum's carry select was checked for a count width that is not a
+       multiple of 8, which stops elaboration with an error, and for synthesis
+       undoing it. Synthesized alone at 32 bits, the carry select was kept, with
+       1,463 ps from register to register against 2,045 ps for one adder.
+     - None
+     - None needed
+     - Elaboration check ``g_bad_sum_parts`` and mutant M076
+   * - R71
+     - Each queue register word shared by the read multiplexer and the staged write
+       merge was compared bit by bit with the old read field and merge term, with
+       the unused bits of ``Q_CTRL``, the base high halves, the sizes and
+       ``Q_IRQ_COUNT`` reading zero. A write sets at most one flag of a queue, so the
+       AND-OR merge equals the old one.
+     - None
+     - None needed
+     - Job testbench phase ``register writes``
