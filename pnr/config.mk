@@ -66,3 +66,10 @@ endif
 ifeq ($(DESIGN_NAME),hnl_scpcc_top_1core)
 export CORE_UTILIZATION = 27
 endif
+
+# The register files of a core take 50 ps of hold on their read addresses at
+# BC, while the flow repairs hold at WC only. A core laid out with no margin
+# left those addresses up to 23 ps short at BC, so hold is repaired to 30 ps.
+ifneq ($(filter hnl_core hnl_scpcc_top_1core,$(DESIGN_NAME)),)
+export HOLD_SLACK_MARGIN = 30
+endif
