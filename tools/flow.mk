@@ -1,19 +1,27 @@
 # Simulation, elaboration and synthesis commands
 
-# Simulator. Each run holds one job slot of make, so it simulates and builds on
-# one thread: by default Poppy starts a thread for each processor it may use,
-# which on the turnover case cost two thirds more processor time and was no
-# faster. A run ends at its 50th error, as the top-level Verilator runs do,
-# because a fault that stops progress can otherwise fill the log with the same
-# assertion for millions of cycles. The run fails either way.
+# Simulator. Each run holds one job slot of make, so it simulates on one
+# thread, because a thread for each processor cost the turnover case two thirds
+# more processor time and was no faster. A second thread that recompiles the
+# design for the whole run (--build-threads 1) about doubled the processor time
+# of a top-level case of a minute, but a run of three minutes took a fifth more
+# without it, so only runs with LONG_RUN set keep it. Runs of one build share
+# their compiled designs in SIM_CACHE, keyed by the design and options, so that
+# a changed source is compiled again and runs that start together on a cold
+# cache wait for one compile. A run ends at its 50th error, as the top-level
+# Verilator runs do, because a fault that stops progress can otherwise fill the
+# log with the same assertion for millions of cycles. The run fails either way.
+# With FIRST_FAILURE set it ends at its first error.
 SIM := poppy sim
-SIM_FLAGS := --timescale 1ns/1ps --threads 1 --build-threads 1 --stop-after-errors 50
+SIM_CACHE ?= build/sim_cache
+SIM_FLAGS := --timescale 1ns/1ps --threads 1 --repeat --cache $(SIM_CACHE)
 
 # Netlists run with the cell models untimed
 SIM_NETLIST_FLAGS := -nospecify
 
 # $(call sim_run,SOURCES,TOP,SEED,PLUSARGS)
-sim_run = $(SIM) $(SIM_FLAGS) $(1) --top $(2) --seed $(3) $(4)
+sim_run = $(SIM) $(SIM_FLAGS) --build-threads $(if $(LONG_RUN),1,0) \
+	--stop-after-errors $(if $(FIRST_FAILURE),1,50) $(1) --top $(2) --seed $(3) $(4) $(FIRST_FAILURE_PLUSARGS)
 
 # $(call sim_parameter,NAME,VALUE) sets a parameter of the top
 sim_parameter = -G$(1)=$(2)
