@@ -90,6 +90,11 @@ TEST_DIR := $(BUILD_DIR)/tests
 TEST_TIMEOUT ?= 3600
 KNOWN_ISSUES := dv/known_issues.txt
 
+# FIRST_FAILURE=1 ends each simulation at its first error, for runs whose
+# verdict alone counts, such as the mutant runs
+FIRST_FAILURE ?=
+FIRST_FAILURE_PLUSARGS := $(if $(FIRST_FAILURE),+first_failure)
+
 # Tests that take longest, which start first
 LONG_TESTS :=
 

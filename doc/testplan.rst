@@ -998,7 +998,7 @@ with the rule of :doc:`fixed_point` that the condition tests.
      - ``top_abort_job_change``
      - A slot holds an old job of six blocks and its next job of another
        queue. The old job's queue, or the next job's, is aborted in each cycle
-       from 60 to 96 after the old job's last call, with the memory latency
+       from 66 to 92 after the old job's last call, with the memory latency
        fixed at 20 cycles. No stop may reach the job of the other queue, and an
        aborted next job must complete with ``ABORTED``.
      - ``check abort of the older job ...`` with the offset of the abort from

@@ -9,6 +9,7 @@
     failures++;
     phase_failures++;
     $display("ERROR %0t: %s", $time, message);
+    if ($test$plusargs("first_failure")) $fatal(1, "stopped at the first failure");
   endfunction
 
   // Hold reset for the given cycles. The testbench's own check_quiet() runs in

@@ -153,6 +153,7 @@ module enc_tb;
   function automatic void fail(string message);
     errors++;
     $display("enc_tb: ERROR %s", message);
+    if ($test$plusargs("first_failure")) $fatal(1, "enc_tb: stopped at the first failure");
   endfunction
 
   function automatic bit chance(int percent);

@@ -178,8 +178,11 @@ class Runner:
         return None
 
     def run_test(self, folder, test, log):
-        """Run one test in a copy; return pass, fail or time-out, the seconds and a detail."""
-        command = ["make", "--no-print-directory", "test", f"TESTS={test}", "JOBS=1",
+        """Run one test in a copy; return pass, fail or time-out, the seconds and a detail.
+
+        The test stops at its first failure, which is enough for a kill.
+        """
+        command = ["make", "--no-print-directory", "test", f"TESTS={test}", "JOBS=1", "FIRST_FAILURE=1",
                    f"TEST_TIMEOUT={self.args.timeout}"]
         code, seconds = run_command(command, folder, self.args.timeout + 300, log)
         if code is None:

@@ -2371,8 +2371,11 @@ def case_bus_error_block_write(case):
 
 # Cycles after the old job's last call at which the abort is written. With the memory
 # latency fixed at 20 cycles, the top takes the completion 82 cycles after that
-# call, and a stop reaches the slot 5 cycles after the abort write starts.
-CHANGE_ABORT_DELAYS = tuple(range(60, 97))
+# call, and a stop reaches the slot 5 cycles after the abort write starts. An abort
+# written d cycles after the call lands d - 82 cycles from the take, in both variants
+# and both simulators, so the delays cover the checked span of -14 to +8 and two
+# cycles on each side of it.
+CHANGE_ABORT_DELAYS = tuple(range(66, 93))
 
 
 def fixed_calls(profile, length):

@@ -90,6 +90,15 @@ top_turnover_short_one_queue_CMD = $(MAKE) test-turnover-short-one-queue
 top_turnover_staggered_one_queue_CMD = $(MAKE) test-turnover-staggered-one-queue
 $(foreach name,$(TOP_SOLO_CASES),$(eval top_$(name)_CMD = $$(MAKE) test-top-case-$(name)))
 
+# Runs that took more than two minutes of processor time set LONG_RUN, for which
+# the simulator builds the design in a way that pays only over a long run
+TOP_LONG_RUNS := test-throughput test-turnover test-turnover-short test-turnover-staggered \
+	test-turnover-one-queue test-turnover-short-one-queue test-turnover-staggered-one-queue \
+	test-harq-throughput test-harq-throughput-stream test-et-throughput \
+	test-top-case-cpl_flags_fill test-top-case-cpl_fail_far_ahead test-top-case-cpl_irq_ahead \
+	$(TEST_DIR)/top_abort_job_change.result
+$(TOP_LONG_RUNS): LONG_RUN := 1
+
 # A seeded run writes its case again, so it waits for the run that shares the case folder
 $(foreach pair,$(TOP_SEEDED_CASES),$(eval $(TEST_DIR)/top_$(subst :,_seed,$(pair)).result: \
 	$(TEST_DIR)/top_$(word 1,$(subst :, ,$(pair))).result))
