@@ -473,17 +473,16 @@ attempts that missed are named in their rows.
      - Run time
      - Make target
    * - ``hnl_scpcc_top``
-     - Synthesis of the present tree: 3,060,497 cells, 595,749 µm², 407,135
-       flops, 503 macros (58 in each core and 39 outside them, as
-       budgeted), setup slack 6 ps by the estimate and -67.5 ps in the
-       timing report, a miss. All 20 reported endpoints are negative: 11 run
-       from an entry's position in the job manager (``u_job_mgr.ent_pos_r``)
-       into the record pick's group register (``u_cpl_writer.group_r``,
-       -67.5 to -16.5 ps), and 9 from a slot's load part
-       (``u_slot.load_part_r``) into its access count in core 0
-       (``u_slot.done_accesses_r``, -12.6 ps). The worst
-       estimate path (6.2 ps) runs from ``i_rst_n`` into a core's output
-       delay line. Not laid out.
+     - Synthesis of the tree at commit 8bc165f, whose RTL differs from the
+       present one only in a job manager proved equal to it: 3,068,458
+       cells, 596,267 µm², 407,138 flops, 503 macros (58 in each core and 39
+       outside them, as budgeted), setup slack 8 ps by the estimate and
+       -49.6 ps in the timing report, a miss, at the engine's row issue in
+       core 3 (``u_engine.u_ctrl.par_row_r`` into
+       ``u_engine.u_gearbox.units_r``). The record pick and the slot's access
+       count, at -67.5 ps before their restructuring, are gone from the
+       report. The worst estimate path (7.8 ps) runs from ``i_rst_n`` into a
+       core's output delay line. Not laid out.
      - 13 min 25 s on eight threads, 11.2 GB, beside other runs
      - ``make synth``
    * - ``hnl_engine``
